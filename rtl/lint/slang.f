@@ -1,0 +1,1 @@
+# slang warning waivers, each with its reason; none so far
