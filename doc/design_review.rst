@@ -1,0 +1,183 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second review of the plan
+added six cases. Each row gives the failing case, its severity, the fix that
+the design carries, and the test or run that covers it. Tests are top-level
+tests (``dv/tests``) unless marked as unit tests or model runs.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - Bus master enable of a function is cleared with 128 KiB reads and
+       writes in flight. Its read data fills staging and stalls the read
+       stream of every function, its write blocks the shared write queue, the
+       quiesce waits for transfers that never issue, and discarded chunks leak
+       credits.
+     - high
+     - Requests of such a function are retired at the DMA request stage. Its
+       read data is dropped at the stream input, its write chunks go out
+       poisoned or, during a reset, are discarded with their credits returned
+       to the mover's count. The back-end abort follows the function's last
+       started packet. Completions and messages are held until the bit is set
+       again or the function is reset.
+     - ``bme_clear_inflight``; DMA unit test (retire)
+   * - DR2
+     - A driver leaves an Asynchronous Event Request with firmware and clears
+       CC.EN or shuts down. The quiesce waits for a tag that firmware only
+       returns on an event, so RDY never falls and SHST never completes.
+     - high
+     - The quiesce raises a reset event, firmware must return each mailbox
+       command of the function (completed without a CQ entry), and data moves
+       for them are refused from the event on. Shutdown does not wait for
+       Asynchronous Event Requests.
+     - ``reset_with_aer``, ``shutdown_with_aer``; controller unit test
+   * - DR3
+     - A 128 KiB transfer with 4 KiB pages and PRP1 at page + 200h needs PRP1
+       plus 32 list entries, 33 segments, in a 32-segment slot.
+     - high
+     - PRP1's segment stays in the command context, so a slot holds list
+       entries only, at most 32 at MDTS.
+     - ``prp_list_mdts_offset``; PRP unit test sweep
+   * - DR4
+     - A CQ of 4 entries holds 3. A completion reads head 0 and sees the CQ
+       full. The host consumes all three and writes head 3 before the
+       completion reaches the park list. Nothing drains it.
+     - high
+     - Draining is a level condition, re-evaluated on every head doorbell and
+       after every append against the head of that cycle.
+     - ``cq_head_db_during_park``; CQ unit test; CQ pipeline model run
+   * - DR5
+     - APST requests PS2 and the acknowledge takes 30 us. A doorbell arrives
+       at 10 us while the device is still in PS0. After the acknowledge the
+       device sits in PS2 with a ready SQ and no wake event.
+     - high
+     - Waking is a level condition evaluated whenever no handshake is pending.
+     - ``apst_wake_during_request``
+   * - DR6
+     - An SQ of 256 entries at fetch pointer 60 gets a pick of 8, and one
+       512-byte read covers F00h to 10FFh, across a 4 KiB boundary.
+     - high
+     - Every request is split at 512-byte boundaries, a pick that wraps or
+       crosses one is issued as several reads into one prefetch block.
+     - ``fetch_cross_4k``; arbiter and fetch unit test
+   * - DR7
+     - A pick waits for a prefetch block. The next pick sees the same fetch
+       pointer and fetches the same entries again, so a Write runs twice.
+     - high
+     - A pick commits in its last stage and the next pick starts only after
+       the commit is visible.
+     - ``pick_stall_no_double``; arbiter unit test
+   * - DR8
+     - One function floods 64 SQs with commands that need PRP lists and takes
+       every segment slot. Its next list command stalls the in-order decoder,
+       so another function's QD1 read waits 2,000 to 3,300 cycles.
+     - high
+     - The decoder never waits. List commands go on per-function walk-pending
+       lists, and walks start round robin within per-function slot quotas.
+       Write data is served round robin over per-function lists, one chunk at
+       a time.
+     - ``walk_flood_latency``, ``perf_flood_latency``
+   * - DR9
+     - A read gets 8 KiB of data and then a back-end error. The join
+       completes it while a packet is staged and two writes await their
+       responses, and the reused tag steers the stale data elsewhere.
+     - high
+     - A command completes only when the back end completed it, none of its
+       data remains in the block and its outstanding writes are zero. Later
+       packets of an errored tag are dropped.
+     - ``be_error_data_in_flight``; tag unit test (join orders)
+   * - DR10
+     - Five tags read 4 KiB each into buffers at offset 100h with interleaved
+       512-byte packets. Each packet leaves a half-filled chunk and the fifth
+       finds no free chunk buffer: deadlock.
+     - high
+     - A chunk also ends at its packet's end, read packets are multiples of
+       512 bytes except a transfer's last, and staging uses separate chunk
+       buffers with one beat in and one out per cycle.
+     - ``interleaved_reads_offset_100``; PRP unit test
+   * - DR11
+     - With 8/4/4 weights and one fetch in flight per SQ, the high SQ leaves
+       arbitration for a fetch latency after each pick and gets a third of
+       the commands instead of half.
+     - high
+     - An SQ is eligible whenever its fetch pointer differs from its tail,
+       several fetches per SQ can be in flight, and the arbiter waits for a
+       block rather than skipping a turn.
+     - ``arb_shares_wrr``; arbiter unit test
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R2-1
+     - Bus master enable is cleared while a CQ entry write waits at the DMA
+       request stage. The write is retired and the tag freed, so the slot keeps
+       its old phase and the driver stops there for good. A message or an SQ
+       fetch caught the same way is lost too.
+     - high
+     - Retired requests get their own response. The completion engine keeps
+       the tag and writes the same slot again when the bit returns, the fetch
+       unit repeats the read, and MSI-X sets the pending bit.
+     - ``bme_clear_inflight``; CQ unit test (retire)
+   * - R2-2
+     - A 128 KiB Write gets an early back-end error after 10 of its 256
+       chunks. The join sees no data in flight, completes it and frees the
+       tag while the tag is still on the write-data list.
+     - high
+     - A host-to-device command also waits until its last chunk was sent or
+       discarded and it has left the list. An error completion discards its
+       unstarted chunks and recovers their credits.
+     - ``write_early_be_error``; tag unit test
+   * - R2-3
+     - Function 0 holds all 1,024 tags. Firmware raises disabled function
+       5's minimum to 64 and the host enables it. Function 5 is below its
+       minimum, so its pick commits with no free tag.
+     - high
+     - Every function's headroom, below its minimum too, is limited to slots
+       that are free and unreserved. The same holds for segment slots.
+     - ``quota_min_raised``; tag unit test
+   * - R2-4
+     - Function 1 keeps 512 reads in flight. Function 2's one read waits
+       behind about 30,000 cycles of read data at the back end or in the
+       dispatch queue.
+     - high
+     - Dispatch queues per function, served round robin, and a firmware limit
+       on each function's read data outstanding at the back end.
+     - ``rd_limit_fairness``, ``perf_flood_latency``
+   * - R2-5
+     - HPW = 4, AB = 2, two backlogged high SQs. A takes 4 and the credit
+       left gives B 1, every round, so A gets 8,000 of 10,000 commands.
+     - medium
+     - A pick cut short by credit or headroom keeps the SQ's turn and the rest
+       of its burst. Round robin advances only when the burst is used or the
+       SQ is empty.
+     - ``arb_shares_wrr``; arbiter unit test
+   * - R2-6
+     - A 4 KiB Write at PRP1 offset 4 takes nine packets. A back end that
+       returns credits per 512 bytes of data returns eight, so one credit
+       leaks per such command until every write hangs.
+     - high
+     - Every packet occupies one 512-byte buffer unit, and the back end
+       returns exactly one credit per packet, poisoned ones included.
+     - ``unaligned_write_credits``

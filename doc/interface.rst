@@ -1,0 +1,753 @@
+Halimede-NVMe interface specification
+=====================================
+
+Halimede-NVMe is an NVMe controller block for a PCIe 5.0 x4 SSD. It presents
+16 NVMe controllers, one per PCIe function (function 0 is the physical
+function, 1 to 15 are virtual functions), that share 256 I/O submission
+queues, 256 I/O completion queues, 272 MSI-X vectors and 1,024 command slots.
+It executes the I/O commands Read, Write, Flush, Write Zeroes and Dataset
+Management, the queue management admin commands, and Get and Set Features for
+the hardware-owned features. Every other admin command goes to firmware
+through a mailbox. Register offsets, queue entry formats and status values
+follow the NVM Express Base Specification. Types, widths, offsets and codes
+named here are defined in ``hal_pkg``.
+
+Clock and reset
+---------------
+
+Every port is synchronous to ``clk_i`` (360 MHz). ``rst_ni`` is an
+asynchronous active-low reset whose release is synchronized inside the block.
+While the block is in reset, and for two cycles after ``rst_ni`` rises, every
+ready and valid output is low and no port accepts a transfer. After reset all
+functions are disabled, all queues are deleted, every MSI-X vector is masked,
+the firmware configuration has its reset values, and the free list fills
+itself in 1,024 cycles (``FW_TAGS_READY`` reads 1 when done). A command
+fetched before then waits for its tag. A BAR or firmware access in the first
+cycle after reset is accepted normally.
+
+Ports
+-----
+
+BAR slave
+~~~~~~~~~
+
+AXI4-Lite, 32-bit data, 18-bit address. Address bits 17:14 select the
+function and bits 13:0 the offset in that function's 16 KiB BAR0 window.
+Accesses must be 32-bit aligned. Write and read address and data may arrive
+in any order. The slave accepts one write every two cycles sustained. BRESP and
+RRESP are always OKAY.
+
+================== === ============================================
+signal             dir description
+================== === ============================================
+s_bar_aw*          in  valid, ready (out), addr[17:0], prot[2:0]
+s_bar_w*           in  valid, ready (out), data[31:0], strb[3:0]
+s_bar_b*           out valid, ready (in), resp[1:0]
+s_bar_ar*          in  valid, ready (out), addr[17:0], prot[2:0]
+s_bar_r*           out valid, ready (in), data[31:0], resp[1:0]
+================== === ============================================
+
+Firmware slave
+~~~~~~~~~~~~~~
+
+AXI4-Lite, 32-bit data, 16-bit address, with the same rules as the BAR slave.
+The register map is given under `Firmware interface`_. ``fw_irq_o`` is a level
+interrupt, high while the mailbox command FIFO is non-empty and its enable is
+set, or the event FIFO is non-empty and its enable is set.
+
+Host master
+~~~~~~~~~~~
+
+AXI4, 512-bit data, 64-bit address, 7-bit IDs, 4-bit AxUSER.
+
+================ ==========================================================
+field            value
+================ ==========================================================
+AxADDR           64-byte aligned
+AxSIZE           6 (64 bytes)
+AxBURST          INCR
+AxLEN            beats minus one, at most 7 (512 bytes)
+AxCACHE, AxPROT  0011b, 000b
+AxUSER           the function that owns the request
+ARID             read slot 0 to 127
+AWID             write slot 0 to 63
+WSTRB            the bytes of the request, so first and last beats may be
+                 partial
+================ ==========================================================
+
+No burst crosses a 512-byte address boundary, so none crosses 4 KiB. Up to 128
+reads and 64 writes are outstanding. Read data may return in any order across
+IDs and interleaved. RRESP or BRESP of SLVERR or DECERR is an error of that
+request only (see `Errors`_). CQ entries and MSI-X messages have priority
+over bulk data writes. A request of a function whose bus master enable is
+clear, or that is being reset, is never issued on the bus.
+
+PCIe function state and FLR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== === ======================================================
+signal             dir description
+================== === ======================================================
+pcie_bme_i[15:0]   in  bus master enable per function
+pcie_msix_en_i     in  MSI-X enable per function
+pcie_msix_fmask_i  in  MSI-X function mask per function
+flr_i[15:0]        in  function-level reset request, held until done
+flr_done_o[15:0]   out high from the end of the FLR until flr_i falls
+================== === ======================================================
+
+Back-end ports
+~~~~~~~~~~~~~~
+
+================== === ======================================================
+signal             dir description
+================== === ======================================================
+be_cmd_*           out valid, ready (in), ``hal_be_cmd_t``
+be_cpl_*           in  valid, ready (out), ``hal_be_cpl_t``
+be_wr_t*           out AXI4-Stream: valid, ready (in), data[511:0],
+                       keep[63:0], id[9:0] (tag), user (``hal_be_wr_user_t``:
+                       poison, offset[16:0]), last
+be_rd_t*           in  AXI4-Stream: valid, ready (out), data[511:0],
+                       keep[63:0], id[9:0] (tag), user (offset[16:0]), last
+be_credit_valid_i  in  credits returned this cycle
+be_credit_count_i  in  number of credits returned, 1 to 255
+================== === ======================================================
+
+Power manager and thermal sensor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================== === ======================================================
+signal             dir description
+================== === ======================================================
+pm_req_o           out request of a device power state, held until pm_ack_i
+pm_ps_o[4:0]       out requested power state, stable while pm_req_o is high
+pm_ack_i           in  one-cycle acknowledge; the state takes effect
+temp_valid_i       in  one-cycle strobe of a temperature sample
+temp_kelvin_i      in  composite temperature in kelvin
+================== === ======================================================
+
+Functions and resources
+-----------------------
+
+Firmware grants function f a contiguous range of pool SQs (``sq_base``,
+``sq_count``), of pool CQs and of MSI-X vectors. Host queue ID q (1 to
+``sq_count``) of function f is pool SQ ``sq_base + q - 1``, and likewise for
+CQs. Queue ID 0 is the function's admin queue. Function f's vector v is
+global vector ``vec_base + v``, and the function's MSI-X table shows vectors
+0 to ``vec_count - 1``. Grants can change only while the function is
+disabled. Set Features Number of Queues returns the smaller of the request
+and the grant.
+
+A function is running when CSTS.RDY is set, CSTS.CFS is clear, CC.SHN is 0,
+no reset of it is in progress and its bus master enable is set. Only running
+functions fetch commands.
+
+Command slots (tags) are shared by all functions under per-function quotas.
+A function may take a slot while its held count is below its maximum and the
+slot is free and not needed for the unused minimums of the other functions.
+A function below its own minimum is still limited to slots that are free.
+
+BAR0 window
+-----------
+
+Controller registers
+~~~~~~~~~~~~~~~~~~~~
+
+======= ======= ========================================== ===================
+offset  name    fields                                     reset
+======= ======= ========================================== ===================
+00h     CAP     MQES 4095, CQR 1, AMS 01b (weighted round  0040_0020_1403_0FFFh
+                robin with urgent class), TO 20 (10 s),
+                DSTRD 0, NSSRS 0, CSS 01h (NVM command
+                set), BPS 0, MPSMIN 0, MPSMAX 4, read only
+08h     VS      2.0 (0002_0000h), read only                0002_0000h
+0Ch     INTMS   not used with MSI-X: reads 0, writes       0
+                ignored
+10h     INTMC   as INTMS                                   0
+14h     CC      EN[0], CSS[6:4], MPS[10:7], AMS[13:11],    0
+                SHN[15:14], IOSQES[19:16], IOCQES[23:20]
+1Ch     CSTS    RDY[0], CFS[1], SHST[3:2], NSSRO 0, PP 0   0
+20h     NSSR    not supported: reads 0, writes ignored     0
+24h     AQA     ASQS[11:0], ACQS[27:16], zero-based        0
+28h     ASQ     admin SQ base, bits 11:0 read 0            0
+30h     ACQ     admin CQ base, bits 11:0 read 0            0
+======= ======= ========================================== ===================
+
+CAP, ASQ and ACQ are 64-bit registers read and written as two dwords. CSS,
+MPS, AMS, AQA, ASQ and ACQ can be written only while CC.EN and CSTS.RDY are
+both 0; other writes to them are ignored. IOSQES and IOCQES are stored and
+not checked. Reads of offsets that are not listed return 0.
+
+Doorbells, MSI-X table and PBA
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ==============================================================
+offset          content
+=============== ==============================================================
+1000h + 8q      SQ q tail doorbell, value in bits 15:0
+1004h + 8q      CQ q head doorbell, value in bits 15:0
+2000h + 16v     MSI-X table entry v: message address low, high, data, vector
+                control (bit 0 mask), for v below the function's vector count
+3800h + 4k      PBA dword k: bit j is the pending bit of vector 32k + j
+=============== ==============================================================
+
+Doorbells read as 0. Table entries and PBA bits beyond the function's vector
+count read as 0 and ignore writes. The PBA is read only. Every mask bit is 1
+after reset and after an FLR of its function.
+
+Doorbell checks
+~~~~~~~~~~~~~~~
+
+A doorbell write is checked in the order below. A write that fails a check is
+dropped and raises a firmware event ``EVT_BAD_DOORBELL`` whose reason is one
+of ``hal_db_reason_e``, with arg0 the doorbell dword index ((offset - 1000h)
+/ 4) and arg1 the written value. E is the queue's size in entries (QSIZE + 1).
+
+============================================== ==========================
+condition                                      reason
+============================================== ==========================
+q above the granted count, or queue not created DB_NO_QUEUE
+SQ tail value >= E                             DB_TAIL_RANGE
+SQ tail outside the free region: (new - head)  DB_TAIL_LAPS
+mod E < (old tail - head) mod E
+CQ head value >= E                             DB_HEAD_RANGE
+CQ head beyond the tail: (new - old head) mod  DB_HEAD_BEYOND_TAIL
+E > (tail - old head) mod E
+============================================== ==========================
+
+For the SQ check, head is the SQ head as it stands in the cycle of the check,
+including the advance of a fetch that lands in that cycle. A tail equal to the
+old tail is accepted and changes nothing. For the CQ check, tail is the tail
+after every entry whose write has been issued. Doorbells of a function that is
+not enabled or that is being reset are dropped without an event.
+
+Controller state
+----------------
+
+Enable
+~~~~~~
+
+When CC.EN goes from 0 to 1 the controller checks CC.MPS (at most MPSMAX),
+CC.AMS (000b or 001b), CC.CSS (000b) and AQA (ASQS and ACQS nonzero). If a
+check fails it sets CSTS.CFS and stays not ready. Otherwise it creates the
+admin SQ and CQ from AQA, ASQ and ACQ (the admin CQ uses vector 0 with
+interrupts enabled), raises ``EVT_CTRL_ENABLE``, and sets CSTS.RDY in the next
+cycle. A doorbell written in the cycle after RDY rises is accepted.
+
+Controller reset and FLR
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A controller reset (CC.EN cleared) or an FLR of function f runs a quiesce
+sequence while every other function keeps running:
+
+#. f stops fetching and its doorbells are dropped.
+#. ``EVT_CTRL_RESET`` or ``EVT_FLR`` is raised to firmware. From this event
+   on, data moves for f's mailbox commands are refused, and firmware must
+   complete each of f's mailbox commands, including Asynchronous Event
+   Requests.
+#. Prefetched entries of f are dropped, f's write data that has not started is
+   discarded, its read data from the back end is dropped, and one
+   ``BE_CMD_ABORT_FN`` command is sent to the back end after f's last started
+   write packet.
+#. The sequence waits until f's outstanding host transactions and fetches are
+   done and every tag of f has come back from the back end or firmware. Those
+   commands complete without a CQ entry.
+#. f's queues, park lists, coalescing state and current feature values are
+   cleared (features reload from saved or default values).
+#. For a controller reset CSTS.RDY falls. For an FLR every register of f
+   returns to its reset value, every MSI-X mask bit of f is set, and
+   ``flr_done_o[f]`` rises and stays high until ``flr_i[f]`` falls.
+
+During an FLR, BAR accesses to f complete without effect and read as zero.
+CC.EN written to 1 during a controller reset takes effect when the reset
+finishes. The first BAR access after RDY falls or after ``flr_done_o``
+rises is handled as for a disabled function.
+
+Shutdown
+~~~~~~~~
+
+A write of CC.SHN = 01b (normal) or 10b (abrupt) while RDY is set changes SHST
+to 01b and stops fetching for the function. A normal shutdown waits until
+every command of the function has completed, except Asynchronous Event
+Requests held by firmware. Then ``EVT_SHUTDOWN`` (arg0 = SHN) is raised, and
+when firmware writes the function's ``FW_FN_SHN_ACK`` register SHST becomes
+10b. An abrupt shutdown raises the event at once. The function fetches again
+only after CC.EN has been cleared and set.
+
+Command processing
+------------------
+
+Fetch and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+An SQ is eligible when its fetch pointer differs from its tail and its
+function is running, has slot headroom and is not throttled. The function
+level is a weighted round robin in which function f is given ``FW_FN_WEIGHT``
+commands per round (0 counts as 1). Inside a function, CC.AMS selects the
+arbitration. In round robin every SQ of the function, the admin SQ included,
+takes turns. In weighted round robin with urgent class the admin SQ has strict
+priority, then urgent SQs in round robin, then the high, medium and low
+classes with HPW+1, MPW+1 and LPW+1 commands per round, round robin within a
+class. One pick fetches at most the burst of 2^AB entries (AB=7 counts as 8),
+the round credit left, the entries available, 8, and the slot headroom. When
+a credit or the headroom cuts a pick short, the SQ keeps its turn and the
+rest of its burst. With every queue backlogged, per-round fetch counts equal
+the weights exactly. A pick is never split across functions. Several fetches
+of one SQ can be in flight, and the SQ head reported in CQ entries advances
+only over entries whose fetch has landed.
+
+Checks and routing
+~~~~~~~~~~~~~~~~~~
+
+Every fetched command takes a tag and gets exactly one completion. The checks
+below run in the order given and the first failure decides the status. A
+failed command never touches host memory.
+
+=== ====================================================== =========================
+#   check                                                  status
+=== ====================================================== =========================
+1   FUSE is not 0                                          Invalid Field in Command
+2   admin command with PSDT not 0                          Invalid Field in Command
+3   I/O opcode other than 00h, 01h, 02h, 08h, 09h          Invalid Command Opcode
+4   NSID 0, above 16, namespace not valid or not attached  Invalid Namespace or
+    (Flush with NSID FFFFFFFFh is accepted)                Format
+5   Read, Write, Write Zeroes: SLBA + NLB + 1 above NSZE   LBA Out of Range
+    or beyond 2^64
+6   transfer length above 128 KiB (MDTS = 5)               Invalid Field in Command
+7   PSDT 11b                                               Invalid Field in Command
+8   SGL: first descriptor a data block shorter than the    Data SGL Length Invalid
+    transfer
+9   SGL: first descriptor type other than data block,      SGL Descriptor Type
+    segment or last segment, or subtype not 0              Invalid
+10  PRP1 not dword aligned                                 Invalid PRP Offset
+11  PRP1 and PRP2 cover the data, PRP2 not page aligned    Invalid PRP Offset
+12  PRP list needed, PRP2 not 8-byte aligned               Invalid PRP Offset
+=== ====================================================== =========================
+
+The transfer length is (NLB + 1) times the namespace's LBA data size for Read
+and Write, (NR + 1) times 16 bytes for Dataset Management, and zero for
+Flush and Write Zeroes. The page size is 4 KiB << CC.MPS. The first segment
+is PRP1 up to the end of its page. A PRP list starts at PRP2 and may begin
+at a nonzero offset in its page. The last entry of a full list page points to
+the next list page. Every list entry must be page aligned. During the list
+walk, a misaligned entry gives Invalid PRP Offset and a list read error gives
+Data Transfer Error. An SGL walk follows segment and last-segment
+descriptors. More than 32 data blocks give Invalid Number of SGL Descriptors,
+a bit bucket or unknown descriptor gives SGL Descriptor Type Invalid, and a
+data-block total shorter than the transfer gives Data SGL Length Invalid.
+Walk errors complete the command before it reaches the back end.
+
+Commands that pass go to the back end in the order they become ready, served
+round robin over functions. A function's read data outstanding at the back
+end is limited to ``FW_FN_RD_LIMIT`` units of 512 bytes (0 = no limit).
+
+Completion
+~~~~~~~~~~
+
+A command completes when the back end has completed it, none of its data is
+left inside the block, every host write of its data has been acknowledged,
+and all its host-to-device data has been sent or discarded. The CQ entry
+holds DW0 (the back end's DW0 for I/O, the feature value or 0 for admin),
+the SQ head (the landed head of its SQ when the entry is posted), SQ ID, CID,
+phase and status. The status is Data Transfer Error when any of the
+command's host data transfers failed, otherwise the back end's status
+unchanged. The controller sets DNR in every error status it generates, except
+Data Transfer Error.
+
+Entries of one CQ are written in the order their commands complete, never
+into a full CQ (tail + 1 equal to head modulo E). A completion for a full CQ
+waits in that CQ's park list and does not hold up any other CQ. Parked
+entries are posted as soon as a head doorbell makes room. SQs may share a CQ.
+The tag is freed when the write of the entry is acknowledged.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+#. A command's data writes are acknowledged before its CQ entry is written.
+#. A CQ entry is acknowledged before the MSI-X message that announces it is
+   sent.
+#. CQ entries of one CQ are posted in completion order with the correct
+   phase, and never into a full CQ.
+#. The SQ head reported to the host never passes an entry whose fetch data
+   has not landed.
+#. Host-to-device data of a tag reaches the back end in offset order, and only
+   after the back end has accepted its command.
+
+Admin commands
+--------------
+
+======== ===================== ==================================================
+opcode   command               handling
+======== ===================== ==================================================
+00h      Delete I/O SQ         hardware
+01h      Create I/O SQ         hardware
+04h      Delete I/O CQ         hardware
+05h      Create I/O CQ         hardware
+09h, 0Ah Set, Get Features     hardware for FIDs 01h, 02h, 06h, 07h, 08h, 09h,
+                               0Ch and 10h, firmware for the others
+0Ch      Asynchronous Event    firmware, held until firmware completes it
+other    any                   firmware mailbox
+======== ===================== ==================================================
+
+Queue creation and deletion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ========================================== ==========================
+command             failing check, in order                    status
+=================== ========================================== ==========================
+Create I/O CQ       QID 0, above the CQ grant, or existing     Invalid Queue Identifier
+                    QSIZE 0 or above 4095                      Invalid Queue Size
+                    PC 0                                       Invalid Field in Command
+                    IV not below the vector grant              Invalid Interrupt Vector
+                    PRP1 not page aligned                      Invalid Field in Command
+Create I/O SQ       QID 0, above the SQ grant, or existing     Invalid Queue Identifier
+                    QSIZE 0 or above 4095                      Invalid Queue Size
+                    PC 0                                       Invalid Field in Command
+                    CQID 0 or not an existing CQ               Completion Queue Invalid
+Delete I/O SQ       QID 0 or not existing                      Invalid Queue Identifier
+Delete I/O CQ       QID 0 or not existing                      Invalid Queue Identifier
+                    an SQ still uses it                        Invalid Queue Deletion
+=================== ========================================== ==========================
+
+Delete I/O SQ stops fetching from the queue at once, drops its prefetched
+entries, waits until every command taken from it has completed (including
+commands in the back end), then deletes it and completes with success.
+Other admin commands are processed while it waits.
+
+Features
+~~~~~~~~
+
+Get Features takes FID in CDW10 bits 7:0 and SEL in bits 10:8. SEL 0 returns
+the current value, 1 the default, 2 the saved value (the default when nothing
+is saved) and 3 the capabilities: bit 0 saveable, bit 1 namespace specific,
+bit 2 changeable. SEL 4 to 7 fail with Invalid Field in Command. Set Features
+takes the value in CDW11 and SV in CDW10 bit 31. With SV set the saved value
+is updated as well and ``EVT_FEATURE_SAVE`` (arg0 = FID) is raised so that
+firmware can persist it. A controller reset or FLR reloads the current value
+from the saved value, or from the default when nothing is saved.
+
+====== ============================ ============================================
+FID    name                         CDW11 and rules
+====== ============================ ============================================
+01h    Arbitration                  HPW[31:24], MPW[23:16], LPW[15:8], AB[2:0];
+                                    weights are zero-based, the burst is 2^AB
+02h    Power Management             WH[7:5], PS[4:0]; PS above NPSS fails with
+                                    Invalid Field in Command; changeable on
+                                    function 0 only
+06h    Volatile Write Cache         WCE[0]; fails with Invalid Field in Command
+                                    when no volatile write cache is present
+07h    Number of Queues             NCQR[31:16], NSQR[15:0], zero-based; 65535
+                                    fails with Invalid Field in Command; DW0 =
+                                    min(NCQR+1, CQ grant) - 1 in bits 31:16 and
+                                    min(NSQR+1, SQ grant) - 1 in bits 15:0; a
+                                    Set after an I/O queue exists fails with
+                                    Command Sequence Error; not saveable (SV
+                                    fails with Feature Identifier Not Saveable)
+08h    Interrupt Coalescing         TIME[15:8] in 100 us, THR[7:0] zero-based
+09h    Interrupt Vector             CD[16], IV[15:0]; IV not below the vector
+       Configuration                grant fails with Invalid Field in Command;
+                                    Get returns CD of vector IV
+0Ch    Autonomous Power State       APSTE[0]; data buffer of 32 8-byte entries,
+       Transition                   ITPS in bits 7:3 and ITPT (ms) in bits
+                                    31:8; changeable on function 0 only
+10h    Host Controlled Thermal      TMT1[31:16], TMT2[15:0] in kelvin, 0
+       Management                   disables; both nonzero with TMT2 not above
+                                    TMT1 fails with Invalid Field in Command;
+                                    changeable on function 0 only
+====== ============================ ============================================
+
+Number of Queues is changeable on every function. Power Management, APST and
+HCTM act on the whole device: on a virtual function a Get returns function
+0's value and a Set fails with Feature Not Changeable. Number of Queues is not
+saveable, every other feature here is, so SEL 3 returns 5h for Arbitration
+(changeable, not namespace specific, saveable).
+
+Firmware mailbox
+~~~~~~~~~~~~~~~~
+
+Admin commands for firmware enter a 16-entry command FIFO. Firmware reads the
+head's function, tag and 64-byte entry, pops it, and later completes the
+command by tag with DW0 and status. It can move up to 4 KiB at a time between
+the 4 KiB mailbox buffer and the command's data at a byte offset, in either
+direction. The PRP form of the command's data is decided from the total
+length that firmware gives, as for I/O commands.
+
+Interrupts
+----------
+
+Each CQ entry of a CQ with interrupts enabled produces an interrupt event on
+the CQ's vector once its write has been acknowledged. The event fires the
+vector at once when the CQ is an admin CQ, when the vector's CD bit is set,
+or when both THR and TIME of the function's Interrupt Coalescing value are 0.
+Otherwise it adds to the vector's aggregation count, and the vector fires
+when the count reaches THR + 1 or TIME x 100 us after the first aggregated
+entry, whichever is first, within 2 us of that time. TIME 0 with a nonzero
+THR fires at once.
+
+A vector that fires while its mask bit is set, its function's MSI-X is
+disabled or masked, or its function's bus master enable is clear, sets its
+pending bit instead. A pending vector sends its message as soon as none of
+these holds, and its pending bit clears. A message is a 4-byte write of the
+entry's data to the entry's address. A message that the DMA retires (bus
+master enable cleared while it waited) sets the pending bit again.
+
+Power and thermal
+-----------------
+
+``FW_US_PRESCALE`` gives the number of ``clk_i`` cycles per microsecond minus
+one (reset value 359). Millisecond and second ticks are derived from the
+microsecond tick.
+
+The device power state is function 0's. Power Management sets it on request.
+With APST enabled, after the device has been idle for the current state's
+ITPT milliseconds it moves to that entry's ITPS. Idle means that no function
+holds a command other than an Asynchronous Event Request. Every change is
+requested on ``pm_req_o`` and takes effect when ``pm_ack_i`` acknowledges it,
+and the idle time restarts after every acknowledged change. In a
+non-operational state (``FW_PS_BASE`` bit 0) fetching stops. While the device
+is in, or is requesting, a non-operational state and any running function has
+a ready SQ, the last operational state is requested as soon as any pending
+handshake is acknowledged. For example, with APST entry PS0 = 00006410h,
+PS2 = 0001F418h and PS3 non-operational, an idle device goes to PS2 after 100
+ms and to PS3 500 ms later.
+
+Each temperature sample is compared with TMT1 and TMT2 to give stage 0, 1
+(at or above TMT1) or 2 (at or above TMT2). In stage 1 and 2, picks are
+limited to the stage's ``FW_THROTTLE`` rate per microsecond (0 = no limit).
+The block counts transitions into stage 1 and 2 and the seconds spent in
+each, for the SMART log.
+
+Back-end protocol
+-----------------
+
+Commands
+~~~~~~~~
+
+``be_cmd_o`` carries ``hal_be_cmd_t``. Kind ``BE_CMD_IO`` is a command with
+its tag, function, opcode, NSID, SLBA, NLB (zero-based), transfer length in
+bytes and CDW10 to CDW13 as received. Kind ``BE_CMD_ABORT_FN`` tells the back
+end that every outstanding tag of the function is abandoned. It is sent once
+per reset of the function, after the function's last started write packet.
+The back end must still complete every tag of that function.
+
+The back end completes each tag once on ``be_cpl_i`` with a status and DW0,
+in any order. For a command with device-to-host data the completion comes
+only after the tag's last read-data beat. A tag is not reused before its
+completion has been accepted.
+
+Write data
+~~~~~~~~~~
+
+Host-to-device data of a tag goes out in offset order after the back end has
+accepted its command, as packets of at most 512 bytes. Packets of different
+tags may interleave at packet boundaries. TUSER.offset is the transfer offset
+of the packet's first byte on every beat, byte lane i of a beat holds the
+transfer byte whose offset is i modulo 64, and TKEEP marks the valid lanes.
+TUSER.poison marks a packet whose host read failed. Every packet, whatever its
+length, offset or poison, occupies one 512-byte unit of the write buffer. The
+block sends a packet only with a credit in hand, and the back end returns
+exactly one credit per packet as soon as it has moved that unit on, without
+waiting for any further data. After reset the block holds no credits, and the
+back end grants its initial credits through ``be_credit_*``.
+
+Read data
+~~~~~~~~~
+
+Device-to-host data of a tag comes in offset order, in packets that are whole
+multiples of 512 bytes except the last of the transfer, with the same lane,
+TKEEP and TUSER.offset rules. Packets of different tags may interleave. Data
+of a tag that has already completed with an error, of a function whose bus
+master enable is clear, or of a function being reset is accepted and dropped.
+
+Firmware interface
+------------------
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ================= ====== ===============================================
+offset  name              access fields
+======= ================= ====== ===============================================
+0000h   FW_ID             RO     block identification
+0004h   FW_IRQ_ENABLE     RW     bit 0 mailbox, bit 1 events
+0008h   FW_IRQ_STATUS     RO     bit 0 mailbox non-empty, bit 1 events non-empty
+000Ch   FW_CFG_ERROR      RW1C   bit set by a rejected configuration write
+0010h   FW_US_PRESCALE    RW     cycles per microsecond minus one, reset 359
+0014h   FW_VWC_PRESENT    RW     bit 0: a volatile write cache is present
+0018h   FW_THROTTLE       RW     stage 1 picks per us [7:0], stage 2 [15:8]
+001Ch   FW_NPSS           RW     number of power states minus one [4:0]
+0020h   FW_TAGS_READY     RO     bit 0: free list initialized
+0700h   FW_PS_BASE + 4p   RW     power state p: bit 0 non-operational
+======= ================= ====== ===============================================
+
+Per-function registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Function f's block starts at 0100h + 40h x f.
+
+======= ================= ====== ===============================================
+offset  name              access fields
+======= ================= ====== ===============================================
+00h     FW_FN_SQ_GRANT    RW     base[7:0], count[24:16]
+04h     FW_FN_CQ_GRANT    RW     base[7:0], count[24:16]
+08h     FW_FN_VEC_GRANT   RW     base[8:0], count[24:16]
+0Ch     FW_FN_TAG_QUOTA   RW     min[10:0], max[26:16]
+10h     FW_FN_SEG_QUOTA   RW     min[6:0], max[22:16]
+14h     FW_FN_WEIGHT      RW     commands per round [7:0]
+18h     FW_FN_NS_ATTACH   RW     bit n: namespace n + 1 attached
+1Ch     FW_FN_RD_LIMIT    RW     read data limit in 512-byte units [11:0]
+20h     FW_FN_SHN_ACK     WO     any write acknowledges a shutdown
+24h     FW_FN_STATUS      RO     ``hal_fn_status_t``: en, rdy, cfs, shst,
+                                 quiesce
+======= ================= ====== ===============================================
+
+A write is rejected, and a bit of ``FW_CFG_ERROR`` set, when it would make
+grants of two functions overlap, a grant run past the pool (256 queues, 272
+vectors), change a grant of an enabled function, make the sum of tag minimums
+exceed 1,024 or of segment minimums exceed 64, or set a minimum above its
+maximum.
+
+Namespaces, features and power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Namespace n + 1 (n from 0 to 15) has NSZE at 0600h + 10h x n (low dword) and
++4 (high dword), and its format at +8: bit 31 valid, bits 3:0 LBA data size
+shift (9 for 512 bytes, 12 for 4 KiB).
+
+The features region 0800h to 0FFFh holds, per function at 0800h + 40h x f,
+the default and saved values of the saveable features and a saved-valid
+bitmap (offsets ``FW_FEAT_*``, bit n of ``FW_FEAT_SAVED_VALID`` for FID n).
+The saved Interrupt Vector Configuration CD bits are at 0C00h by global
+vector, and the default, saved and current APST tables at 0D00h, 0E00h and
+0F00h. The power region at 1000h gives the power state, the thermal stage,
+the stage 1 and 2 transition counts and total seconds (write to clear) and
+the last temperature.
+
+Mailbox and events
+~~~~~~~~~~~~~~~~~~
+
+======= ================== ====== ==============================================
+offset  name               access fields
+======= ================== ====== ==============================================
+2000h   FW_MBX_STATUS      RO     commands waiting [4:0]
+2004h   FW_MBX_CMD_POP     WO     any write pops the head command
+2008h   FW_MBX_CMD_TAG     RO     tag[9:0], function[19:16] of the head
+2040h   FW_MBX_CMD_ENTRY   RO     16 dwords of the head's 64-byte entry
+2080h   FW_MBX_CPL_TAG     RW     tag of the completion
+2084h   FW_MBX_CPL_DW0     RW     DW0 of the completion
+2088h   FW_MBX_CPL_STATUS  WO     status[14:0] (``hal_status_t``); the write
+                                  sends the completion
+20C0h   FW_MOVE_TAG        RW     tag of the move
+20C4h   FW_MOVE_CMD_OFFSET RW     byte offset in the command's data
+20C8h   FW_MOVE_CONTROL    RW     length[12:0], buffer row[21:16], direction
+                                  [31] (1 = from host); the write starts it
+20CCh   FW_MOVE_STATUS     RO     busy[0], done[1], error[2]
+20D0h   FW_MOVE_TOTAL      RW     total length of the command's data
+2100h   FW_EVT_STATUS      RO     events waiting [5:0], overflow [31]
+2104h   FW_EVT_DW0         RO     kind[7:0], reason[15:8], fn[19:16],
+                                  arg0[31:16] of the head event
+2108h   FW_EVT_DW1         RO     arg1 of the head event
+210Ch   FW_EVT_POP         WO     any write pops the head event
+3000h   FW_MBX_BUFFER      RW     4 KiB mailbox data buffer
+======= ================== ====== ==============================================
+
+Events
+~~~~~~
+
+======================= ===============================================
+kind                    raised when
+======================= ===============================================
+EVT_BAD_DOORBELL        a doorbell write failed its check
+EVT_CTRL_ENABLE         a function became ready
+EVT_CTRL_RESET          a controller reset started
+EVT_FLR                 an FLR started
+EVT_SHUTDOWN            a shutdown is ready for firmware's acknowledge
+EVT_FATAL_FETCH         an SQ fetch got an AXI error (CSTS.CFS set)
+EVT_FATAL_CQ_WRITE      a CQ entry write got an AXI error (CSTS.CFS set)
+EVT_MSIX_WRITE_ERROR    an MSI-X message got an AXI error (arg0 vector)
+EVT_FEATURE_SAVE        a Set Features with SV set (arg0 FID)
+EVT_THERMAL_STAGE       the thermal stage changed (arg0 stage)
+EVT_POWER_STATE         a power state change was acknowledged (arg0 PS)
+======================= ===============================================
+
+Errors
+------
+
+================================== ============================================
+event                              outcome
+================================== ============================================
+failed decode check                error completion, no host access
+walk error                         error completion, no back-end command
+AXI error on a data transfer       Data Transfer Error on the owning command
+AXI error on an SQ fetch           CSTS.CFS of that function, EVT_FATAL_FETCH
+AXI error on a CQ entry write      CSTS.CFS of that function,
+                                   EVT_FATAL_CQ_WRITE
+AXI error on an MSI-X message      EVT_MSIX_WRITE_ERROR
+back-end error status              passed to the completion unchanged
+bus master enable cleared with I/O requests retired without bus transactions,
+in flight                          read data dropped, write data sent poisoned,
+                                   commands complete with Data Transfer Error,
+                                   CQ entries, retired fetches and messages
+                                   held until it is set again or the function
+                                   is reset
+bad doorbell register or value     write dropped, EVT_BAD_DOORBELL
+inconsistent firmware              write rejected, FW_CFG_ERROR bit
+configuration
+================================== ============================================
+
+Concurrent requests
+-------------------
+
+=========================================== ====================================
+requests that meet                          outcome
+=========================================== ====================================
+an SQ tail doorbell and a fetch landing on  the check uses the head after the
+the same SQ in one cycle                    landing
+two completions to one CQ                   posted in the order they completed,
+                                            each in its own slot
+a head doorbell while a completion is       the completion is posted once the
+between its head read and its park          head shows room; it is never lost
+a BAR access to a function in FLR           completes without effect, reads 0
+a grant change while a function is enabled  rejected with a FW_CFG_ERROR bit
+a Set Features racing commands that use     commands already picked use the old
+the feature                                 value, later picks the new one
+two functions' data on one back-end stream  packets interleave at packet
+                                            boundaries, each tag in offset order
+a tag minimum raised while another          the raised minimum is covered only
+function holds every tag                    as tags are freed
+=========================================== ====================================
+
+Status codes
+------------
+
+=================================== ===== ==== ================================
+status                              SCT   SC   produced by
+=================================== ===== ==== ================================
+Successful Completion               0     00h  every command that succeeds
+Invalid Command Opcode              0     01h  decode check 3
+Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7; queue
+                                               creation; features
+Data Transfer Error                 0     04h  AXI error or retire on the
+                                               command's data or PRP list
+Internal Error                      0     06h  walk abandoned by a reset (never
+                                               posted)
+Command Abort Requested             0     07h  command dropped by a reset
+                                               before dispatch (never posted)
+Invalid Namespace or Format         0     0Bh  decode check 4
+Command Sequence Error              0     0Ch  Number of Queues after queue
+                                               creation
+Invalid SGL Segment Descriptor      0     0Dh  SGL walk
+Invalid Number of SGL Descriptors   0     0Eh  SGL walk
+Data SGL Length Invalid             0     0Fh  decode check 8, SGL walk
+SGL Descriptor Type Invalid         0     11h  decode check 9, SGL walk
+Invalid PRP Offset                  0     13h  decode checks 10 to 12, walk
+LBA Out of Range                    0     80h  decode check 5
+Completion Queue Invalid            1     00h  Create I/O SQ
+Invalid Queue Identifier            1     01h  queue creation and deletion
+Invalid Queue Size                  1     02h  queue creation
+Invalid Interrupt Vector            1     08h  Create I/O CQ
+Invalid Queue Deletion              1     0Ch  Delete I/O CQ
+Feature Identifier Not Saveable     1     0Dh  Set Features Number of Queues
+                                               with SV
+Feature Not Changeable              1     0Eh  Set Features on a virtual
+                                               function for FID 02h, 0Ch, 10h
+=================================== ===== ==== ================================
