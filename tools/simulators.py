@@ -1,0 +1,37 @@
+"""Simulator command lines and failure messages for dv/run_tests.py."""
+
+import re
+
+FAILURE_PATTERNS = {
+    "poppy": re.compile(r"^(ERROR|FATAL):|\[ProcAssertFail\]", re.MULTILINE),
+    "verilator": re.compile(r"%(Error|Fatal)|Assertion failed", re.MULTILINE),
+}
+
+EXECUTABLES = {
+    "poppy": "poppy",
+    "verilator": "verilator",
+}
+
+
+def needs_build(simulator):
+    return simulator == "verilator"
+
+
+def build_command(simulator, top, filelist, build_dir, jobs):
+    """Command that compiles one testbench, or None when the run compiles."""
+    if simulator != "verilator":
+        return None
+    return [
+        "verilator", "--binary", "--timing", "--assert",
+        "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+        "--top-module", top, "-f", filelist,
+        "--Mdir", build_dir, "-o", "simulation", "-j", str(jobs),
+    ]
+
+
+def run_command(simulator, top, filelist, build_dir, seed, plusargs):
+    if simulator == "poppy":
+        return ["poppy", "sim", "-f", filelist, "--top", top,
+                "--seed", str(seed), "--threads", "1"] + plusargs
+    return [f"{build_dir}/simulation", f"+verilator+seed+{seed}",
+            "+verilator+rand+reset+2"] + plusargs
