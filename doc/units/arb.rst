@@ -1,0 +1,137 @@
+Arbiter and SQ fetch
+====================
+
+``hal_arb`` picks the next submission queue and the number of entries to
+fetch from it. ``hal_sq_fetch`` turns each committed pick into host reads,
+lands the entries in the prefetch memory and delivers them to ``hal_decode``
+in submission order per SQ.
+
+Arbiter pipeline
+----------------
+
+One pick is in flight in the four selection stages, and a new selection
+starts in the first cycle that a formed pick is presented, so picks commit
+every 4 cycles while ``pick_ready_i`` is high.
+
+===== ==============================================================
+stage work
+===== ==============================================================
+1     function and class selection from registered credits and ready
+      summaries, gated by ``pick_allow_i``
+2     SQ selection inside the function (rotating priority over the
+      function's pool slice and its admin SQ)
+3     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``)
+4     count computation, credit and turn update, pick formed
+5     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
+      driven in the transfer cycle
+===== ==============================================================
+
+Credits, turns and bursts are updated when the pick is formed. A formed pick
+is never withdrawn, so the commit applies exactly that update. A selection
+that finds nothing to fetch (no ready SQ in stage 2, a count of zero, an
+invalid SQ, a function that stopped running) is abandoned without any state
+change and selection starts again.
+
+The count is the smallest of the remaining burst of the SQ's turn, the class
+credit (weighted classes only), the function credit, the entries between the
+fetch pointer and the tail across the wrap, 8, and the slot headroom. The
+burst is 2\ :sup:`AB`, and AB values of 3 and above give 8. A pick that is cut
+short by credit or headroom leaves the SQ with its turn and the rest of its
+burst. The turn moves on when the burst is used or the pick takes every
+available entry.
+
+Function and SQ order
+---------------------
+
+Functions are served in index order from the one after the current turn
+holder. A function keeps the turn while it is eligible and has credit. When
+no eligible function has credit, every function's credit is reloaded with its
+weight (0 counts as 1) and the turn holder gives up the turn. A function is
+eligible when it is running, has a ready SQ and shows headroom.
+
+Within a function the SQs are ordered by pool index, and in round robin mode
+the admin SQ follows the last pool SQ. In weighted mode the admin SQ has
+strict priority, urgent SQs come next, then high, medium and low with HPW+1,
+MPW+1 and LPW+1 commands per round. Each class has its own turn and burst
+state. The class credits of a function reload when no ready class has credit
+left. After reset every turn points past the last slot, so the first pick of
+each class goes to its lowest ready SQ.
+
+Hazards and forwarding
+----------------------
+
+The fetch pointer of the last formed pick is forwarded to the count stage
+while that pick waits and for 4 cycles after its commit, so a read of the
+same SQ that returns the older pointer is corrected. Slot headroom is taken
+from ``slot_headroom_i`` less the count of the waiting pick and of any pick
+committed in the last 2 cycles. This can only under-state headroom, so
+reservations never exceed what ``hal_tag_ctx`` allows.
+
+Per-function ready summaries per class are refreshed by a scanner that visits
+one function per cycle, and stage 2 writes back what it saw for its own
+function. A summary can therefore be up to 16 cycles old. A stale ready bit
+costs an abandoned selection. A newly ready SQ can wait up to 16 cycles for
+its first pick. ``fn_has_ready_o`` is built from the same summaries and the
+admin ready bits.
+
+Fetch
+-----
+
+A pick is accepted when a block of the prefetch memory is free. The memory
+holds 256 entries of 512 bits in 32 blocks of 8 (one ``hal_ram_1r1w``, landing
+writes and delivery reads). Accepted picks wait in a queue of block numbers.
+A retried block goes ahead of new picks. A pick of a quiesced function is
+dropped there without a read.
+
+Each pick is issued as one to three reads that end at the end of the pick, at
+every 512-byte host boundary and at the end of the queue, after which the
+next read starts at the queue base. The queue is read as one physically
+contiguous region from its page-aligned base. Beat k of a read lands in the
+next entry of the block, and only ``DMA_OK`` beats are written.
+
+When every read of a pick has returned, the outcome is decided in the next
+cycle.
+
+================================= ===========================================
+result                            action
+================================= ===========================================
+all ``DMA_OK``                    ``land`` (sq, count) once every older pick
+                                  of the SQ has landed, then deliverable
+any ``DMA_ERROR``                 ``fatal_valid_o`` with the function, entries
+                                  unreserved, no ``land``
+quiesce, SQ stop or fatal hold    entries unreserved, no ``land``
+any ``DMA_RETIRED``               block waits until ``pcie_bme_i`` is set and
+                                  issues every read of the pick again
+================================= ===========================================
+
+A retired block of a function that becomes quiesced is unreserved. After a
+fatal fetch error every later pick of the function is unreserved instead of
+landed or delivered, until ``fn_quiesce_i`` of the function rises. This keeps
+a command that follows a lost entry from running.
+
+Delivery
+--------
+
+A block is delivered when it has landed and no older block of its SQ is still
+held, which a 32 by 32 dependency matrix records when the pick is accepted.
+Blocks of different SQs are served round robin, a block at a time, one entry
+per cycle into a two-entry output queue. The SQ stop, the function quiesce and
+the fatal hold are checked before every entry. When one holds, the remaining
+entries of the block are unreserved in one event. ``land``, ``unreserve`` and
+``fatal`` each carry at most one event per cycle. The block frees after its
+last entry is read or its unreserve is sent.
+
+``fn_fetch_busy_o`` is high for a function that has a pick being offered, a
+block in any state, or an entry in the output path.
+
+Decisions at the ports
+----------------------
+
+* ``hal_sq_state_t.size`` is read as the 0's based queue size (entries
+  minus one).
+* ``land`` is sent in pick order per SQ, so a retried pick holds back the
+  landing of younger picks of its SQ.
+* Entries of a stopped SQ or a quiesced function that have landed are
+  dropped at delivery. Picks that resolve while either condition holds are
+  dropped without ``land``.
+* ``rd_beat_ready_o`` is always high.

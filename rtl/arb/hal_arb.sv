@@ -1,0 +1,544 @@
+module hal_arb
+  import hal_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic          [NUM_QUEUES-1:0]                sq_ready_i,
+    input  hal_prio_e     [NUM_QUEUES-1:0]                sq_prio_i,
+    input  hal_grant_t    [    NUM_FN-1:0]                grant_i,
+    input  logic          [    NUM_FN-1:0]                fn_running_i,
+    input  logic          [    NUM_FN-1:0][          2:0] cc_ams_i,
+    input  hal_arb_feat_t [    NUM_FN-1:0]                arb_feat_i,
+    input  logic          [    NUM_FN-1:0][          7:0] fn_weight_i,
+    input  logic          [    NUM_FN-1:0][TAG_CNT_W-1:0] slot_headroom_i,
+    input  logic                                          pick_allow_i,
+    output logic                                          sq_rd_valid_o,
+    output qidx_t                                         sq_rd_sq_o,
+    input  hal_sq_state_t                                 sq_rd_state_i,
+    output logic                                          pick_valid_o,
+    input  logic                                          pick_ready_i,
+    output hal_pick_t                                     pick_o,
+    output logic                                          commit_valid_o,
+    output hal_reserve_t                                  commit_o,
+    output logic          [    NUM_FN-1:0]                fn_has_ready_o
+);
+
+  `include "hal_assert.svh"
+
+  localparam int unsigned Slots = NUM_POOL_QUEUES + 1;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned Classes = 4;
+  localparam int unsigned WeightedClasses = 3;
+  localparam int unsigned CreditW = 8;
+  localparam int unsigned ClassCreditW = 9;
+  localparam int unsigned PendingW = PICK_CNT_W + 1;
+  localparam int unsigned AvailW = QPTR_W + 1;
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned ForwardCycles = 4;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [PICK_CNT_W-1:0] count_t;
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [ClassCreditW-1:0] class_credit_t;
+  typedef logic [AvailW-1:0] avail_t;
+  typedef logic [1:0] lane_t;
+
+  localparam slot_t AdminSlot = slot_t'(NUM_POOL_QUEUES);
+  localparam count_t MaxPick = count_t'(MAX_PICK);
+
+  function automatic count_t min_count(count_t a, count_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic count_t burst_of(logic [2:0] ab);
+    return (ab >= 3'd3) ? MaxPick : count_t'(1 << ab);
+  endfunction
+
+  function automatic count_t cap_of(class_credit_t value);
+    return (value >= class_credit_t'(MAX_PICK)) ? MaxPick : count_t'(value);
+  endfunction
+
+  function automatic credit_t weight_of(logic [7:0] weight);
+    return (weight == '0) ? credit_t'(1) : weight;
+  endfunction
+
+  // weighted classes are high, medium and low, stored at class minus one
+  function automatic class_credit_t class_weight_of(logic [7:0] hpw, logic [7:0] mpw,
+                                                    logic [7:0] lpw, int unsigned index);
+    case (index)
+      0: return class_credit_t'(hpw) + class_credit_t'(1);
+      1: return class_credit_t'(mpw) + class_credit_t'(1);
+      default: return class_credit_t'(lpw) + class_credit_t'(1);
+    endcase
+  endfunction
+
+  function automatic count_t headroom_cap(logic [TAG_CNT_W-1:0] headroom,
+                                          logic [PendingW-1:0] pending);
+    logic [TAG_CNT_W-1:0] left;
+    if (headroom <= TAG_CNT_W'(pending)) begin
+      return '0;
+    end
+    left = headroom - TAG_CNT_W'(pending);
+    return (left >= TAG_CNT_W'(MAX_PICK)) ? MaxPick : count_t'(left);
+  endfunction
+
+  // ready vectors
+  logic [NUM_POOL_QUEUES-1:0] pool_ready;
+  logic [NUM_FN-1:0] admin_ready;
+  logic [Classes-1:0][NUM_POOL_QUEUES-1:0] prio_match;
+  logic [NUM_FN-1:0][Classes-1:0] class_ready;
+  logic [NUM_FN-1:0] fn_ready;
+
+  assign pool_ready  = sq_ready_i[NUM_POOL_QUEUES-1:0];
+  assign admin_ready = sq_ready_i[ADMIN_QIDX_BASE+:NUM_FN];
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
+        prio_match[c][i] = sq_prio_i[i] == hal_prio_e'(c);
+      end
+    end
+  end
+
+  // pipeline registers
+  logic select_valid_q;
+  logic onehot_valid_q;
+  logic read_valid_q;
+  logic pick_valid_q;
+  logic pick_fresh_q;
+  hal_pick_t pick_q;
+
+  fn_t sel_fn_q;
+  logic sel_wrr_q;
+  logic sel_admin_q;
+  logic sel_limited_q;
+  hal_prio_e sel_class_q;
+  lane_t sel_lane_q;
+  logic sel_fn_reload_q;
+  credit_t sel_fn_credit_q;
+  logic sel_class_reload_q;
+  class_credit_t sel_class_credit_q;
+  logic [POOL_IDX_W-1:0] sel_base_q;
+  logic [POOL_CNT_W-1:0] sel_count_q;
+  slot_t sel_ptr_q;
+  count_t sel_burst_left_q;
+  count_t sel_burst_full_q;
+
+  logic [Slots-1:0] onehot_q;
+  slot_t read_slot_q;
+  qidx_t read_sq_q;
+  count_t read_burst_q;
+
+  // arbitration state
+  credit_t [NUM_FN-1:0] fn_credit_q;
+  fn_t fn_turn_q;
+  class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] class_credit_q;
+  slot_t [NUM_FN-1:0][Classes-1:0] lane_ptr_q;
+  count_t [NUM_FN-1:0][Classes-1:0] lane_burst_q;
+  count_t [NUM_FN-1:0] headroom_cap_q;
+
+  // reservations that slot_headroom_i may not show yet
+  logic [$clog2(SettleCycles+1)-1:0] settle_q;
+  count_t settle_count_q;
+  logic [PendingW-1:0] pending;
+
+  assign pending = (pick_valid_q ? PendingW'(pick_q.count) : '0) +
+                   ((settle_q != '0) ? PendingW'(settle_count_q) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      headroom_cap_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        headroom_cap_q[f] <= headroom_cap(slot_headroom_i[f], pending);
+      end
+    end
+  end
+
+  // stage 1: function and class
+  logic [NUM_FN-1:0] fn_eligible;
+  logic [NUM_FN-1:0] fn_credited;
+  logic [NUM_FN-1:0] fn_candidates;
+  logic fn_reload;
+  logic fn_keep;
+  logic fn_any;
+  fn_t fn_next;
+  fn_t fn_select;
+  logic [NUM_FN-1:0] unused_fn_grant;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      fn_ready[f] = (|class_ready[f]) | admin_ready[f];
+      fn_eligible[f] = fn_running_i[f] && fn_ready[f] && headroom_cap_q[f] != '0;
+      fn_credited[f] = fn_credit_q[f] != '0;
+    end
+  end
+
+  assign fn_reload = (fn_eligible & fn_credited) == '0;
+  assign fn_candidates = fn_reload ? fn_eligible : (fn_eligible & fn_credited);
+
+  hal_arb_rotate #(
+      .N(NUM_FN)
+  ) u_fn_rotate (
+      .request_i    (fn_candidates),
+      .start_i      (fn_turn_q + fn_t'(1)),
+      .grant_o      (unused_fn_grant),
+      .grant_index_o(fn_next),
+      .grant_valid_o(fn_any)
+  );
+
+  assign fn_keep   = fn_candidates[fn_turn_q] && !fn_reload;
+  assign fn_select = fn_keep ? fn_turn_q : fn_next;
+
+  logic [NUM_FN-1:0] fn_wrr;
+  logic [NUM_FN-1:0] fn_admin;
+  logic [NUM_FN-1:0] fn_limited;
+  logic [NUM_FN-1:0] fn_class_reload;
+  logic [NUM_FN-1:0] unused_low_candidate;
+  hal_prio_e [NUM_FN-1:0] fn_class;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      logic [WeightedClasses-1:0] ready;
+      logic [WeightedClasses-1:0] credited;
+      logic [WeightedClasses-1:0] candidates;
+      logic urgent;
+      ready = class_ready[f][PRIO_LOW:PRIO_HIGH];
+      for (int unsigned k = 0; k < WeightedClasses; k++) begin
+        credited[k] = class_credit_q[f][k] != '0;
+      end
+      candidates = ((ready & credited) == '0) ? ready : (ready & credited);
+      unused_low_candidate[f] = candidates[2];
+      urgent = class_ready[f][PRIO_URGENT];
+      fn_wrr[f] = cc_ams_i[f] == AMS_WRR_URGENT;
+      fn_admin[f] = fn_wrr[f] && admin_ready[f];
+      fn_limited[f] = fn_wrr[f] && !admin_ready[f] && !urgent;
+      fn_class_reload[f] = fn_limited[f] && (ready & credited) == '0;
+      if (!fn_limited[f]) begin
+        fn_class[f] = PRIO_URGENT;
+      end else if (candidates[0]) begin
+        fn_class[f] = PRIO_HIGH;
+      end else if (candidates[1]) begin
+        fn_class[f] = PRIO_MEDIUM;
+      end else begin
+        fn_class[f] = PRIO_LOW;
+      end
+    end
+  end
+
+  logic pipe_busy;
+  logic start;
+  lane_t start_lane;
+  int unsigned start_weighted;
+
+  assign pipe_busy = select_valid_q || onehot_valid_q || read_valid_q;
+  assign start = pick_allow_i && !pipe_busy && (!pick_valid_q || pick_fresh_q) && fn_any;
+  assign start_lane = fn_wrr[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
+  class_credit_t start_class_credit;
+
+  // three weighted classes, so the index is decoded rather than used as an address
+  always_comb begin
+    case (start_weighted)
+      0: start_class_credit = class_credit_q[fn_select][0];
+      1: start_class_credit = class_credit_q[fn_select][1];
+      default: start_class_credit = class_credit_q[fn_select][2];
+    endcase
+  end
+
+  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 0 : int'(fn_class[fn_select]) - 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      sel_fn_q <= fn_select;
+      sel_wrr_q <= fn_wrr[fn_select];
+      sel_admin_q <= fn_admin[fn_select];
+      sel_limited_q <= fn_limited[fn_select];
+      sel_class_q <= fn_class[fn_select];
+      sel_lane_q <= start_lane;
+      sel_fn_reload_q <= fn_reload;
+      sel_fn_credit_q <= fn_reload ? weight_of(fn_weight_i[fn_select]) : fn_credit_q[fn_select];
+      sel_class_reload_q <= fn_class_reload[fn_select];
+      sel_class_credit_q <= fn_class_reload[fn_select] ? class_weight_of(
+          arb_feat_i[fn_select].hpw,
+          arb_feat_i[fn_select].mpw,
+          arb_feat_i[fn_select].lpw,
+          start_weighted
+      ) : start_class_credit;
+      sel_base_q <= grant_i[fn_select].sq_base;
+      sel_count_q <= grant_i[fn_select].sq_count;
+      sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
+      sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
+      sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
+    end
+  end
+
+  // stage 2: queue within the function
+  logic [NUM_POOL_QUEUES-1:0] pool_range;
+  logic [NUM_POOL_QUEUES-1:0] pool_candidates;
+  logic [Slots-1:0] candidates;
+  logic [Slots-1:0] sq_grant;
+  slot_t sq_start;
+  logic sq_any;
+  slot_t unused_sq_index;
+  logic [Classes-1:0] select_class_ready;
+
+  always_comb begin
+    logic [POOL_CNT_W:0] limit;
+    limit = (POOL_CNT_W + 1)'(sel_base_q) + (POOL_CNT_W + 1)'(sel_count_q);
+    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
+      pool_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(sel_base_q) &&
+                      (POOL_CNT_W + 1)'(i) < limit;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < Classes; c++) begin
+      select_class_ready[c] = |(pool_ready & pool_range & prio_match[c]);
+    end
+  end
+
+  assign pool_candidates = pool_ready & pool_range &
+      (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
+  assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
+  assign sq_start = (sel_burst_left_q != '0) ? sel_ptr_q : sel_ptr_q + slot_t'(1);
+
+  hal_arb_rotate #(
+      .N(Slots)
+  ) u_sq_rotate (
+      .request_i    (candidates),
+      .start_i      (sq_start),
+      .grant_o      (sq_grant),
+      .grant_index_o(unused_sq_index),
+      .grant_valid_o(sq_any)
+  );
+
+  hal_arb_summary u_summary (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pool_ready_i  (pool_ready),
+      .prio_match_i  (prio_match),
+      .grant_i       (grant_i),
+      .update_valid_i(select_valid_q),
+      .update_fn_i   (sel_fn_q),
+      .update_ready_i(select_class_ready),
+      .class_ready_o (class_ready)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      onehot_valid_q <= 1'b0;
+    end else begin
+      onehot_valid_q <= select_valid_q && sq_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_valid_q) begin
+      onehot_q <= sq_grant;
+    end
+  end
+
+  // stage 3: queue state read
+  slot_t read_slot;
+  logic  read_continues;
+
+  always_comb begin
+    read_slot = '0;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      read_slot |= onehot_q[i] ? slot_t'(i) : '0;
+    end
+  end
+
+  assign sq_rd_valid_o = onehot_valid_q;
+  assign sq_rd_sq_o = (read_slot == AdminSlot) ?
+      qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(sel_fn_q) : qidx_t'(read_slot);
+  assign read_continues = !sel_admin_q && read_slot == sel_ptr_q && sel_burst_left_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= onehot_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (onehot_valid_q) begin
+      read_slot_q <= read_slot;
+      read_sq_q <= sq_rd_sq_o;
+      read_burst_q <= read_continues ? sel_burst_left_q : sel_burst_full_q;
+    end
+  end
+
+  // stage 4: count and commit state
+  logic forward_valid;
+  logic [$clog2(ForwardCycles+1)-1:0] forward_hold_q;
+  qidx_t forward_sq_q;
+  qptr_t forward_fptr_q;
+  qptr_t fptr;
+  avail_t entries;
+  avail_t distance;
+  avail_t avail;
+  count_t avail_cap;
+  count_t class_cap;
+  count_t count;
+  logic pick_space;
+  logic form;
+  logic drained;
+  logic burst_done;
+
+  assign forward_valid = pick_valid_q || forward_hold_q != '0;
+  assign fptr = (forward_valid && forward_sq_q == read_sq_q) ? forward_fptr_q : sq_rd_state_i.fptr;
+  assign entries = avail_t'(sq_rd_state_i.size) + avail_t'(1);
+  assign distance = avail_t'(sq_rd_state_i.tail) - avail_t'(fptr);
+  assign avail = distance[AvailW-1] ? distance + entries : distance;
+  assign avail_cap = (avail >= avail_t'(MAX_PICK)) ? MaxPick : count_t'(avail);
+  assign class_cap = sel_limited_q ? cap_of(sel_class_credit_q) : MaxPick;
+  assign count = min_count(
+      min_count(
+          avail_cap, read_burst_q
+      ),
+      min_count(
+          min_count(cap_of(class_credit_t'(sel_fn_credit_q)), class_cap), headroom_cap_q[sel_fn_q])
+  );
+  assign pick_space = !pick_valid_q || pick_ready_i;
+  assign form = read_valid_q && count != '0 && sq_rd_state_i.valid &&
+                fn_running_i[sel_fn_q] && pick_space;
+  assign drained = avail_t'(count) == avail;
+  assign burst_done = count == read_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fn_credit_q <= '0;
+      fn_turn_q <= fn_t'(NUM_FN - 1);
+      class_credit_q <= '0;
+      lane_ptr_q <= {(NUM_FN * Classes) {AdminSlot}};
+      lane_burst_q <= '0;
+    end else if (form) begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        if (fn_t'(f) == sel_fn_q) begin
+          fn_credit_q[f] <= sel_fn_credit_q - credit_t'(count);
+        end else if (sel_fn_reload_q) begin
+          fn_credit_q[f] <= weight_of(fn_weight_i[f]);
+        end
+      end
+      fn_turn_q <= sel_fn_q;
+      if (sel_limited_q) begin
+        for (int unsigned k = 0; k < WeightedClasses; k++) begin
+          if (hal_prio_e'(k + 1) == sel_class_q) begin
+            class_credit_q[sel_fn_q][k] <= sel_class_credit_q - class_credit_t'(count);
+          end else if (sel_class_reload_q) begin
+            class_credit_q[sel_fn_q][k] <= class_weight_of(
+                arb_feat_i[sel_fn_q].hpw, arb_feat_i[sel_fn_q].mpw, arb_feat_i[sel_fn_q].lpw, k);
+          end
+        end
+      end
+      if (!sel_admin_q) begin
+        lane_ptr_q[sel_fn_q][sel_lane_q]   <= read_slot_q;
+        lane_burst_q[sel_fn_q][sel_lane_q] <= (drained || burst_done) ? '0 : read_burst_q - count;
+      end
+    end
+  end
+
+  // stage 5: pick output
+  count_t pick_avail_q;
+  count_t pick_headroom_q;
+  logic [QPTR_W:0] next_fptr_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_fresh_q <= 1'b0;
+    end else begin
+      pick_fresh_q <= form;
+      if (form) begin
+        pick_valid_q <= 1'b1;
+      end else if (pick_ready_i) begin
+        pick_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (form) begin
+      pick_q.sq <= read_sq_q;
+      pick_q.fn <= sel_fn_q;
+      pick_q.host_qid <= sq_rd_state_i.host_qid;
+      pick_q.cqidx <= sq_rd_state_i.cqidx;
+      pick_q.base <= sq_rd_state_i.base;
+      pick_q.size <= sq_rd_state_i.size;
+      pick_q.start <= fptr;
+      pick_q.count <= count;
+      pick_avail_q <= avail_cap;
+      pick_headroom_q <= headroom_cap_q[sel_fn_q];
+    end
+  end
+
+  assign pick_valid_o = pick_valid_q;
+  assign pick_o = pick_q;
+  assign commit_valid_o = pick_valid_q && pick_ready_i;
+  assign commit_o = '{sq: pick_q.sq, fn: pick_q.fn, count: pick_q.count};
+
+  // fetch pointer forward for picks that qstate may not show yet
+  assign next_fptr_sum = (QPTR_W + 1)'(pick_q.start) + (QPTR_W + 1)'(pick_q.count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_hold_q <= '0;
+      settle_q <= '0;
+      settle_count_q <= '0;
+    end else begin
+      if (commit_valid_o) begin
+        forward_hold_q <= ($clog2(ForwardCycles + 1))'(ForwardCycles);
+        settle_q <= ($clog2(SettleCycles + 1))'(SettleCycles);
+        settle_count_q <= pick_q.count;
+      end else begin
+        if (forward_hold_q != '0) begin
+          forward_hold_q <= forward_hold_q - 1'b1;
+        end
+        if (settle_q != '0) begin
+          settle_q <= settle_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_fresh_q) begin
+      forward_sq_q <= pick_q.sq;
+      forward_fptr_q <= (next_fptr_sum > (QPTR_W + 1)'(pick_q.size)) ?
+          qptr_t'(next_fptr_sum - (QPTR_W + 1)'(pick_q.size) - 1'b1) : qptr_t'(next_fptr_sum);
+    end
+  end
+
+  assign fn_has_ready_o = fn_ready;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], sq_rd_state_i.head,
+                           sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_grant,
+                           unused_sq_index};
+
+  `HAL_ASSERT_KNOWN(pick_valid_known_a, pick_valid_o)
+  `HAL_ASSERT_KNOWN(sq_rd_valid_known_a, sq_rd_valid_o)
+  `HAL_ASSERT(pick_stable_a, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
+  `HAL_ASSERT(commit_count_range_a,
+              commit_valid_o |-> commit_o.count >= count_t'(1) && commit_o.count <= MaxPick)
+  `HAL_ASSERT(commit_within_avail_a, commit_valid_o |-> commit_o.count <= pick_avail_q)
+  `HAL_ASSERT(commit_within_headroom_a, commit_valid_o |-> commit_o.count <= pick_headroom_q)
+  `HAL_ASSERT(select_running_a, start |-> fn_running_i[fn_select])
+  `HAL_ASSERT(read_function_a, read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.fn == sel_fn_q)
+  `HAL_ASSERT(fn_credit_covers_a, form |-> credit_t'(count) <= sel_fn_credit_q)
+  `HAL_ASSERT(class_credit_covers_a,
+              form && sel_limited_q |-> class_credit_t'(count) <= sel_class_credit_q)
+  `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
+  `HAL_ASSERT(onehot_grant_a, onehot_valid_q |-> $onehot(onehot_q))
+
+endmodule
