@@ -1,0 +1,173 @@
+Command decoder and tag manager
+===============================
+
+``hal_decode`` checks each fetched entry, writes its command context and
+routes its tag to exactly one of four places. ``hal_tag_ctx`` owns the
+1,024 tags: the free list, the slot quotas, the context copies read by the
+other units and the completion join. Both are built at full size from the
+``hal_pkg`` constants.
+
+Decoder pipeline
+----------------
+
+The decoder accepts an entry and pops a tag in the same cycle, and only when
+both are offered. Its first stage holds one entry, so it accepts at most one
+entry every 2 cycles, which is the specified rate. A stalled route holds the
+pipeline behind it.
+
+===== ===================================================================
+stage work
+===== ===================================================================
+1     FUSE, queue type, PSDT and opcode decode, namespace lookup, transfer
+      length, page offset of PRP1, carry-save reduction of
+      SLBA + NLB - NSZE and the low 33 bits of its sum
+2     high half of the range sum, MDTS and SGL length compares, PRP form,
+      first failing check, context and route
+3     context write in its first cycle, route from the second cycle on
+      until accepted
+===== ===================================================================
+
+The context write is therefore always at least one cycle ahead of the tag on
+any route. No port is ready in the first cycle after reset.
+
+Checks
+------
+
+The first failing check gives the status. Every status is generic and has
+DNR set. A failed command routes to ``cpl_o`` with DW0 zero.
+
+===== ======================================================= ==========================
+order condition                                               status
+===== ======================================================= ==========================
+1     FUSE is not 00b                                         Invalid Field (02h)
+2     admin SQ (index 256 or above) and PSDT is not 00b       Invalid Field (02h)
+3     I/O opcode other than 00h, 01h, 02h, 08h or 09h         Invalid Opcode (01h)
+4     NSID 0, above 16, not valid or not attached, except     Invalid Namespace or
+      Flush with NSID FFFFFFFFh                               Format (0Bh)
+5     Read, Write or Write Zeroes with SLBA + NLB >= NSZE     LBA Out of Range (80h)
+      in 66-bit arithmetic, so a wrapped sum also fails
+6     transfer length above 131,072 bytes                     Invalid Field (02h)
+7     PSDT is 11b, on every I/O command                       Invalid Field (02h)
+8     SGL1 data block shorter than the transfer               Data SGL Length Invalid
+                                                              (0Fh)
+8     SGL1 of any type other than data block, segment or      SGL Descriptor Type
+      last segment with subtype 0                             Invalid (11h)
+9     PRP1 bits 1:0 set, PRP2 not page aligned for the two-   PRP Offset Invalid (13h)
+      page form, or PRP2 bits 2:0 set for the list form
+===== ======================================================= ==========================
+
+Admin commands that pass checks 1 and 2 go to ``admin_o`` with their whole
+entry, whatever the opcode. The transfer length is (NLB + 1) << LBADS for
+Read and Write and (NR + 1) x 16 for Dataset Management. Flush and Write
+Zeroes move no data, so checks 8 and 9 do not apply to them. The page size
+is 4096 << CC.MPS of the entry's function.
+
+Forms and routes
+----------------
+
+================ ================================================ ==========
+form             condition                                        route
+================ ================================================ ==========
+FORM_NONE        Flush or Write Zeroes                            dispatch
+FORM_PRP1        length <= page - (PRP1 mod page)                 dispatch
+FORM_PRP2_PAGE   the rest fits in one page at PRP2                dispatch
+FORM_PRP_LIST    the rest needs a list at PRP2                    walk
+FORM_SGL_BLOCK   SGL1 is a data block at least as long as the     dispatch
+                 transfer
+FORM_SGL_WALK    SGL1 is a segment or last segment                walk
+================ ================================================ ==========
+
+The context holds the completion part (function, SQ, host SQ ID, CQ index,
+CID, admin, aer), the back-end part (opcode, NSID, CDW10 to CDW13, direction,
+length) and the data part (direction, form, MPS, length, DPTR1, DPTR2).
+Write and Dataset Management are host to device and Read is device to host.
+A failed command and an admin command carry direction none and length zero.
+An admin command carries FORM_PRP1 with both data pointers and MPS so that
+firmware data moves can use them. The aer bit is set for an Asynchronous
+Event Request on an admin SQ, whether or not it passed its checks.
+
+Free list and quotas
+--------------------
+
+After reset a counter loads tags 0 to 1,023 into the free list, which is a
+FIFO in a RAM wrapper. ``tags_ready_o`` rises once the last tag is in, and
+``tag_valid_o`` stays low until then. A freed tag goes to the back of the
+list.
+
+Each function's held count is its reserved plus allocated slots. A commit
+adds its count, an unreserve subtracts its count, a pop leaves the count
+unchanged, and a free subtracts one from the function recorded for the tag
+at its context write. The headroom is
+
+  headroom[f] = max(0, min(max[f] - held[f], 1024 - sum(held) - sum over
+  g != f of max(0, min[g] - held[g])))
+
+It is computed in two registered stages and shows a commit, an unreserve or
+a quota change 2 cycles later, and a free 3 cycles later, because the free
+first reads the tag's record. A late free only makes the headroom smaller.
+The headroom is zero until the free list is loaded. The first stage forms
+claim = max(held, min), the deficit and max - held from the next held counts,
+and the second stage adds the 16 claims, so the comparison with the room is
+prepared in the first stage. ``sq_busy_o[q]`` is set while SQ q has reserved
+or allocated slots.
+
+Context copies
+--------------
+
+One context write updates five RAM copies, one per read port, each holding
+only its reader's fields: ``hal_ctx_cpl_t`` for the completion engine,
+``hal_ctx_be_t`` for the back-end port and ``hal_ctx_data_t`` for the walker,
+the host-to-device mover and the device-to-host chunker. A read returns its
+data exactly one cycle later. A read in the cycle of the write to the same
+tag returns the old data.
+
+Completion join
+---------------
+
+A tag completed by the back end is ready when all of these hold: its
+``be_cpl`` has arrived, its count of data in the pipeline (``data_inc``
+minus ``data_dec``) is zero, its count of outstanding writes (``wr_issue``
+minus ``wr_done``) is zero, and, for a host-to-device command with a nonzero
+length, ``h2d_done`` has arrived. Every event port can fire in every cycle,
+for the same tag or for different tags. The per-tag state is held in flops
+because up to eight ports update it in one cycle, and readiness is taken
+from the registered state only.
+
+A round-robin picker over the 1,024 ready bits takes one tag per cycle,
+clears its state and reads its back-end status and DW0 from a RAM. The
+status becomes Data Transfer Error (DNR clear) when ``be_data_err`` or
+``dma_data_err`` was seen for the tag, including in the cycle it was picked,
+and the back end's DW0 is passed unchanged.
+
+Completions from the decoder, from hal_admin, from the walker and from the
+join are merged round robin into a 2-entry output FIFO, which sustains one
+completion per cycle.
+
+Memories
+--------
+
+==================== ============= ======================================
+memory               size          ports
+==================== ============= ======================================
+free list            1,024 x 10 b  free or load write, pop read
+tag record           1,024 x 13 b  context write, free read
+completion context   1,024 x 49 b  context write, completion engine read
+back-end context     1,024 x 192 b context write, back-end port read
+data context (3)     1,024 x 159 b context write, one reader each
+back-end result      1,024 x 47 b  ``be_cpl`` write, join read
+==================== ============= ======================================
+
+All of them use ``hal_ram_1r1w``. The join state (two 8-bit counters and four
+flags per tag, about 20 Kbit) and the ready, held and completed bit vectors
+are flops.
+
+Assertions
+----------
+
+The decoder checks payload stability on its four routes, one route per
+entry, the context write one cycle before its route and one tag per entry.
+The tag manager checks double allocation and double free, events and
+completions for tags that are not held or already completed, double
+completion, counter underflow and overflow in the join and the quota
+counts, commits beyond the headroom given, the total held count, and that
+every tag is either held or in the free list.

@@ -1,0 +1,202 @@
+package decode_model_pkg;
+  import hal_pkg::*;
+
+  typedef enum int {
+    EXPECT_CPL,
+    EXPECT_DISP,
+    EXPECT_WALK,
+    EXPECT_ADMIN
+  } expect_route_e;
+
+  typedef struct {
+    expect_route_e route;
+    hal_status_t status;
+    hal_ctx_t ctx;
+  } expect_t;
+
+  typedef struct {
+    hal_ns_t ns[NUM_NS];
+    bit attach[NUM_FN][NUM_NS];
+    int unsigned mps[NUM_FN];
+  } config_t;
+
+  function automatic hal_status_t generic(logic [7:0] sc);
+    hal_status_t status;
+    status = '0;
+    status.sct = SCT_GENERIC;
+    status.sc = sc;
+    status.dnr = sc != SC_SUCCESS && sc != SC_DATA_TRANSFER_ERROR;
+    return status;
+  endfunction
+
+  // reference decode, written from the command checks in plain integer arithmetic
+  function automatic expect_t predict(hal_sqe_msg_t message, config_t cfg);
+    expect_t result;
+    hal_sqe_t sqe;
+    bit admin;
+    bit failed;
+    logic [7:0] sc;
+    logic [7:0] opcode;
+    bit read;
+    bit write;
+    bit zeroes;
+    bit dsm;
+    bit flush;
+    bit has_data;
+    longint unsigned length;
+    hal_form_e form;
+    hal_dir_e dir;
+    int unsigned nsid;
+
+    sqe = message.sqe;
+    opcode = sqe.cdw0.opc;
+    admin = message.sq >= 256;
+    read = opcode == 8'h02;
+    write = opcode == 8'h01;
+    zeroes = opcode == 8'h08;
+    dsm = opcode == 8'h09;
+    flush = opcode == 8'h00;
+    has_data = read || write || dsm;
+    nsid = sqe.nsid;
+    failed = 0;
+    sc = 8'h00;
+    length = 0;
+    form = FORM_NONE;
+    dir = DIR_NONE;
+
+    if (sqe.cdw0.fuse != 0) begin
+      failed = 1;
+      sc = 8'h02;
+    end else if (admin) begin
+      if (sqe.cdw0.psdt != 0) begin
+        failed = 1;
+        sc = 8'h02;
+      end else begin
+        form = FORM_PRP1;
+      end
+    end else if (!(read || write || zeroes || dsm || flush)) begin
+      failed = 1;
+      sc = 8'h01;
+    end else if (!(flush && nsid == 32'hFFFF_FFFF) &&
+                 (nsid == 0 || nsid > NUM_NS || !cfg.ns[nsid-1].valid ||
+                  !cfg.attach[message.fn][nsid-1])) begin
+      failed = 1;
+      sc = 8'h0B;
+    end else begin
+      logic [127:0] last_plus_one;
+      logic [63:0] slba;
+      int unsigned nlb;
+      slba = {sqe.cdw11, sqe.cdw10};
+      nlb = 32'(sqe.cdw12[15:0]);
+      last_plus_one = 128'(slba) + 128'(nlb) + 128'd1;
+      if (read || write) begin
+        length = 64'(nlb + 1) << cfg.ns[nsid-1].lbads;
+      end else if (dsm) begin
+        length = (longint'(sqe.cdw10[7:0]) + 1) * 16;
+      end
+      if ((read || write || zeroes) && last_plus_one > 128'(cfg.ns[nsid-1].nsze)) begin
+        failed = 1;
+        sc = 8'h80;
+      end else if (length > 131072) begin
+        failed = 1;
+        sc = 8'h02;
+      end else if (sqe.cdw0.psdt == 2'b11) begin
+        failed = 1;
+        sc = 8'h02;
+      end else if (has_data && sqe.cdw0.psdt != 0) begin
+        logic [7:0] identifier;
+        longint unsigned sgl_length;
+        identifier = sqe.dptr2[63:56];
+        sgl_length = 64'(sqe.dptr2[31:0]);
+        if (identifier == 8'h00) begin
+          if (sgl_length >= length) begin
+            form = FORM_SGL_BLOCK;
+          end else begin
+            failed = 1;
+            sc = 8'h0F;
+          end
+        end else if (identifier == 8'h20 || identifier == 8'h30) begin
+          form = FORM_SGL_WALK;
+        end else begin
+          failed = 1;
+          sc = 8'h11;
+        end
+      end else if (has_data) begin
+        longint unsigned page;
+        longint unsigned first;
+        longint unsigned rest;
+        page  = 64'd4096 << cfg.mps[message.fn];
+        first = page - (sqe.dptr1 % page);
+        if (first > length) begin
+          first = length;
+        end
+        rest = length - first;
+        if (sqe.dptr1 % 4 != 0) begin
+          failed = 1;
+          sc = 8'h13;
+        end else if (rest == 0) begin
+          form = FORM_PRP1;
+        end else if (rest <= page) begin
+          if (sqe.dptr2 % page != 0) begin
+            failed = 1;
+            sc = 8'h13;
+          end else begin
+            form = FORM_PRP2_PAGE;
+          end
+        end else if (sqe.dptr2 % 8 != 0) begin
+          failed = 1;
+          sc = 8'h13;
+        end else begin
+          form = FORM_PRP_LIST;
+        end
+      end
+      if (read) begin
+        dir = DIR_D2H;
+      end else if (write || dsm) begin
+        dir = DIR_H2D;
+      end
+    end
+
+    if (failed) begin
+      form = FORM_NONE;
+      dir = DIR_NONE;
+      length = 0;
+      result.route = EXPECT_CPL;
+    end else if (admin) begin
+      dir = DIR_NONE;
+      length = 0;
+      result.route = EXPECT_ADMIN;
+    end else if (form == FORM_PRP_LIST || form == FORM_SGL_WALK) begin
+      result.route = EXPECT_WALK;
+    end else begin
+      result.route = EXPECT_DISP;
+    end
+    result.status = failed ? generic(sc) : '0;
+
+    result.ctx.cpl.fn = message.fn;
+    result.ctx.cpl.sq = message.sq;
+    result.ctx.cpl.host_qid = message.host_qid;
+    result.ctx.cpl.cqidx = message.cqidx;
+    result.ctx.cpl.cid = sqe.cdw0.cid;
+    result.ctx.cpl.admin = admin;
+    result.ctx.cpl.aer = admin && opcode == 8'h0C;
+    result.ctx.be.fn = message.fn;
+    result.ctx.be.opcode = opcode;
+    result.ctx.be.nsid = sqe.nsid;
+    result.ctx.be.cdw10 = sqe.cdw10;
+    result.ctx.be.cdw11 = sqe.cdw11;
+    result.ctx.be.cdw12 = sqe.cdw12;
+    result.ctx.be.cdw13 = sqe.cdw13;
+    result.ctx.be.dir = dir;
+    result.ctx.be.length = XFER_LEN_W'(length);
+    result.ctx.data.fn = message.fn;
+    result.ctx.data.dir = dir;
+    result.ctx.data.form = form;
+    result.ctx.data.mps = 4'(cfg.mps[message.fn]);
+    result.ctx.data.length = XFER_LEN_W'(length);
+    result.ctx.data.dptr1 = sqe.dptr1;
+    result.ctx.data.dptr2 = sqe.dptr2;
+    return result;
+  endfunction
+
+endpackage

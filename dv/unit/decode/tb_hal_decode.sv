@@ -1,0 +1,573 @@
+module tb_hal_decode;
+  import hal_pkg::*;
+  import decode_model_pkg::*;
+
+  localparam longint WatchdogCycles = 200000;
+
+  logic clk;
+  logic rst_n;
+
+  logic sqe_valid;
+  logic sqe_ready;
+  hal_sqe_msg_t sqe;
+  hal_ns_t [NUM_NS-1:0] ns;
+  logic [NUM_FN-1:0][NUM_NS-1:0] ns_attach;
+  logic [NUM_FN-1:0][3:0] cc_mps;
+  logic tag_valid;
+  logic tag_ready;
+  tag_t tag;
+  logic ctx_wr_valid;
+  tag_t ctx_wr_tag;
+  hal_ctx_t ctx_wr;
+  logic cpl_valid;
+  logic cpl_ready;
+  hal_cpl_req_t cpl;
+  logic disp_valid;
+  logic disp_ready;
+  hal_tag_msg_t disp;
+  logic walk_valid;
+  logic walk_ready;
+  hal_tag_msg_t walk;
+  logic admin_valid;
+  logic admin_ready;
+  hal_admin_cmd_t admin;
+
+  hal_decode u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .sqe_valid_i   (sqe_valid),
+      .sqe_ready_o   (sqe_ready),
+      .sqe_i         (sqe),
+      .ns_i          (ns),
+      .ns_attach_i   (ns_attach),
+      .cc_mps_i      (cc_mps),
+      .tag_valid_i   (tag_valid),
+      .tag_ready_o   (tag_ready),
+      .tag_i         (tag),
+      .ctx_wr_valid_o(ctx_wr_valid),
+      .ctx_wr_tag_o  (ctx_wr_tag),
+      .ctx_wr_o      (ctx_wr),
+      .cpl_valid_o   (cpl_valid),
+      .cpl_ready_i   (cpl_ready),
+      .cpl_o         (cpl),
+      .disp_valid_o  (disp_valid),
+      .disp_ready_i  (disp_ready),
+      .disp_o        (disp),
+      .walk_valid_o  (walk_valid),
+      .walk_ready_i  (walk_ready),
+      .walk_o        (walk),
+      .admin_valid_o (admin_valid),
+      .admin_ready_i (admin_ready),
+      .admin_o       (admin)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  config_t cfg;
+  hal_sqe_msg_t stimulus[$];
+  hal_sqe_msg_t accepted[$];
+  tag_t accepted_tags[$];
+  hal_ctx_t written[NUM_TAGS];
+  longint written_cycle[NUM_TAGS];
+  longint cycle;
+  int errors;
+  int checked;
+  int seed;
+  int sqe_percent;
+  int tag_percent;
+  int ready_percent;
+  int route_count[4];
+  int status_count[256];
+  int form_count[8];
+  longint first_accept_cycle;
+  longint last_accept_cycle;
+  int accepts;
+  int max_accept_gap;
+  string test;
+  tag_t next_tag;
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  // configuration: namespaces of several sizes and block sizes
+  task automatic setup_config();
+    for (int n = 0; n < NUM_NS; n++) begin
+      cfg.ns[n].valid = n != 5 && n != 15;
+      cfg.ns[n].lbads = (n % 3 == 0) ? 4'd12 : 4'd9;
+      cfg.ns[n].nsze  = 64'd1000 + 64'(n) * 64'd4096;
+    end
+    cfg.ns[9].nsze  = 64'hFFFF_FFFF_FFFF_FFFF;
+    cfg.ns[2].nsze  = 64'h0000_0001_0000_0000;
+    cfg.ns[4].lbads = 4'd15;
+    cfg.ns[4].nsze  = 64'hFFFF_FFFF_FFFF_FFF0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      cfg.mps[f] = (f % 4 == 1) ? 2 : (f % 4 == 3) ? 4 : 0;
+      for (int n = 0; n < NUM_NS; n++) begin
+        cfg.attach[f][n] = (n != 7 || f == 0) && !(f == 2 && n == 3);
+      end
+    end
+    for (int n = 0; n < NUM_NS; n++) begin
+      ns[n] = cfg.ns[n];
+      for (int f = 0; f < NUM_FN; f++) begin
+        ns_attach[f][n] = cfg.attach[f][n];
+      end
+    end
+    for (int f = 0; f < NUM_FN; f++) begin
+      cc_mps[f] = 4'(cfg.mps[f]);
+    end
+  endtask
+
+  function automatic hal_sqe_msg_t make_entry(
+      int fn, bit admin_queue, logic [7:0] opcode, logic [31:0] nsid, logic [63:0] slba,
+      logic [15:0] nlb, logic [1:0] psdt, logic [63:0] dptr1, logic [63:0] dptr2);
+    hal_sqe_msg_t message;
+    message = '0;
+    message.fn = fn_t'(fn);
+    message.sq = admin_queue ? qidx_t'(ADMIN_QIDX_BASE + fn) : qidx_t'($urandom % 256);
+    message.host_qid = admin_queue ? '0 : HOST_QID_W'(1 + $urandom % 64);
+    message.cqidx = admin_queue ? qidx_t'(ADMIN_QIDX_BASE + fn) : qidx_t'($urandom % 256);
+    message.sqe.cdw0.opc = opcode;
+    message.sqe.cdw0.psdt = psdt;
+    message.sqe.cdw0.cid = 16'($urandom);
+    message.sqe.nsid = nsid;
+    message.sqe.cdw10 = slba[31:0];
+    message.sqe.cdw11 = slba[63:32];
+    message.sqe.cdw12 = {16'h0000, nlb};
+    message.sqe.cdw13 = $urandom;
+    message.sqe.cdw14 = $urandom;
+    message.sqe.cdw15 = $urandom;
+    message.sqe.dptr1 = dptr1;
+    message.sqe.dptr2 = dptr2;
+    message.sqe.mptr = {$urandom, $urandom};
+    return message;
+  endfunction
+
+  function automatic logic [63:0] sgl(logic [7:0] identifier, logic [31:0] length);
+    return {identifier, 24'h000000, length};
+  endfunction
+
+  task automatic add(hal_sqe_msg_t message);
+    stimulus.push_back(message);
+  endtask
+
+  // every check at its boundaries
+  task automatic directed_cases();
+    hal_sqe_msg_t m;
+    // fuse and admin queue
+    m = make_entry(0, 0, OPC_IO_READ, 1, 0, 0, 0, 64'h1000, 0);
+    m.sqe.cdw0.fuse = 2'b01;
+    add(m);
+    m = make_entry(0, 1, OPC_ADM_IDENTIFY, 0, 0, 0, 0, 64'h2000, 0);
+    m.sqe.cdw0.fuse = 2'b10;
+    add(m);
+    add(make_entry(1, 1, OPC_ADM_IDENTIFY, 0, 0, 0, 2'b01, 64'h2000, 0));
+    add(make_entry(1, 1, OPC_ADM_IDENTIFY, 0, 0, 0, 0, 64'h2004, 64'h3000));
+    add(make_entry(3, 1, OPC_ADM_ASYNC_EVENT, 0, 0, 0, 0, 0, 0));
+    add(make_entry(15, 1, 8'hC1, 32'hFFFF_FFFF, 0, 0, 0, 64'h5000, 0));
+    add(make_entry(2, 1, OPC_IO_READ, 1, 0, 0, 2'b11, 0, 0));
+    // opcode
+    add(make_entry(0, 0, 8'h03, 1, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, 8'h04, 1, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, 8'h0C, 1, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, 8'h80, 0, 0, 0, 0, 64'h1000, 0));
+    // namespace
+    add(make_entry(0, 0, OPC_IO_READ, 0, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 17, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 16, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 6, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(2, 0, OPC_IO_WRITE, 4, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(3, 0, OPC_IO_WRITE, 8, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE, 8, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 32'hFFFF_FFFF, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_DSM, 32'hFFFF_FFFF, 0, 0, 0, 64'h1000, 0));
+    add(make_entry(4, 0, OPC_IO_FLUSH, 32'hFFFF_FFFF, 0, 0, 0, 0, 0));
+    add(make_entry(4, 0, OPC_IO_FLUSH, 3, 0, 0, 0, 0, 0));
+    add(make_entry(4, 0, OPC_IO_FLUSH, 0, 0, 0, 0, 0, 0));
+    add(make_entry(4, 0, OPC_IO_FLUSH, 6, 0, 0, 0, 0, 0));
+    add(make_entry(4, 0, OPC_IO_FLUSH, 2, 0, 0, 2'b11, 0, 0));
+    // lba range at nsze - 1 and nsze (namespace 2 has 5096 blocks)
+    add(make_entry(0, 0, OPC_IO_READ, 2, 5095, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 5096, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 5090, 5, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 5090, 6, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE_ZEROES, 10, 0, 16'hFFFF, 0, 0, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE_ZEROES, 2, 5000, 16'hFFFF, 0, 0, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE_ZEROES, 2, 5000, 16'd95, 0, 0, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE_ZEROES, 2, 5000, 16'd96, 0, 0, 0));
+    // namespace 10 spans every 64-bit lba but one, so the sum can wrap
+    add(make_entry(0, 0, OPC_IO_WRITE, 10, 64'hFFFF_FFFF_FFFF_FFFF, 1, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_WRITE, 10, 64'hFFFF_FFFF_FFFF_FFFF, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 10, 64'hFFFF_FFFF_FFFF_FFFE, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 10, 64'hFFFF_FFFF_FFFF_FFFE, 1, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 10, 64'hFFFF_FFFF_FFFF_FFFF, 16'hFFFF, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 10, 64'hFFFF_FFFF_FFFF_0000, 16'hFFFE, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 10, 64'hFFFF_FFFF_FFFF_0001, 16'hFFFE, 0, 64'h1000, 0));
+    // namespace 3 ends at 2^32 blocks: carry between the halves
+    add(make_entry(0, 0, OPC_IO_READ, 3, 64'h0000_0000_FFFF_FFFF, 0, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 3, 64'h0000_0000_FFFF_FFFF, 1, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 3, 64'h0000_0000_FFFF_FFF0, 16, 0, 64'h1000, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 3, 64'h0000_0001_0000_0000, 0, 0, 64'h1000, 0));
+    // mdts exactly and one block over: 512-byte blocks, 4 KiB blocks, 32 KiB blocks
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 256, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_WRITE, 1, 0, 31, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_WRITE, 1, 0, 32, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_READ, 5, 0, 3, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_READ, 5, 0, 4, 0, 64'h10000, 64'h20000));
+    add(make_entry(0, 0, OPC_IO_READ, 5, 0, 16'hFFFF, 0, 64'h10000, 64'h20000));
+    // dataset management ranges
+    m = make_entry(0, 0, OPC_IO_DSM, 2, 0, 0, 0, 64'h3000, 0);
+    m.sqe.cdw10 = 32'h0000_0000;
+    add(m);
+    m = make_entry(0, 0, OPC_IO_DSM, 2, 0, 0, 0, 64'h3F00, 64'h8000);
+    m.sqe.cdw10 = 32'h0000_00FF;
+    add(m);
+    m = make_entry(0, 0, OPC_IO_DSM, 2, 0, 0, 0, 64'h3F00, 64'h8010);
+    m.sqe.cdw10 = 32'h0000_00FF;
+    add(m);
+    // order of the checks
+    m = make_entry(0, 0, 8'h05, 0, 0, 0, 0, 0, 0);
+    m.sqe.cdw0.fuse = 2'b11;
+    add(m);
+    add(make_entry(0, 0, 8'h05, 0, 0, 0, 2'b11, 0, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 0, 64'hFFFF_FFFF_FFFF_FFFF, 16'hFFFF, 2'b11, 0, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 64'hFFFF_FFFF_FFFF_FFFF, 16'hFFFF, 0, 0, 0));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 300, 2'b01, 0, sgl(8'h50, 0)));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 3, 2'b11, 64'h2, 0));
+    // sgl forms
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h00, 4096)));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h00, 4095)));
+    add(make_entry(0, 0, OPC_IO_READ, 2, 0, 7, 2'b10, 64'h1234_5001, sgl(8'h00, 8192)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h02, 4096)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h20, 48)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h30, 16)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h21, 16)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h10, 4096)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5000, sgl(8'h40, 4096)));
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b10, 64'h1234_5000, sgl(8'hF0, 4096)));
+    add(make_entry(0, 0, OPC_IO_WRITE_ZEROES, 2, 0, 7, 2'b01, 0, sgl(8'hF0, 0)));
+    // prp forms, 4 KiB pages (function 0) and 16 KiB pages (function 1)
+    for (int f = 0; f < 2; f++) begin
+      longint unsigned page;
+      page = (f == 0) ? 4096 : 16384;
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 7, 0, 64'h8_0000 + 2, 0));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 7, 0, 64'h8_0000 + 1, 0));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 7, 0, 64'h8_0000, 0));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 0, 0, 64'h8_0000 + page - 512, 0));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 0, 0, 64'h8_0000 + page - 4, 64'h10_0000));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 0, 0, 64'h8_0000 + page - 4, 64'h10_0008));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 7, 0, 64'h8_0200, 64'h10_0000));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 7, 0, 64'h8_0200, 64'h10_0000 + page / 2));
+      add(make_entry(f, 0, OPC_IO_WRITE, 2, 0, 16'(2 * page / 512 - 1), 0, 64'h8_0000, 64'h10_0000
+          ));
+      add(make_entry(
+          f, 0, OPC_IO_WRITE, 2, 0, 16'(2 * page / 512 - 1), 0, 64'h8_0000, 64'h10_0000 + page));
+      add(make_entry(f, 0, OPC_IO_WRITE, 2, 0, 16'(2 * page / 512), 0, 64'h8_0000, 64'h10_0010));
+      add(make_entry(f, 0, OPC_IO_WRITE, 2, 0, 16'(2 * page / 512), 0, 64'h8_0000, 64'h10_0014));
+      add(make_entry(f, 0, OPC_IO_WRITE, 2, 0, 16'(2 * page / 512 - 1), 0, 64'h8_0200, 64'h10_0000
+          ));
+      add(make_entry(
+          f, 0, OPC_IO_WRITE, 2, 0, 16'(page / 512), 0, 64'h8_0000 + page / 4, 64'h10_0000));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h8_0200, 64'h10_0FF8));
+      add(make_entry(f, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h8_0000, 64'h10_0FFC));
+    end
+    add(make_entry(1, 0, OPC_IO_READ, 2, 0, 31, 0, 64'h8_1000, 64'h10_4000));
+    add(make_entry(1, 0, OPC_IO_READ, 2, 0, 31, 0, 64'h8_1000, 64'h10_1000));
+    add(make_entry(3, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h8_1000, 64'h10_0000));
+    add(make_entry(3, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h8_1000, 64'h11_0000));
+  endtask
+
+  function automatic logic [63:0] random_pointer();
+    logic [63:0] value;
+    value = {$urandom, $urandom};
+    case ($urandom % 6)
+      0: value[11:0] = '0;
+      1: value[15:0] = '0;
+      2: value[1:0] = '0;
+      3: value[2:0] = '0;
+      4: value = 64'($urandom % 64) * 64'd512;
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  task automatic random_cases(int count);
+    for (int i = 0; i < count; i++) begin
+      hal_sqe_msg_t m;
+      logic [7:0] opcode;
+      logic [31:0] nsid;
+      logic [63:0] slba;
+      logic [15:0] nlb;
+      logic [1:0] psdt;
+      logic [63:0] dptr2;
+      int fn;
+      fn = $urandom % NUM_FN;
+      case ($urandom % 8)
+        0: opcode = 8'($urandom);
+        1: opcode = OPC_IO_FLUSH;
+        2: opcode = OPC_IO_WRITE_ZEROES;
+        3: opcode = OPC_IO_DSM;
+        4, 5: opcode = OPC_IO_READ;
+        default: opcode = OPC_IO_WRITE;
+      endcase
+      case ($urandom % 40)
+        0: nsid = 0;
+        1: nsid = 17 + $urandom % 4;
+        2, 3: nsid = 32'hFFFF_FFFF;
+        4: nsid = $urandom;
+        default: nsid = 1 + $urandom % NUM_NS;
+      endcase
+      nlb = chance(80) ? 16'($urandom % 64) : 16'($urandom);
+      if (nsid >= 1 && nsid <= NUM_NS && chance(30)) begin
+        slba = cfg.ns[nsid-1].nsze - 64'(nlb) - 64'($urandom % 3);
+      end else begin
+        slba = chance(50) ? 64'($urandom % 8192) : {$urandom, $urandom};
+      end
+      psdt = chance(75) ? 2'b00 : 2'($urandom);
+      if (psdt != 2'b00 && chance(80)) begin
+        logic [7:0] identifier;
+        case ($urandom % 4)
+          0: identifier = 8'h00;
+          1: identifier = 8'h20;
+          2: identifier = 8'h30;
+          default: identifier = 8'($urandom);
+        endcase
+        dptr2 = sgl(identifier, chance(50) ? 32'(($urandom % 80) * 512) : $urandom);
+      end else begin
+        dptr2 = random_pointer();
+      end
+      m = make_entry(fn, chance(15), opcode, nsid, slba, nlb, psdt, random_pointer(), dptr2);
+      if (chance(80)) begin
+        m.sqe.dptr1[1:0] = 2'b00;
+      end
+      if (chance(4)) begin
+        m.sqe.cdw0.fuse = 2'($urandom);
+      end
+      if (opcode == OPC_IO_DSM) begin
+        m.sqe.cdw10 = $urandom;
+      end
+      add(m);
+    end
+  endtask
+
+  // drivers
+  task automatic drive();
+    while (stimulus.size() != 0) begin
+      @(negedge clk);
+      if (!sqe_valid && chance(sqe_percent)) begin
+        sqe = stimulus.pop_front();
+        sqe_valid = 1'b1;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      tag_valid   <= chance(tag_percent);
+      cpl_ready   <= chance(ready_percent);
+      disp_ready  <= chance(ready_percent);
+      walk_ready  <= chance(ready_percent);
+      admin_ready <= chance(ready_percent);
+    end
+  end
+
+  // monitors
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  function automatic void check_route(expect_route_e route, tag_t route_tag, hal_status_t status,
+                                      fn_t fn, hal_sqe_t admin_sqe);
+    hal_sqe_msg_t message;
+    tag_t expected_tag;
+    expect_t expected;
+    if (accepted.size() == 0) begin
+      fail("route without an accepted entry");
+      return;
+    end
+    message = accepted.pop_front();
+    expected_tag = accepted_tags.pop_front();
+    expected = predict(message, cfg);
+    checked++;
+    route_count[route]++;
+    status_count[expected.status.sc]++;
+    form_count[expected.ctx.data.form]++;
+    if (route != expected.route) begin
+      fail($sformatf(
+           "entry opc %h nsid %h psdt %0d sq %0d: route %s, expected %s",
+           message.sqe.cdw0.opc,
+           message.sqe.nsid,
+           message.sqe.cdw0.psdt,
+           message.sq,
+           route.name(),
+           expected.route.name()
+           ));
+    end
+    if (route_tag != expected_tag) begin
+      fail($sformatf("route tag %0d, expected %0d", route_tag, expected_tag));
+    end
+    if (written_cycle[route_tag] < 0 || written_cycle[route_tag] >= cycle) begin
+      fail($sformatf("tag %0d routed without an earlier context write", route_tag));
+    end else if (written[route_tag] !== expected.ctx) begin
+      fail($sformatf("tag %0d context %p, expected %p", route_tag, written[route_tag], expected.ctx
+           ));
+    end
+    written_cycle[route_tag] = -1;
+    if (route == EXPECT_CPL && status !== expected.status) begin
+      fail($sformatf(
+           "entry opc %h nsid %h: status %h, expected %h",
+           message.sqe.cdw0.opc,
+           message.sqe.nsid,
+           status,
+           expected.status
+           ));
+    end
+    if ((route == EXPECT_DISP || route == EXPECT_WALK || route == EXPECT_ADMIN) &&
+        fn != message.fn) begin
+      fail("route function differs from the entry");
+    end
+    if (route == EXPECT_ADMIN && admin_sqe !== message.sqe) begin
+      fail("admin entry differs from the fetched entry");
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (sqe_valid && sqe_ready) begin
+        if (!(tag_valid && tag_ready)) begin
+          fail("entry accepted without a tag");
+        end
+        accepted.push_back(sqe);
+        accepted_tags.push_back(tag);
+        if (accepts == 0) begin
+          first_accept_cycle = cycle;
+        end else if (cycle - last_accept_cycle > longint'(max_accept_gap)) begin
+          max_accept_gap = int'(cycle - last_accept_cycle);
+        end
+        last_accept_cycle = cycle;
+        accepts++;
+        sqe_valid <= 1'b0;
+      end else if (tag_valid && tag_ready) begin
+        fail("tag popped without an entry");
+      end
+      if (tag_valid && tag_ready) begin
+        next_tag <= next_tag + 1'b1;
+      end
+      if (ctx_wr_valid) begin
+        written[ctx_wr_tag] = ctx_wr;
+        written_cycle[ctx_wr_tag] = cycle;
+      end
+      if (cpl_valid && cpl_ready) begin
+        if (cpl.dw0 != 0) begin
+          fail("error completion with nonzero dw0");
+        end
+        check_route(EXPECT_CPL, cpl.tag, cpl.status, '0, '0);
+      end
+      if (disp_valid && disp_ready) begin
+        check_route(EXPECT_DISP, disp.tag, '0, disp.fn, '0);
+      end
+      if (walk_valid && walk_ready) begin
+        check_route(EXPECT_WALK, walk.tag, '0, walk.fn, '0);
+      end
+      if (admin_valid && admin_ready) begin
+        check_route(EXPECT_ADMIN, admin.tag, '0, admin.fn, admin.sqe);
+      end
+    end
+  end
+
+  assign tag = next_tag;
+
+  initial begin
+    int total;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "directed";
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    accepts = 0;
+    max_accept_gap = 0;
+    next_tag = '0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      written_cycle[t] = -1;
+    end
+    rst_n = 1'b0;
+    sqe_valid = 1'b0;
+    sqe = '0;
+    tag_valid = 1'b0;
+    cpl_ready = 1'b0;
+    disp_ready = 1'b0;
+    walk_ready = 1'b0;
+    admin_ready = 1'b0;
+    setup_config();
+    case (test)
+      "directed": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        directed_cases();
+      end
+      "random": begin
+        sqe_percent   = 70;
+        tag_percent   = 85;
+        ready_percent = 60;
+        random_cases(6000);
+      end
+      "throughput": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        random_cases(1000);
+      end
+      default: begin
+        $fatal(1, "unknown test %s", test);
+      end
+    endcase
+    total = stimulus.size();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    drive();
+    wait (checked == total || cycle > WatchdogCycles);
+    repeat (5) @(posedge clk);
+    if (cycle > WatchdogCycles) begin
+      fail($sformatf("watchdog: %0d of %0d entries routed", checked, total));
+    end
+    if (sqe_valid || accepted.size() != 0) begin
+      fail("entries left in flight");
+    end
+    if (test == "throughput") begin
+      $display("throughput: %0d entries in %0d cycles, largest gap %0d", accepts,
+               last_accept_cycle - first_accept_cycle + 1, max_accept_gap);
+      if (max_accept_gap > 2) begin
+        fail("decode accepted slower than one entry every 2 cycles");
+      end
+    end
+    $display("routes: cpl %0d, dispatch %0d, walk %0d, admin %0d", route_count[EXPECT_CPL],
+             route_count[EXPECT_DISP], route_count[EXPECT_WALK], route_count[EXPECT_ADMIN]);
+    $display("forms: none %0d, prp1 %0d, prp2 %0d, list %0d, sgl block %0d, sgl walk %0d",
+             form_count[FORM_NONE], form_count[FORM_PRP1], form_count[FORM_PRP2_PAGE],
+             form_count[FORM_PRP_LIST], form_count[FORM_SGL_BLOCK], form_count[FORM_SGL_WALK]);
+    $display(
+        "statuses: ok %0d, opcode %0d, field %0d, namespace %0d, lba %0d, prp %0d, sgl %0d/%0d",
+        status_count[0], status_count[1], status_count[2], status_count['h0B], status_count['h80],
+        status_count['h13], status_count['h0F], status_count['h11]);
+    if (errors == 0 && checked == total) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors, %0d of %0d checked", errors, checked, total);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1259 @@
+module tb_hal_tag_ctx;
+  import hal_pkg::*;
+
+  localparam longint WatchdogCycles = 400000;
+  localparam int Keys = NUM_FN * 512;
+
+  typedef enum int {
+    ROUTE_DECODE,
+    ROUTE_ADMIN,
+    ROUTE_WALK,
+    ROUTE_JOIN
+  } route_e;
+
+  logic clk;
+  logic rst_n;
+
+  hal_quota_t [NUM_FN-1:0] quota;
+  logic reserve_valid;
+  hal_reserve_t reserve;
+  logic unreserve_valid;
+  hal_reserve_t unreserve;
+  logic [NUM_FN-1:0][TAG_CNT_W-1:0] slot_headroom;
+  logic [NUM_FN-1:0][TAG_CNT_W-1:0] fn_tags_held;
+  logic [NUM_QUEUES-1:0] sq_busy;
+  logic tags_ready;
+  logic tag_valid;
+  logic tag_ready;
+  tag_t tag;
+  logic ctx_wr_valid;
+  tag_t ctx_wr_tag;
+  hal_ctx_t ctx_wr;
+  logic [4:0] rd_valid;
+  tag_t [4:0] rd_tag;
+  hal_ctx_cpl_t cpl_ctx;
+  hal_ctx_be_t be_ctx;
+  hal_ctx_data_t walk_ctx;
+  hal_ctx_data_t h2d_ctx;
+  hal_ctx_data_t d2h_ctx;
+  logic [2:0] source_valid;
+  logic [2:0] source_ready;
+  hal_cpl_req_t [2:0] source_cpl;
+  logic be_cpl_valid;
+  hal_be_cpl_t be_cpl;
+  // join event ports: inc, dec, be error, dma error, issue, done, h2d done
+  localparam int EventInc = 0;
+  localparam int EventDec = 1;
+  localparam int EventBeError = 2;
+  localparam int EventDmaError = 3;
+  localparam int EventIssue = 4;
+  localparam int EventDone = 5;
+  localparam int EventH2d = 6;
+  localparam int EventPorts = 7;
+  logic [EventPorts-1:0] event_valid;
+  tag_t [EventPorts-1:0] event_tag;
+  logic cpl_valid;
+  logic cpl_ready;
+  hal_cpl_req_t cpl;
+  logic free_valid;
+  tag_t free_tag;
+
+  hal_tag_ctx u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .quota_i             (quota),
+      .reserve_valid_i     (reserve_valid),
+      .reserve_i           (reserve),
+      .unreserve_valid_i   (unreserve_valid),
+      .unreserve_i         (unreserve),
+      .slot_headroom_o     (slot_headroom),
+      .fn_tags_held_o      (fn_tags_held),
+      .sq_busy_o           (sq_busy),
+      .tags_ready_o        (tags_ready),
+      .tag_valid_o         (tag_valid),
+      .tag_ready_i         (tag_ready),
+      .tag_o               (tag),
+      .ctx_wr_valid_i      (ctx_wr_valid),
+      .ctx_wr_tag_i        (ctx_wr_tag),
+      .ctx_wr_i            (ctx_wr),
+      .cpl_ctx_rd_valid_i  (rd_valid[0]),
+      .cpl_ctx_rd_tag_i    (rd_tag[0]),
+      .cpl_ctx_o           (cpl_ctx),
+      .be_ctx_rd_valid_i   (rd_valid[1]),
+      .be_ctx_rd_tag_i     (rd_tag[1]),
+      .be_ctx_o            (be_ctx),
+      .walk_ctx_rd_valid_i (rd_valid[2]),
+      .walk_ctx_rd_tag_i   (rd_tag[2]),
+      .walk_ctx_o          (walk_ctx),
+      .h2d_ctx_rd_valid_i  (rd_valid[3]),
+      .h2d_ctx_rd_tag_i    (rd_tag[3]),
+      .h2d_ctx_o           (h2d_ctx),
+      .d2h_ctx_rd_valid_i  (rd_valid[4]),
+      .d2h_ctx_rd_tag_i    (rd_tag[4]),
+      .d2h_ctx_o           (d2h_ctx),
+      .dec_cpl_valid_i     (source_valid[ROUTE_DECODE]),
+      .dec_cpl_ready_o     (source_ready[ROUTE_DECODE]),
+      .dec_cpl_i           (source_cpl[ROUTE_DECODE]),
+      .adm_cpl_valid_i     (source_valid[ROUTE_ADMIN]),
+      .adm_cpl_ready_o     (source_ready[ROUTE_ADMIN]),
+      .adm_cpl_i           (source_cpl[ROUTE_ADMIN]),
+      .walk_cpl_valid_i    (source_valid[ROUTE_WALK]),
+      .walk_cpl_ready_o    (source_ready[ROUTE_WALK]),
+      .walk_cpl_i          (source_cpl[ROUTE_WALK]),
+      .be_cpl_valid_i      (be_cpl_valid),
+      .be_cpl_i            (be_cpl),
+      .data_inc_valid_i    (event_valid[EventInc]),
+      .data_inc_tag_i      (event_tag[EventInc]),
+      .data_dec_valid_i    (event_valid[EventDec]),
+      .data_dec_tag_i      (event_tag[EventDec]),
+      .be_data_err_valid_i (event_valid[EventBeError]),
+      .be_data_err_tag_i   (event_tag[EventBeError]),
+      .dma_data_err_valid_i(event_valid[EventDmaError]),
+      .dma_data_err_tag_i  (event_tag[EventDmaError]),
+      .wr_issue_valid_i    (event_valid[EventIssue]),
+      .wr_issue_tag_i      (event_tag[EventIssue]),
+      .wr_done_valid_i     (event_valid[EventDone]),
+      .wr_done_tag_i       (event_tag[EventDone]),
+      .h2d_done_valid_i    (event_valid[EventH2d]),
+      .h2d_done_tag_i      (event_tag[EventH2d]),
+      .cpl_valid_o         (cpl_valid),
+      .cpl_ready_i         (cpl_ready),
+      .cpl_o               (cpl),
+      .free_valid_i        (free_valid),
+      .free_tag_i          (free_tag)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // reference state
+  int tag_min[NUM_FN];
+  int tag_max[NUM_FN];
+  int held[NUM_FN];
+  int sq_count[NUM_QUEUES];
+  int reserved[Keys];
+  int reserved_total;
+  bit in_use[NUM_TAGS];
+  bit written[NUM_TAGS];
+  bit completed[NUM_TAGS];
+  bit expect_pending[NUM_TAGS];
+  hal_cpl_req_t expected[NUM_TAGS];
+  int tag_fn[NUM_TAGS];
+  int tag_sq[NUM_TAGS];
+  route_e tag_route[NUM_TAGS];
+  hal_ctx_t tag_ctx[NUM_TAGS];
+  longint write_cycle[NUM_TAGS];
+  // join plan per tag
+  bit join_active[NUM_TAGS];
+  int inc_left[NUM_TAGS];
+  int data_open[NUM_TAGS];
+  int issue_left[NUM_TAGS];
+  int write_open[NUM_TAGS];
+  int dec_left[NUM_TAGS];
+  int done_left[NUM_TAGS];
+  int packets_of[NUM_TAGS];
+  int writes_of[NUM_TAGS];
+  bit be_left[NUM_TAGS];
+  bit h2d_left[NUM_TAGS];
+  bit error_left[NUM_TAGS];
+  bit error_seen[NUM_TAGS];
+  hal_status_t be_status[NUM_TAGS];
+  logic [31:0] be_dw0[NUM_TAGS];
+  longint last_event_cycle[NUM_TAGS];
+  int join_tags[$];
+
+  // queues between the stand-ins
+  int ctx_queue[$];
+  longint ctx_due[$];
+  int route_queue[$];
+  longint route_due[$];
+  int source_queue[3][$];
+  int free_queue[$];
+  longint free_due[$];
+
+  longint cycle;
+  longint last_reserve_cycle;
+  longint last_change_cycle;
+  longint last_free_cycle;
+  longint tags_ready_cycle;
+  int errors;
+  int seed;
+  string test;
+  int reserve_percent;
+  int unreserve_percent;
+  int pop_percent;
+  int cpl_ready_percent;
+  int source_percent;
+  int event_percent;
+  int free_percent;
+  int route_weight[4];
+  bit traffic_on;
+  bit drain;
+  int completions;
+  int completions_by_route[4];
+  int headroom_checks;
+  int read_checks;
+  int popped_since_reset;
+  int init_order_errors;
+  bit check_init_order;
+  bit [4:0] read_pending;
+  tag_t [4:0] read_pending_tag;
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+  endfunction
+
+  function automatic int total_held();
+    int total;
+    total = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      total += held[f];
+    end
+    return total;
+  endfunction
+
+  function automatic int key_of(int fn, int sq);
+    return fn * 512 + sq;
+  endfunction
+
+  // headroom from the quota rule
+  function automatic int model_headroom(int fn);
+    int total;
+    int others;
+    int room;
+    int limit;
+    total  = 0;
+    others = 0;
+    for (int g = 0; g < NUM_FN; g++) begin
+      total += held[g];
+      if (g != fn && tag_min[g] > held[g]) begin
+        others += tag_min[g] - held[g];
+      end
+    end
+    room  = tag_max[fn] - held[fn];
+    limit = NUM_TAGS - total - others;
+    if (limit < room) begin
+      room = limit;
+    end
+    return room < 0 ? 0 : room;
+  endfunction
+
+  task automatic apply_quota();
+    for (int f = 0; f < NUM_FN; f++) begin
+      quota[f].tag_min = TAG_CNT_W'(tag_min[f]);
+      quota[f].tag_max = TAG_CNT_W'(tag_max[f]);
+      quota[f].seg_min = '0;
+      quota[f].seg_max = '0;
+    end
+    last_change_cycle = cycle;
+  endtask
+
+  function automatic int random_sq(int fn);
+    return chance(20) ? ADMIN_QIDX_BASE + fn : fn * 16 + int'($urandom % 4);
+  endfunction
+
+  // a context for a tag, shaped by its route
+  function automatic hal_ctx_t make_ctx(int fn, int sq, route_e route);
+    hal_ctx_t ctx;
+    ctx = '0;
+    ctx.cpl.fn = fn_t'(fn);
+    ctx.cpl.sq = qidx_t'(sq);
+    ctx.cpl.host_qid = HOST_QID_W'($urandom);
+    ctx.cpl.cqidx = qidx_t'($urandom);
+    ctx.cpl.cid = 16'($urandom);
+    ctx.cpl.admin = sq >= ADMIN_QIDX_BASE;
+    ctx.cpl.aer = ctx.cpl.admin && chance(20);
+    ctx.be.fn = fn_t'(fn);
+    ctx.be.opcode = 8'($urandom);
+    ctx.be.nsid = $urandom;
+    ctx.be.cdw10 = $urandom;
+    ctx.be.cdw11 = $urandom;
+    ctx.be.cdw12 = $urandom;
+    ctx.be.cdw13 = $urandom;
+    ctx.data.fn = fn_t'(fn);
+    ctx.data.mps = 4'($urandom % 5);
+    ctx.data.dptr1 = {$urandom, $urandom};
+    ctx.data.dptr2 = {$urandom, $urandom};
+    if (route == ROUTE_JOIN) begin
+      case ($urandom % 3)
+        0: ctx.data.dir = DIR_NONE;
+        1: ctx.data.dir = DIR_H2D;
+        default: ctx.data.dir = DIR_D2H;
+      endcase
+      ctx.data.length = ctx.data.dir == DIR_NONE ? '0 : XFER_LEN_W'(512 * (1 + $urandom % 256));
+      ctx.data.form   = hal_form_e'(ctx.data.dir == DIR_NONE ? 0 : 1 + $urandom % 5);
+    end
+    ctx.be.dir = ctx.data.dir;
+    ctx.be.length = ctx.data.length;
+    return ctx;
+  endfunction
+
+  function automatic hal_status_t random_status();
+    hal_status_t status;
+    status = '0;
+    if (chance(25)) begin
+      status.sct = 3'($urandom % 3);
+      status.sc  = 8'(1 + $urandom % 200);
+      status.dnr = 1'($urandom);
+      status.crd = 2'($urandom);
+    end
+    return status;
+  endfunction
+
+  // join plan: packets with writes for reads, h2d done for writes
+  task automatic plan_join(int t);
+    int packets;
+    int writes;
+    packets = (tag_ctx[t].data.dir == DIR_D2H) ? int'($urandom % 4) : 0;
+    writes = 1 + int'($urandom % 2);
+    packets_of[t] = packets;
+    writes_of[t] = writes;
+    inc_left[t] = packets;
+    dec_left[t] = packets;
+    issue_left[t] = packets * writes;
+    done_left[t] = packets * writes;
+    data_open[t] = 0;
+    write_open[t] = 0;
+    be_left[t] = 1;
+    h2d_left[t] = tag_ctx[t].data.dir == DIR_H2D && tag_ctx[t].data.length != 0;
+    error_left[t] = chance(20);
+    error_seen[t] = 0;
+    be_status[t] = random_status();
+    be_dw0[t] = $urandom;
+    join_active[t] = 1;
+    join_tags.push_back(t);
+  endtask
+
+  function automatic bit completing_left(int t);
+    return inc_left[t] != 0 || dec_left[t] != 0 || issue_left[t] != 0 || done_left[t] != 0 ||
+        be_left[t] || h2d_left[t];
+  endfunction
+
+  // writes of a packet are issued after it was accepted and before its dec
+  function automatic bit eligible(int port, int t);
+    int incs;
+    int issues;
+    int decs;
+    incs   = packets_of[t] - inc_left[t];
+    issues = packets_of[t] * writes_of[t] - issue_left[t];
+    decs   = packets_of[t] - dec_left[t];
+    case (port)
+      EventInc: return inc_left[t] != 0;
+      EventDec: return data_open[t] != 0 && issues >= (decs + 1) * writes_of[t];
+      EventIssue: return issue_left[t] != 0 && issues < incs * writes_of[t];
+      EventDone: return write_open[t] != 0;
+      EventH2d: return h2d_left[t];
+      EventBeError, EventDmaError: return error_left[t] && completing_left(t);
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic send_event(int port, int t);
+    event_valid[port] = 1'b1;
+    event_tag[port] = tag_t'(t);
+    last_event_cycle[t] = cycle;
+    case (port)
+      EventInc: begin
+        inc_left[t]--;
+        data_open[t]++;
+      end
+      EventDec: begin
+        dec_left[t]--;
+        data_open[t]--;
+      end
+      EventIssue: begin
+        issue_left[t]--;
+        write_open[t]++;
+      end
+      EventDone: begin
+        done_left[t]--;
+        write_open[t]--;
+      end
+      EventH2d: h2d_left[t] = 0;
+      default: begin
+        error_left[t] = 0;
+        error_seen[t] = 1;
+      end
+    endcase
+  endtask
+
+  // back-end completion after the last read packet was accepted
+  function automatic bit be_eligible(int t);
+    return be_left[t] && inc_left[t] == 0;
+  endfunction
+
+  task automatic drive_events();
+    int count;
+    int start;
+    event_valid = '0;
+    be_cpl_valid = 1'b0;
+    count = join_tags.size();
+    if (count == 0) begin
+      return;
+    end
+    for (int port = 0; port < EventPorts; port++) begin
+      if (chance(event_percent)) begin
+        start = int'($urandom % count);
+        for (int i = 0; i < count; i++) begin
+          int t;
+          t = join_tags[(start+i)%count];
+          if (eligible(port, t)) begin
+            send_event(port, t);
+            break;
+          end
+        end
+      end
+      if (port == EventH2d && chance(event_percent)) begin
+        start = int'($urandom % count);
+        for (int i = 0; i < count; i++) begin
+          int t;
+          t = join_tags[(start+i)%count];
+          if (be_eligible(t)) begin
+            be_cpl_valid = 1'b1;
+            be_cpl = '{tag: tag_t'(t), status: be_status[t], dw0: be_dw0[t]};
+            be_left[t] = 0;
+            last_event_cycle[t] = cycle;
+            break;
+          end
+        end
+      end
+    end
+    // retire tags whose events have all been sent
+    for (int i = join_tags.size() - 1; i >= 0; i--) begin
+      int t;
+      t = join_tags[i];
+      if (!completing_left(t)) begin
+        join_tags.delete(i);
+      end
+    end
+  endtask
+
+  // per-cycle driver at the falling edge
+  always @(negedge clk) begin
+    if (rst_n && traffic_on) begin
+      check_outputs();
+      drive_reads();
+      reserve_valid = 1'b0;
+      unreserve_valid = 1'b0;
+      ctx_wr_valid = 1'b0;
+      free_valid = 1'b0;
+
+      // arbiter stand-in: one commit, then two cycles until it is visible
+      if (!drain && cycle - last_reserve_cycle >= 2 && chance(reserve_percent)) begin
+        int fn;
+        fn = int'($urandom % NUM_FN);
+        if (slot_headroom[fn] != 0) begin
+          int count;
+          int sq;
+          count = 1 + int'($urandom % 8);
+          if (count > int'(slot_headroom[fn])) begin
+            count = int'(slot_headroom[fn]);
+          end
+          sq = random_sq(fn);
+          reserve_valid = 1'b1;
+          reserve = '{sq: qidx_t'(sq), fn: fn_t'(fn), count: PICK_CNT_W'(count)};
+          held[fn] += count;
+          sq_count[sq] += count;
+          reserved[key_of(fn, sq)] += count;
+          reserved_total += count;
+          last_reserve_cycle = cycle;
+          if (total_held() > NUM_TAGS) begin
+            fail("reservations exceed the slots");
+          end
+        end
+      end
+
+      // fetch stand-in drops some reserved entries
+      if (reserved_total != 0 && (drain || chance(unreserve_percent))) begin
+        int key;
+        int start;
+        key   = -1;
+        start = int'($urandom % Keys);
+        for (int k = 0; k < Keys; k++) begin
+          if (reserved[(start+k)%Keys] != 0) begin
+            key = (start + k) % Keys;
+            break;
+          end
+        end
+        if (key >= 0) begin
+          int count;
+          count = 1 + int'($urandom % 8);
+          if (count > reserved[key]) begin
+            count = reserved[key];
+          end
+          unreserve_valid = 1'b1;
+          unreserve = '{sq: qidx_t'(key % 512), fn: fn_t'(key / 512), count: PICK_CNT_W'(count)};
+          reserved[key] -= count;
+          reserved_total -= count;
+          held[key/512] -= count;
+          sq_count[key%512] -= count;
+          last_reserve_cycle = cycle;
+        end
+      end
+
+      tag_ready = !drain && reserved_total != 0 && chance(pop_percent);
+
+      // decode stand-in: context write, then the route
+      if (ctx_queue.size() != 0 && ctx_due[0] <= cycle) begin
+        int t;
+        t = ctx_queue.pop_front();
+        void'(ctx_due.pop_front());
+        ctx_wr_valid = 1'b1;
+        ctx_wr_tag = tag_t'(t);
+        ctx_wr = tag_ctx[t];
+        write_cycle[t] = cycle;
+        route_queue.push_back(t);
+        route_due.push_back(cycle + 1 + longint'($urandom % 3));
+      end
+      if (route_queue.size() != 0 && route_due[0] <= cycle) begin
+        int t;
+        t = route_queue.pop_front();
+        void'(route_due.pop_front());
+        if (tag_route[t] == ROUTE_JOIN) begin
+          plan_join(t);
+        end else begin
+          source_queue[tag_route[t]].push_back(t);
+        end
+      end
+
+      // completion sources
+      for (int s = 0; s < 3; s++) begin
+        if (!source_valid[s] && source_queue[s].size() != 0 && chance(source_percent)) begin
+          int t;
+          t = source_queue[s].pop_front();
+          source_valid[s] = 1'b1;
+          source_cpl[s] = '{tag: tag_t'(t), status: random_status(), dw0: $urandom};
+        end
+      end
+
+      drive_events();
+
+      // completion engine stand-in
+      cpl_ready = chance(cpl_ready_percent);
+      if (free_queue.size() != 0 && free_due[0] <= cycle && chance(free_percent)) begin
+        int t;
+        t = free_queue.pop_front();
+        void'(free_due.pop_front());
+        free_valid = 1'b1;
+        free_tag   = tag_t'(t);
+        held[tag_fn[t]]--;
+        sq_count[tag_sq[t]]--;
+        in_use[t] = 0;
+        written[t] = 0;
+        last_free_cycle = cycle;
+      end
+    end
+  end
+
+  // context read ports against the written contexts
+  task automatic drive_reads();
+    for (int port = 0; port < 5; port++) begin
+      rd_valid[port] = 1'b0;
+      if (chance(40)) begin
+        int t;
+        t = int'($urandom % NUM_TAGS);
+        if (written[t] && write_cycle[t] < cycle) begin
+          rd_valid[port] = 1'b1;
+          rd_tag[port]   = tag_t'(t);
+        end
+      end
+    end
+  endtask
+
+  task automatic check_reads();
+    for (int port = 0; port < 5; port++) begin
+      if (read_pending[port]) begin
+        int t;
+        bit match;
+        t = int'(read_pending_tag[port]);
+        case (port)
+          0: match = cpl_ctx === tag_ctx[t].cpl;
+          1: match = be_ctx === tag_ctx[t].be;
+          2: match = walk_ctx === tag_ctx[t].data;
+          3: match = h2d_ctx === tag_ctx[t].data;
+          default: match = d2h_ctx === tag_ctx[t].data;
+        endcase
+        read_checks++;
+        if (!match) begin
+          fail($sformatf("context read port %0d of tag %0d returned other data", port, t));
+        end
+      end
+    end
+  endtask
+
+  // headroom, held counts and queue activity once the inputs have settled
+  task automatic check_outputs();
+    if (!tags_ready || cycle - tags_ready_cycle < 4) begin
+      return;
+    end
+    if (cycle - last_reserve_cycle < 2 || cycle - last_change_cycle < 3 ||
+        cycle - last_free_cycle < 3) begin
+      return;
+    end
+    headroom_checks++;
+    for (int f = 0; f < NUM_FN; f++) begin
+      if (int'(slot_headroom[f]) != model_headroom(f)) begin
+        fail($sformatf(
+             "function %0d headroom %0d, expected %0d (held %0d, min %0d, max %0d)",
+             f,
+             slot_headroom[f],
+             model_headroom(
+                 f
+             ),
+             held[f],
+             tag_min[f],
+             tag_max[f]
+             ));
+      end
+      if (int'(fn_tags_held[f]) != held[f]) begin
+        fail($sformatf("function %0d holds %0d, expected %0d", f, fn_tags_held[f], held[f]));
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (sq_busy[q] != (sq_count[q] != 0)) begin
+        fail($sformatf("queue %0d busy %0d with %0d slots", q, sq_busy[q], sq_count[q]));
+      end
+    end
+  endtask
+
+  // monitors at the rising edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (tags_ready && tags_ready_cycle < 0) begin
+        tags_ready_cycle = cycle;
+      end
+      if (!tags_ready && tag_valid) begin
+        fail("tag offered before the free list was loaded");
+      end
+      check_reads();
+      read_pending <= rd_valid;
+      read_pending_tag <= rd_tag;
+
+      if (tag_valid && tag_ready) begin
+        int t;
+        int key;
+        t = int'(tag);
+        if (check_init_order && popped_since_reset < NUM_TAGS && t != popped_since_reset) begin
+          init_order_errors++;
+        end
+        popped_since_reset++;
+        if (in_use[t]) begin
+          fail($sformatf("tag %0d allocated twice", t));
+        end
+        in_use[t] = 1;
+        completed[t] = 0;
+        key = -1;
+        for (int k = 0; k < Keys; k++) begin
+          if (reserved[k] != 0) begin
+            key = k;
+            if (chance(30)) begin
+              break;
+            end
+          end
+        end
+        if (key < 0) begin
+          fail("tag popped without a reservation");
+        end else begin
+          route_e route;
+          int pick;
+          int acc;
+          reserved[key]--;
+          reserved_total--;
+          tag_fn[t] = key / 512;
+          tag_sq[t] = key % 512;
+          pick = int'($urandom % 100);
+          route = ROUTE_DECODE;
+          acc = 0;
+          for (int r = 0; r < 4; r++) begin
+            acc += route_weight[r];
+            if (pick < acc) begin
+              route = route_e'(r);
+              break;
+            end
+          end
+          tag_route[t] = route;
+          tag_ctx[t] = make_ctx(tag_fn[t], tag_sq[t], route);
+          written[t] = 1;
+          write_cycle[t] = cycle + 1000000;
+          ctx_queue.push_back(t);
+          ctx_due.push_back(cycle + longint'($urandom % 3));
+        end
+      end
+
+      for (int s = 0; s < 3; s++) begin
+        if (source_valid[s] && source_ready[s]) begin
+          int t;
+          t = int'(source_cpl[s].tag);
+          expected[t] = source_cpl[s];
+          expect_pending[t] = 1;
+          source_valid[s] <= 1'b0;
+        end
+      end
+
+      if (cpl_valid && cpl_ready) begin
+        int t;
+        t = int'(cpl.tag);
+        if (!in_use[t] || completed[t]) begin
+          fail($sformatf("completion for tag %0d that is free or already completed", t));
+        end else if (tag_route[t] == ROUTE_JOIN) begin
+          hal_status_t status;
+          status = error_seen[t] ? status_generic(SC_DATA_TRANSFER_ERROR) : be_status[t];
+          if (!join_active[t] || completing_left(t)) begin
+            fail($sformatf("joined completion of tag %0d before its last event", t));
+          end else if (cpl.status !== status || cpl.dw0 !== be_dw0[t]) begin
+            fail($sformatf(
+                 "tag %0d joined status %h dw0 %h, expected %h %h",
+                 t,
+                 cpl.status,
+                 cpl.dw0,
+                 status,
+                 be_dw0[t]
+                 ));
+          end
+          join_active[t] = 0;
+        end else if (!expect_pending[t]) begin
+          fail($sformatf("completion for tag %0d that no source sent", t));
+        end else if (cpl !== expected[t]) begin
+          fail($sformatf("tag %0d completion %p, expected %p", t, cpl, expected[t]));
+        end
+        expect_pending[t] = 0;
+        completed[t] = 1;
+        completions++;
+        completions_by_route[tag_route[t]]++;
+        free_queue.push_back(t);
+        free_due.push_back(cycle + longint'($urandom % 20));
+      end
+    end
+  end
+
+  // reset and initial state of the stand-ins
+  task automatic reset_all();
+    rst_n = 1'b0;
+    traffic_on = 0;
+    drain = 0;
+    reserve_valid = 1'b0;
+    reserve = '0;
+    unreserve_valid = 1'b0;
+    unreserve = '0;
+    tag_ready = 1'b0;
+    ctx_wr_valid = 1'b0;
+    ctx_wr_tag = '0;
+    ctx_wr = '0;
+    rd_valid = '0;
+    rd_tag = '0;
+    source_valid = '0;
+    source_cpl = '0;
+    be_cpl_valid = 1'b0;
+    be_cpl = '0;
+    event_valid = '0;
+    event_tag = '0;
+    cpl_ready = 1'b0;
+    free_valid = 1'b0;
+    free_tag = '0;
+    read_pending = '0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      held[f] = 0;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sq_count[q] = 0;
+    end
+    for (int k = 0; k < Keys; k++) begin
+      reserved[k] = 0;
+    end
+    reserved_total = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      in_use[t] = 0;
+      written[t] = 0;
+      completed[t] = 0;
+      expect_pending[t] = 0;
+      join_active[t] = 0;
+    end
+    join_tags.delete();
+    ctx_queue.delete();
+    ctx_due.delete();
+    route_queue.delete();
+    route_due.delete();
+    for (int s = 0; s < 3; s++) begin
+      source_queue[s].delete();
+    end
+    free_queue.delete();
+    free_due.delete();
+    cycle = 0;
+    last_reserve_cycle = -10;
+    last_change_cycle = -10;
+    last_free_cycle = -10;
+    tags_ready_cycle = -1;
+    popped_since_reset = 0;
+    apply_quota();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_cycles(longint count);
+    longint stop;
+    stop = cycle + count;
+    while (cycle < stop) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // stop new work and wait until every tag is back
+  task automatic drain_all();
+    longint stop;
+    drain = 1;
+    set_rates(0, 100, 0, 100, 100, 100, 100);
+    stop = cycle + 100000;
+    while (cycle < stop) begin
+      int busy;
+      @(posedge clk);
+      busy = reserved_total + ctx_queue.size() + route_queue.size() + free_queue.size() +
+          join_tags.size();
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        busy += in_use[t];
+      end
+      if (busy == 0) begin
+        break;
+      end
+    end
+    run_cycles(10);
+    for (int f = 0; f < NUM_FN; f++) begin
+      if (held[f] != 0 || fn_tags_held[f] != 0) begin
+        fail($sformatf("function %0d still holds %0d slots after the drain", f, fn_tags_held[f]));
+      end
+    end
+    if (sq_busy != '0) begin
+      fail("a queue is still busy after the drain");
+    end
+    drain = 0;
+  endtask
+
+  task automatic set_rates(int reserve_p, int unreserve_p, int pop_p, int ready_p, int source_p,
+                           int event_p, int free_p);
+    reserve_percent = reserve_p;
+    unreserve_percent = unreserve_p;
+    pop_percent = pop_p;
+    cpl_ready_percent = ready_p;
+    source_percent = source_p;
+    event_percent = event_p;
+    free_percent = free_p;
+  endtask
+
+  task automatic set_routes(int decode, int admin, int walk, int joined);
+    route_weight[ROUTE_DECODE] = decode;
+    route_weight[ROUTE_ADMIN]  = admin;
+    route_weight[ROUTE_WALK]   = walk;
+    route_weight[ROUTE_JOIN]   = joined;
+  endtask
+
+  task automatic wait_tags_ready();
+    longint stop;
+    stop = cycle + 2000;
+    while (!tags_ready && cycle < stop) begin
+      @(posedge clk);
+    end
+    if (!tags_ready) begin
+      fail("free list never became ready");
+    end
+  endtask
+
+  // free list: loaded in order, every tag handed out once, all return
+  task automatic test_freelist();
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    set_routes(100, 0, 0, 0);
+    check_init_order = 1;
+    reset_all();
+    wait_tags_ready();
+    if (cycle < NUM_TAGS) begin
+      fail($sformatf("free list ready after %0d cycles, fewer than the tags", cycle));
+    end
+    traffic_on = 1;
+    set_rates(100, 0, 100, 100, 100, 0, 0);
+    run_cycles(3000);
+    if (popped_since_reset < NUM_TAGS) begin
+      fail($sformatf("only %0d tags handed out with no frees", popped_since_reset));
+    end
+    if (init_order_errors != 0) begin
+      fail("free list did not hand out 0 to 1023 in order after reset");
+    end
+    set_rates(60, 10, 70, 70, 80, 0, 50);
+    run_cycles(40000);
+    drain_all();
+    popped_since_reset = 0;
+    check_init_order   = 0;
+    set_rates(100, 0, 100, 100, 100, 0, 0);
+    run_cycles(3000);
+    if (popped_since_reset < NUM_TAGS) begin
+      fail("the tags did not all come back to the free list");
+    end
+    drain_all();
+  endtask
+
+  // quota: random minimums and maximums changing at run time
+  task automatic test_quota();
+    set_routes(70, 10, 10, 10);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 16;
+      tag_max[f] = 200;
+    end
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    for (int round = 0; round < 12; round++) begin
+      int budget;
+      budget = NUM_TAGS;
+      for (int f = 0; f < NUM_FN; f++) begin
+        tag_min[f] = chance(50) ? int'($urandom % 80) : 0;
+        if (tag_min[f] > budget) begin
+          tag_min[f] = budget;
+        end
+        budget -= tag_min[f];
+        tag_max[f] = tag_min[f] + int'($urandom % 600);
+      end
+      apply_quota();
+      set_rates(70, 10, 60, 50, 70, 60, 30);
+      run_cycles(5000);
+    end
+    drain_all();
+  endtask
+
+  // a function holds every tag while another function's minimum is raised
+  task automatic test_quota_raise();
+    set_routes(100, 0, 0, 0);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = 0;
+    end
+    tag_max[0] = NUM_TAGS;
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    // function 0 takes every slot and keeps its completions unfreed
+    set_rates(100, 0, 100, 100, 100, 0, 0);
+    while (held[0] < NUM_TAGS && cycle < 20000) begin
+      @(posedge clk);
+    end
+    set_rates(0, 0, 100, 100, 100, 0, 0);
+    run_cycles(200);
+    @(negedge clk);
+    tag_min[1] = 100;
+    tag_max[1] = NUM_TAGS;
+    apply_quota();
+    run_cycles(6);
+    if (slot_headroom[1] != 0 || slot_headroom[0] != 0) begin
+      fail($sformatf("headroom %0d and %0d with every slot held", slot_headroom[0], slot_headroom[1]
+           ));
+    end
+    // free 50 of function 0's slots: only function 1 may take them
+    set_rates(0, 0, 100, 100, 100, 0, 0);
+    begin
+      free_percent = 100;
+      while (held[0] > NUM_TAGS - 50) begin
+        @(posedge clk);
+      end
+      free_percent = 0;
+    end
+    run_cycles(6);
+    if (slot_headroom[1] != 50 || slot_headroom[0] != 0) begin
+      fail($sformatf(
+           "after 50 frees headroom %0d and %0d, expected 0 and 50",
+           slot_headroom[0],
+           slot_headroom[1]
+           ));
+    end
+    free_percent = 100;
+    set_rates(100, 0, 100, 100, 100, 0, 100);
+    run_cycles(4000);
+    drain_all();
+  endtask
+
+  // join: every legal order of the events of one tag, ties included
+  task automatic test_join_orders();
+    int schedules;
+    set_routes(0, 0, 0, 100);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    set_rates(100, 0, 100, 100, 100, 100, 100);
+    schedules = 0;
+    // random plans from the traffic engine first
+    run_cycles(20000);
+    drain_all();
+    // then directed schedules of one read and one write at cycle offsets
+    traffic_on = 0;
+    for (int code = 0; code < 243 * 3; code++) begin
+      int offset[5];
+      int error_mode;
+      int value;
+      value = code % 243;
+      error_mode = code / 243;
+      for (int i = 0; i < 5; i++) begin
+        offset[i] = value % 3;
+        value /= 3;
+      end
+      // offsets: inc, issue, dec, done, be; the write is issued after the packet
+      // was accepted and before its dec, done follows the issue, be follows the packet
+      if (offset[1] < offset[0] || offset[2] < offset[1] || offset[3] < offset[1] ||
+          offset[4] < offset[0]) begin
+        continue;
+      end
+      directed_read(offset, error_mode);
+      schedules++;
+    end
+    for (int code = 0; code < 27; code++) begin
+      directed_write(code % 3, (code / 3) % 3, code / 9);
+      schedules++;
+    end
+    $display("join schedules: %0d", schedules);
+  endtask
+
+  // one tag through reserve, pop and context write, driven by hand
+  task automatic start_join_tag(bit h2d, output int t);
+    @(negedge clk);
+    reserve_valid = 1'b1;
+    reserve = '{sq: '0, fn: '0, count: PICK_CNT_W'(1)};
+    held[0]++;
+    sq_count[0]++;
+    reserved[key_of(0, 0)]++;
+    reserved_total++;
+    @(negedge clk);
+    reserve_valid = 1'b0;
+    tag_ready = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    tag_ready = 1'b0;
+    if (ctx_queue.size() == 0) begin
+      fail("no tag popped for a directed join");
+      t = 0;
+      return;
+    end
+    t = ctx_queue.pop_front();
+    void'(ctx_due.pop_front());
+    tag_ctx[t].data.dir = h2d ? DIR_H2D : DIR_D2H;
+    tag_ctx[t].data.length = XFER_LEN_W'(4096);
+    tag_ctx[t].be.dir = tag_ctx[t].data.dir;
+    tag_ctx[t].be.length = tag_ctx[t].data.length;
+    tag_route[t] = ROUTE_JOIN;
+    ctx_wr_valid = 1'b1;
+    ctx_wr_tag = tag_t'(t);
+    ctx_wr = tag_ctx[t];
+    write_cycle[t] = cycle;
+    @(negedge clk);
+    ctx_wr_valid = 1'b0;
+    inc_left[t] = 0;
+    dec_left[t] = 0;
+    issue_left[t] = 0;
+    done_left[t] = 0;
+    data_open[t] = 0;
+    write_open[t] = 0;
+    be_left[t] = 0;
+    h2d_left[t] = 0;
+    error_left[t] = 0;
+    error_seen[t] = 0;
+    be_status[t] = random_status();
+    be_dw0[t] = $urandom;
+    join_active[t] = 1;
+  endtask
+
+  task automatic send_be(int t);
+    be_cpl_valid = 1'b1;
+    be_cpl = '{tag: tag_t'(t), status: be_status[t], dw0: be_dw0[t]};
+    be_left[t] = 0;
+    last_event_cycle[t] = cycle;
+  endtask
+
+  // offsets of inc, issue, dec, done and be; error 1 is a dma error in the
+  // first cycle, error 2 a back-end data error beside the last event
+  task automatic directed_read(int offset[5], int error_mode);
+    int t;
+    int last;
+    start_join_tag(0, t);
+    packets_of[t] = 1;
+    writes_of[t] = 1;
+    inc_left[t] = 1;
+    dec_left[t] = 1;
+    issue_left[t] = 1;
+    done_left[t] = 1;
+    be_left[t] = 1;
+    last = 0;
+    for (int i = 0; i < 5; i++) begin
+      last = offset[i] > last ? offset[i] : last;
+    end
+    for (int step = 0; step < 3; step++) begin
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      if (offset[0] == step) send_event(EventInc, t);
+      if (offset[1] == step) send_event(EventIssue, t);
+      if (offset[2] == step) send_event(EventDec, t);
+      if (offset[3] == step) send_event(EventDone, t);
+      if (offset[4] == step) send_be(t);
+      if ((error_mode == 1 && step == 0) || (error_mode == 2 && step == last)) begin
+        error_left[t] = 1;
+        send_event(error_mode == 1 ? EventDmaError : EventBeError, t);
+      end
+      @(negedge clk);
+    end
+    event_valid  = '0;
+    be_cpl_valid = 1'b0;
+    finish_join_tag(t);
+  endtask
+
+  task automatic directed_write(int be_offset, int h2d_offset, int error_mode);
+    int t;
+    start_join_tag(1, t);
+    be_left[t]  = 1;
+    h2d_left[t] = 1;
+    for (int step = 0; step < 3; step++) begin
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      if (h2d_offset == step) send_event(EventH2d, t);
+      if (be_offset == step) send_be(t);
+      if (error_mode != 0 && step == (error_mode == 1 ? 0 : (be_offset > h2d_offset ?
+                                                             be_offset : h2d_offset))) begin
+        error_left[t] = 1;
+        send_event(error_mode == 1 ? EventDmaError : EventBeError, t);
+      end
+      @(negedge clk);
+    end
+    event_valid  = '0;
+    be_cpl_valid = 1'b0;
+    finish_join_tag(t);
+  endtask
+
+  // the completion must follow the last event within a few cycles
+  task automatic finish_join_tag(int t);
+    longint stop;
+    cpl_ready = 1'b1;
+    stop = cycle + 20;
+    while (!completed[t] && cycle < stop) begin
+      @(posedge clk);
+    end
+    if (!completed[t]) begin
+      fail($sformatf("tag %0d never joined", t));
+      return;
+    end
+    if (cycle - last_event_cycle[t] > 6) begin
+      fail($sformatf(
+           "tag %0d joined %0d cycles after its last event", t, cycle - last_event_cycle[t]));
+    end
+    @(negedge clk);
+    void'(free_queue.pop_front());
+    void'(free_due.pop_front());
+    free_valid = 1'b1;
+    free_tag   = tag_t'(t);
+    held[tag_fn[t]]--;
+    sq_count[tag_sq[t]]--;
+    in_use[t]  = 0;
+    written[t] = 0;
+    @(negedge clk);
+    free_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    if (cpl_valid) begin
+      fail($sformatf("a second completion after tag %0d", t));
+    end
+  endtask
+
+  // every route with back-pressure, the completion merge and the read ports
+  task automatic test_traffic();
+    set_routes(30, 20, 10, 40);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 8;
+      tag_max[f] = 400;
+    end
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    set_rates(80, 5, 80, 60, 70, 50, 60);
+    run_cycles(30000);
+    set_rates(90, 2, 90, 100, 100, 80, 100);
+    run_cycles(20000);
+    drain_all();
+  endtask
+
+  // merge rate: every source busy and the completion engine always ready
+  task automatic test_merge_rate();
+    longint start;
+    int start_count;
+    set_routes(25, 25, 25, 25);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    set_rates(100, 0, 100, 100, 100, 100, 100);
+    run_cycles(3000);
+    start = cycle;
+    start_count = completions;
+    run_cycles(4000);
+    $display("merge: %0d completions in %0d cycles", completions - start_count, cycle - start);
+    if ((completions - start_count) * 2 < int'(cycle - start)) begin
+      fail("completions left slower than one every 2 cycles");
+    end
+    drain_all();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "traffic";
+    end
+    void'($urandom(seed));
+    errors = 0;
+    completions = 0;
+    headroom_checks = 0;
+    read_checks = 0;
+    init_order_errors = 0;
+    check_init_order = 0;
+    case (test)
+      "freelist": test_freelist();
+      "quota": test_quota();
+      "quota_raise": test_quota_raise();
+      "join_orders": test_join_orders();
+      "traffic": test_traffic();
+      "merge_rate": test_merge_rate();
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+    $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,
+             completions_by_route[ROUTE_DECODE], completions_by_route[ROUTE_ADMIN],
+             completions_by_route[ROUTE_WALK], completions_by_route[ROUTE_JOIN]);
+    $display("headroom checks %0d, context reads checked %0d", headroom_checks, read_checks);
+    if (errors == 0 && completions > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    wait (cycle > WatchdogCycles);
+    $error("TEST FAILED: watchdog after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

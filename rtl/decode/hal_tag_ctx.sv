@@ -1,0 +1,405 @@
+module hal_tag_ctx
+  import hal_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // quotas and reservations
+    input  hal_quota_t   [    NUM_FN-1:0]                quota_i,
+    input  logic                                         reserve_valid_i,
+    input  hal_reserve_t                                 reserve_i,
+    input  logic                                         unreserve_valid_i,
+    input  hal_reserve_t                                 unreserve_i,
+    output logic         [    NUM_FN-1:0][TAG_CNT_W-1:0] slot_headroom_o,
+    output logic         [    NUM_FN-1:0][TAG_CNT_W-1:0] fn_tags_held_o,
+    output logic         [NUM_QUEUES-1:0]                sq_busy_o,
+
+    // free list
+    output logic tags_ready_o,
+    output logic tag_valid_o,
+    input  logic tag_ready_i,
+    output tag_t tag_o,
+
+    // context write and read ports
+    input  logic          ctx_wr_valid_i,
+    input  tag_t          ctx_wr_tag_i,
+    input  hal_ctx_t      ctx_wr_i,
+    input  logic          cpl_ctx_rd_valid_i,
+    input  tag_t          cpl_ctx_rd_tag_i,
+    output hal_ctx_cpl_t  cpl_ctx_o,
+    input  logic          be_ctx_rd_valid_i,
+    input  tag_t          be_ctx_rd_tag_i,
+    output hal_ctx_be_t   be_ctx_o,
+    input  logic          walk_ctx_rd_valid_i,
+    input  tag_t          walk_ctx_rd_tag_i,
+    output hal_ctx_data_t walk_ctx_o,
+    input  logic          h2d_ctx_rd_valid_i,
+    input  tag_t          h2d_ctx_rd_tag_i,
+    output hal_ctx_data_t h2d_ctx_o,
+    input  logic          d2h_ctx_rd_valid_i,
+    input  tag_t          d2h_ctx_rd_tag_i,
+    output hal_ctx_data_t d2h_ctx_o,
+
+    // completions without data in flight
+    input  logic         dec_cpl_valid_i,
+    output logic         dec_cpl_ready_o,
+    input  hal_cpl_req_t dec_cpl_i,
+    input  logic         adm_cpl_valid_i,
+    output logic         adm_cpl_ready_o,
+    input  hal_cpl_req_t adm_cpl_i,
+    input  logic         walk_cpl_valid_i,
+    output logic         walk_cpl_ready_o,
+    input  hal_cpl_req_t walk_cpl_i,
+
+    // join events
+    input logic        be_cpl_valid_i,
+    input hal_be_cpl_t be_cpl_i,
+    input logic        data_inc_valid_i,
+    input tag_t        data_inc_tag_i,
+    input logic        data_dec_valid_i,
+    input tag_t        data_dec_tag_i,
+    input logic        be_data_err_valid_i,
+    input tag_t        be_data_err_tag_i,
+    input logic        dma_data_err_valid_i,
+    input tag_t        dma_data_err_tag_i,
+    input logic        wr_issue_valid_i,
+    input tag_t        wr_issue_tag_i,
+    input logic        wr_done_valid_i,
+    input tag_t        wr_done_tag_i,
+    input logic        h2d_done_valid_i,
+    input tag_t        h2d_done_tag_i,
+
+    // completions to post and freed tags
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output hal_cpl_req_t cpl_o,
+    input  logic         free_valid_i,
+    input  tag_t         free_tag_i
+);
+
+  `include "hal_assert.svh"
+
+  localparam int unsigned Sources = 4;
+  localparam int unsigned SourceDecode = 0;
+  localparam int unsigned SourceAdmin = 1;
+  localparam int unsigned SourceWalk = 2;
+  localparam int unsigned SourceJoin = 3;
+  localparam int unsigned OutputDepth = 2;
+
+  typedef struct packed {
+    fn_t   fn;
+    qidx_t sq;
+  } record_t;
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // free list, loaded with every tag after reset
+  logic [TAG_CNT_W-1:0] init_count_q;
+  logic init_active;
+  logic tags_ready_q;
+  logic free_list_in_valid;
+  tag_t free_list_in;
+  logic free_list_in_ready;
+  logic free_list_out_valid;
+  logic [TAG_CNT_W-1:0] free_list_count;
+  logic pop;
+
+  assign init_active = active_q && init_count_q != TAG_CNT_W'(NUM_TAGS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q <= '0;
+      tags_ready_q <= 1'b0;
+    end else begin
+      if (init_active) begin
+        init_count_q <= init_count_q + TAG_CNT_W'(1);
+      end
+      tags_ready_q <= active_q && !init_active;
+    end
+  end
+
+  assign free_list_in_valid = init_active || free_valid_i;
+  assign free_list_in = init_active ? tag_t'(init_count_q) : free_tag_i;
+  assign tags_ready_o = tags_ready_q;
+  assign tag_valid_o = tags_ready_q && free_list_out_valid;
+  assign pop = tag_valid_o && tag_ready_i;
+
+  hal_fifo #(
+      .data_t(tag_t),
+      .DEPTH (NUM_TAGS)
+  ) u_free_list (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (free_list_in_valid),
+      .in_ready_o (free_list_in_ready),
+      .in_data_i  (free_list_in),
+      .out_valid_o(free_list_out_valid),
+      .out_ready_i(pop),
+      .out_data_o (tag_o),
+      .count_o    (free_list_count)
+  );
+
+  // function and queue of each tag, read back when the tag is freed
+  record_t write_record;
+  record_t release_record;
+  logic release_valid_q;
+
+  assign write_record = '{fn: ctx_wr_i.cpl.fn, sq: ctx_wr_i.cpl.sq};
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_record (
+      .clk_i          (clk_i),
+      .read_enable_i  (free_valid_i),
+      .read_address_i (free_tag_i),
+      .read_data_o    (release_record),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (write_record)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= free_valid_i;
+    end
+  end
+
+  hal_tag_quota u_quota (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tags_ready_i     (tags_ready_q),
+      .quota_i          (quota_i),
+      .reserve_valid_i  (reserve_valid_i),
+      .reserve_i        (reserve_i),
+      .unreserve_valid_i(unreserve_valid_i),
+      .unreserve_i      (unreserve_i),
+      .allocate_valid_i (ctx_wr_valid_i),
+      .allocate_fn_i    (ctx_wr_i.cpl.fn),
+      .release_valid_i  (release_valid_q),
+      .release_fn_i     (release_record.fn),
+      .release_sq_i     (release_record.sq),
+      .slot_headroom_o  (slot_headroom_o),
+      .fn_tags_held_o   (fn_tags_held_o),
+      .sq_busy_o        (sq_busy_o)
+  );
+
+  // context copies, one per reader
+  hal_ram_1r1w #(
+      .WIDTH($bits(hal_ctx_cpl_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_ctx_cpl (
+      .clk_i          (clk_i),
+      .read_enable_i  (cpl_ctx_rd_valid_i),
+      .read_address_i (cpl_ctx_rd_tag_i),
+      .read_data_o    (cpl_ctx_o),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (ctx_wr_i.cpl)
+  );
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(hal_ctx_be_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_ctx_be (
+      .clk_i          (clk_i),
+      .read_enable_i  (be_ctx_rd_valid_i),
+      .read_address_i (be_ctx_rd_tag_i),
+      .read_data_o    (be_ctx_o),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (ctx_wr_i.be)
+  );
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(hal_ctx_data_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_ctx_walk (
+      .clk_i          (clk_i),
+      .read_enable_i  (walk_ctx_rd_valid_i),
+      .read_address_i (walk_ctx_rd_tag_i),
+      .read_data_o    (walk_ctx_o),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (ctx_wr_i.data)
+  );
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(hal_ctx_data_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_ctx_h2d (
+      .clk_i          (clk_i),
+      .read_enable_i  (h2d_ctx_rd_valid_i),
+      .read_address_i (h2d_ctx_rd_tag_i),
+      .read_data_o    (h2d_ctx_o),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (ctx_wr_i.data)
+  );
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(hal_ctx_data_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_ctx_d2h (
+      .clk_i          (clk_i),
+      .read_enable_i  (d2h_ctx_rd_valid_i),
+      .read_address_i (d2h_ctx_rd_tag_i),
+      .read_data_o    (d2h_ctx_o),
+      .write_enable_i (ctx_wr_valid_i),
+      .write_address_i(ctx_wr_tag_i),
+      .write_data_i   (ctx_wr_i.data)
+  );
+
+  // completion join
+  logic join_valid;
+  logic join_ready;
+  hal_cpl_req_t join_cpl;
+
+  hal_tag_join u_join (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctx_wr_valid_i      (ctx_wr_valid_i),
+      .ctx_wr_tag_i        (ctx_wr_tag_i),
+      .ctx_wr_h2d_i        (ctx_wr_i.data.dir == DIR_H2D && ctx_wr_i.data.length != '0),
+      .be_cpl_valid_i      (be_cpl_valid_i),
+      .be_cpl_i            (be_cpl_i),
+      .data_inc_valid_i    (data_inc_valid_i),
+      .data_inc_tag_i      (data_inc_tag_i),
+      .data_dec_valid_i    (data_dec_valid_i),
+      .data_dec_tag_i      (data_dec_tag_i),
+      .be_data_err_valid_i (be_data_err_valid_i),
+      .be_data_err_tag_i   (be_data_err_tag_i),
+      .dma_data_err_valid_i(dma_data_err_valid_i),
+      .dma_data_err_tag_i  (dma_data_err_tag_i),
+      .wr_issue_valid_i    (wr_issue_valid_i),
+      .wr_issue_tag_i      (wr_issue_tag_i),
+      .wr_done_valid_i     (wr_done_valid_i),
+      .wr_done_tag_i       (wr_done_tag_i),
+      .h2d_done_valid_i    (h2d_done_valid_i),
+      .h2d_done_tag_i      (h2d_done_tag_i),
+      .join_valid_o        (join_valid),
+      .join_ready_i        (join_ready),
+      .join_o              (join_cpl)
+  );
+
+  // completion merge, round robin over the four sources
+  logic [Sources-1:0] source_valid;
+  logic [Sources-1:0] source_grant;
+  logic [1:0] source_index;
+  logic source_any;
+  hal_cpl_req_t [Sources-1:0] source_cpl;
+  logic merge_ready;
+  logic merge_push;
+  logic [$clog2(OutputDepth+1)-1:0] output_count;
+
+  assign source_valid[SourceDecode] = dec_cpl_valid_i;
+  assign source_valid[SourceAdmin] = adm_cpl_valid_i;
+  assign source_valid[SourceWalk] = walk_cpl_valid_i;
+  assign source_valid[SourceJoin] = join_valid;
+  assign source_cpl[SourceDecode] = dec_cpl_i;
+  assign source_cpl[SourceAdmin] = adm_cpl_i;
+  assign source_cpl[SourceWalk] = walk_cpl_i;
+  assign source_cpl[SourceJoin] = join_cpl;
+
+  hal_rr_arb #(
+      .N(Sources)
+  ) u_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (source_valid),
+      .advance_i    (merge_push),
+      .grant_o      (source_grant),
+      .grant_index_o(source_index),
+      .grant_valid_o(source_any)
+  );
+
+  assign merge_push = active_q && merge_ready && source_any;
+  assign dec_cpl_ready_o = active_q && merge_ready && source_grant[SourceDecode];
+  assign adm_cpl_ready_o = active_q && merge_ready && source_grant[SourceAdmin];
+  assign walk_cpl_ready_o = active_q && merge_ready && source_grant[SourceWalk];
+  assign join_ready = active_q && merge_ready && source_grant[SourceJoin];
+
+  hal_fifo #(
+      .data_t(hal_cpl_req_t),
+      .DEPTH (OutputDepth)
+  ) u_output (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (merge_push),
+      .in_ready_o (merge_ready),
+      .in_data_i  (source_cpl[source_index]),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (output_count)
+  );
+
+  `HAL_ASSERT_KNOWN(tag_valid_known_a, tag_valid_o)
+  `HAL_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
+  `HAL_ASSERT_KNOWN(merge_ready_known_a, {dec_cpl_ready_o, adm_cpl_ready_o, walk_cpl_ready_o})
+  `HAL_ASSERT(tag_stable_a, tag_valid_o && !tag_ready_i |=> tag_valid_o && $stable(tag_o))
+  `HAL_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  `HAL_ASSERT(free_list_no_overflow_a, free_list_in_valid |-> free_list_in_ready)
+  `HAL_ASSERT(no_free_during_init_a, init_active |-> !free_valid_i)
+  `HAL_ASSERT(output_count_a, 32'(output_count) <= OutputDepth)
+
+`ifndef SYNTHESIS
+  // tags handed out and tags already completed, for the checks only
+  logic [NUM_TAGS-1:0] held_q;
+  logic [NUM_TAGS-1:0] completed_q;
+  tag_t merge_tag;
+
+  assign merge_tag = source_cpl[source_index].tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      completed_q <= '0;
+    end else begin
+      if (pop) begin
+        held_q[tag_o] <= 1'b1;
+      end
+      if (merge_push) begin
+        completed_q[merge_tag] <= 1'b1;
+      end
+      if (free_valid_i) begin
+        held_q[free_tag_i] <= 1'b0;
+        completed_q[free_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic event_ok(logic valid, tag_t tag);
+    return !valid || (held_q[tag] && !completed_q[tag]);
+  endfunction
+
+  `HAL_ASSERT(no_double_allocation_a, pop |-> !held_q[tag_o])
+  `HAL_ASSERT(no_double_free_a, free_valid_i |-> held_q[free_tag_i])
+  `HAL_ASSERT(ctx_write_held_a, ctx_wr_valid_i |-> held_q[ctx_wr_tag_i])
+  `HAL_ASSERT(no_double_completion_a, merge_push |-> held_q[merge_tag] && !completed_q[merge_tag])
+  `HAL_ASSERT(be_cpl_held_a, event_ok(be_cpl_valid_i, be_cpl_i.tag))
+  `HAL_ASSERT(data_inc_held_a, event_ok(data_inc_valid_i, data_inc_tag_i))
+  `HAL_ASSERT(data_dec_held_a, event_ok(data_dec_valid_i, data_dec_tag_i))
+  `HAL_ASSERT(be_data_err_held_a, event_ok(be_data_err_valid_i, be_data_err_tag_i))
+  `HAL_ASSERT(dma_data_err_held_a, event_ok(dma_data_err_valid_i, dma_data_err_tag_i))
+  `HAL_ASSERT(wr_issue_held_a, event_ok(wr_issue_valid_i, wr_issue_tag_i))
+  `HAL_ASSERT(wr_done_held_a, event_ok(wr_done_valid_i, wr_done_tag_i))
+  `HAL_ASSERT(h2d_done_held_a, event_ok(h2d_done_valid_i, h2d_done_tag_i))
+  `HAL_ASSERT(no_tag_lost_a, tags_ready_q |-> 32'($countones(held_q)
+                             ) + 32'(free_list_count) == NUM_TAGS)
+  `HAL_COVER(free_list_empty_c, tags_ready_q && !free_list_out_valid)
+`endif
+
+endmodule

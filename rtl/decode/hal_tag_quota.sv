@@ -1,0 +1,212 @@
+module hal_tag_quota
+  import hal_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                    tags_ready_i,
+    input hal_quota_t [NUM_FN-1:0] quota_i,
+
+    // slot accounting
+    input logic         reserve_valid_i,
+    input hal_reserve_t reserve_i,
+    input logic         unreserve_valid_i,
+    input hal_reserve_t unreserve_i,
+    input logic         allocate_valid_i,
+    input fn_t          allocate_fn_i,
+    input logic         release_valid_i,
+    input fn_t          release_fn_i,
+    input qidx_t        release_sq_i,
+
+    output logic [    NUM_FN-1:0][TAG_CNT_W-1:0] slot_headroom_o,
+    output logic [    NUM_FN-1:0][TAG_CNT_W-1:0] fn_tags_held_o,
+    output logic [NUM_QUEUES-1:0]                sq_busy_o
+);
+
+  `include "hal_assert.svh"
+
+  localparam int unsigned MarginWidth = TAG_CNT_W + 2;
+  localparam int unsigned ClaimSumWidth = TAG_CNT_W + FN_W;
+  localparam int unsigned SpareWidth = ClaimSumWidth + 1;
+
+  typedef logic [TAG_CNT_W-1:0] count_t;
+  typedef logic signed [MarginWidth-1:0] margin_t;
+  typedef logic signed [SpareWidth-1:0] spare_t;
+
+  // held slots per function, reserved plus allocated
+  count_t [NUM_FN-1:0] held_q;
+  count_t [NUM_FN-1:0] held_d;
+  count_t [NUM_FN-1:0] held_add;
+  count_t [NUM_FN-1:0] held_sub;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      held_add[f] = '0;
+      held_sub[f] = '0;
+      if (reserve_valid_i && reserve_i.fn == fn_t'(f)) begin
+        held_add[f] = count_t'(reserve_i.count);
+      end
+      if (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) begin
+        held_sub[f] = count_t'(unreserve_i.count);
+      end
+      if (release_valid_i && release_fn_i == fn_t'(f)) begin
+        held_sub[f] = held_sub[f] + count_t'(1);
+      end
+      held_d[f] = held_q[f] + held_add[f] - held_sub[f];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  assign fn_tags_held_o = held_q;
+
+  // headroom, first stage from the next held counts:
+  // claim = max(held, min), deficit = max(0, min - held), room = max - held
+  count_t  [NUM_FN-1:0] claim_q;
+  count_t  [NUM_FN-1:0] deficit_q;
+  margin_t [NUM_FN-1:0] room_q;
+  margin_t [NUM_FN-1:0] margin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      deficit_q <= '0;
+      room_q <= '0;
+      margin_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        count_t  deficit;
+        margin_t room;
+        deficit = (quota_i[f].tag_min > held_d[f]) ? quota_i[f].tag_min - held_d[f] : '0;
+        room = margin_t'(quota_i[f].tag_max) - margin_t'(held_d[f]);
+        claim_q[f] <= held_d[f] + deficit;
+        deficit_q[f] <= deficit;
+        room_q[f] <= room;
+        margin_q[f] <= room - margin_t'(deficit);
+      end
+    end
+  end
+
+  // second stage: spare = slots left after every claim, and
+  // headroom = max(0, min(room, spare + own deficit)); the comparison
+  // spare < room - deficit was prepared in the first stage to keep this short
+  logic [ClaimSumWidth-1:0] claim_total;
+  spare_t spare;
+  count_t [NUM_FN-1:0] headroom_q;
+
+  always_comb begin
+    claim_total = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      claim_total = claim_total + ClaimSumWidth'(claim_q[f]);
+    end
+  end
+
+  assign spare = spare_t'(NUM_TAGS) - spare_t'(claim_total);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      headroom_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        spare_t limit;
+        limit = (spare < spare_t'(margin_q[f])) ? spare + spare_t'(deficit_q[f]) :
+            spare_t'(room_q[f]);
+        headroom_q[f] <= (!tags_ready_i || limit < 0) ? '0 : count_t'(limit);
+      end
+    end
+  end
+
+  assign slot_headroom_o = headroom_q;
+
+  // slots per submission queue for Delete SQ
+  count_t [NUM_QUEUES-1:0] sq_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_count_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        count_t add;
+        count_t sub;
+        add = (reserve_valid_i && reserve_i.sq == qidx_t'(q)) ? count_t'(reserve_i.count) : '0;
+        sub = (unreserve_valid_i && unreserve_i.sq == qidx_t'(q)) ?
+            count_t'(unreserve_i.count) : '0;
+        if (release_valid_i && release_sq_i == qidx_t'(q)) begin
+          sub = sub + count_t'(1);
+        end
+        sq_count_q[q] <= sq_count_q[q] + add - sub;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      sq_busy_o[q] = sq_count_q[q] != '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // reservations not yet turned into a context write, for the checks only
+  count_t [NUM_FN-1:0] reserved_q;
+  logic [NUM_FN-1:0] held_underflow;
+  logic [NUM_FN-1:0] held_overflow;
+  logic [NUM_FN-1:0] reserved_underflow;
+  logic [NUM_QUEUES-1:0] sq_underflow;
+  logic [TAG_CNT_W+FN_W-1:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      count_t allocated;
+      count_t unreserved;
+      held_total = held_total + (TAG_CNT_W + FN_W)'(held_q[f]);
+      held_underflow[f] = held_q[f] + held_add[f] < held_sub[f];
+      held_overflow[f] = 32'(held_q[f]) + 32'(held_add[f]) > NUM_TAGS;
+      allocated = (allocate_valid_i && allocate_fn_i == fn_t'(f)) ? count_t'(1) : '0;
+      unreserved = (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+          count_t'(unreserve_i.count) : '0;
+      reserved_underflow[f] = reserved_q[f] + held_add[f] < allocated + unreserved;
+    end
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      count_t add;
+      count_t sub;
+      add = (reserve_valid_i && reserve_i.sq == qidx_t'(q)) ? count_t'(reserve_i.count) : '0;
+      sub = (unreserve_valid_i && unreserve_i.sq == qidx_t'(q)) ? count_t'(unreserve_i.count) : '0;
+      sub = sub + ((release_valid_i && release_sq_i == qidx_t'(q)) ? count_t'(1) : '0);
+      sq_underflow[q] = sq_count_q[q] + add < sub;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        reserved_q[f] <= reserved_q[f] + held_add[f] -
+            ((allocate_valid_i && allocate_fn_i == fn_t'(f)) ? count_t'(1) : '0) -
+            ((unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+             count_t'(unreserve_i.count) : '0);
+      end
+    end
+  end
+
+  `HAL_ASSERT(reserve_within_headroom_a,
+              reserve_valid_i |-> count_t'(reserve_i.count) <= slot_headroom_o[reserve_i.fn])
+  `HAL_ASSERT(reserve_known_a, reserve_valid_i |-> !$isunknown(reserve_i))
+  `HAL_ASSERT(unreserve_known_a, unreserve_valid_i |-> !$isunknown(unreserve_i))
+  `HAL_ASSERT(held_no_underflow_a, held_underflow == '0)
+  `HAL_ASSERT(held_no_overflow_a, held_overflow == '0)
+  `HAL_ASSERT(reserved_no_underflow_a, reserved_underflow == '0)
+  `HAL_ASSERT(sq_no_underflow_a, sq_underflow == '0)
+  `HAL_ASSERT(held_total_a, 32'(held_total) <= NUM_TAGS)
+  `HAL_ASSERT_KNOWN(headroom_known_a, slot_headroom_o)
+  `HAL_COVER(headroom_zero_c, tags_ready_i && slot_headroom_o[0] == '0 && held_q[0] == '0)
+`endif
+
+endmodule
