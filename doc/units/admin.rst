@@ -1,0 +1,194 @@
+Admin, features and power
+=========================
+
+``hal_admin`` executes the queue management commands, dispatches Get and Set
+Features, and holds the firmware slave with its register file, mailbox and
+event FIFO. ``hal_features`` keeps the feature values and ``hal_power`` runs
+the ticks, power states and thermal stages. The admin unit is split into the
+modules below, all in ``rtl/admin``.
+
+================== ============================================================
+module             contents
+================== ============================================================
+hal_admin_fw_if    AXI4-Lite slave, address decode, feature and power buses
+hal_admin_cfg      global, per-function, namespace and power state registers
+hal_admin_cmd      admin command sequencer and the delete slots
+hal_admin_mbx      mailbox command FIFO, tag table, completion merge
+hal_admin_move     data move engine, mailbox data buffer, APST routing
+hal_admin_evt      event FIFO
+hal_features_apst  APST tables and staging buffer
+hal_power_thermal  thermal stage, pick budget, SMART counters
+================== ============================================================
+
+Firmware slave
+--------------
+
+The slave holds one write (address and data) and one read. Accesses are
+served one at a time, a waiting read and a waiting write alternate, and byte
+strobes are ignored, so every write is a whole dword. An access takes three
+to six cycles, longer when the mover holds the buffer ports. Unmapped
+addresses read as zero. Registers that the interface specification does
+not list are given here.
+
+========= ====================== ====== =======================================
+offset    name                   access fields
+========= ====================== ====== =======================================
+000Ch     FW_CFG_ERROR           RW1C   see the table below
+0800h+38h VWC current, per fn    RO     bit 0 WCE of the function
+2100h     FW_EVT_STATUS          RW     count [5:0], overflow [31], writing
+                                        bit 31 clears the overflow flag
+2104h     FW_EVT_DW0             RO     kind [7:0], reason [15:8], fn [19:16]
+2110h     event arg0             RO     arg0 [15:0] of the head event
+========= ====================== ====== =======================================
+
+FW_ID reads 4841_4C01h. After reset every grant is empty, ``tag_max`` is
+1,024, ``seg_max`` is 64, the minimums are 0, every weight is 1, the
+namespaces are invalid, FW_US_PRESCALE is 359 and all other registers are 0.
+
+A grant or quota write is checked in the cycle after it arrives and is
+applied in the next one. A rejected write changes nothing and sets every bit
+that applies.
+
+=== ===========================================================================
+bit rejected write
+=== ===========================================================================
+0   SQ, CQ or vector grant that overlaps another function's grant of that kind
+1   grant past 256 queues or 272 vectors, tag maximum above 1,024, segment
+    maximum above 64
+2   grant change of a function whose status shows ``en`` or ``rdy``
+3   tag minimums summing above 1,024
+4   tag minimum above the tag maximum
+5   segment minimums summing above 64
+6   segment minimum above the segment maximum
+7   mailbox completion of a tag that firmware does not hold (no CQ entry)
+=== ===========================================================================
+
+Admin commands
+--------------
+
+``hal_admin_cmd`` takes one command at a time. It registers the decoded
+fields, checks them against the grant and the queue state in the next cycle,
+and then issues a queue operation, a feature request, a data move or a
+mailbox push. Create I/O SQ also fails with Invalid Field in Command when
+PRP1 is not 4 KiB aligned, after the CQID check. Only 4 KiB alignment is
+checked, because the unit does not see CC.MPS. A command of a function whose
+``fn_quiesce`` is set completes at once with Command Abort Requested. The
+valid bits of a created or deleted queue must change within four cycles of
+the accepted queue operation, because the next command is checked after
+that.
+
+Delete I/O SQ sends ``QOP_STOP_SQ`` and parks the command in one of eight
+delete slots. A slot waits 15 cycles for picks of the stopped SQ that were
+already in the arbiter, then for ``sq_busy`` to clear, and the sequencer then
+sends ``QOP_DELETE_SQ`` and the completion ahead of any new command. A second
+Delete of a parked SQ fails with Invalid Queue Identifier. When all slots are
+busy, a further Delete waits while the sequencer keeps draining slots.
+
+Set Features APST first moves the 256-byte buffer from the host into the
+staging buffer and then sends the request. A failed move completes the
+command with Data Transfer Error. A successful Get Features APST with SEL 0
+to 2 moves the staging buffer to the host after the response. Get and Set
+Features of every other FID, and every other opcode, go to the mailbox.
+
+Mailbox and data moves
+----------------------
+
+The command FIFO holds 16 entries. A push also writes the tag table (1,024
+entries of held, AER and function) so that a completion or move names only a
+tag. The table is cleared in the 1,024 cycles after reset and no command
+enters the mailbox before then. A completion write looks up the tag, frees
+it, decrements ``fn_aer_held`` for an AER and queues the completion behind
+any completion of the sequencer. The write is answered when the completion
+is queued.
+
+One move runs at a time, firmware's or the sequencer's. A write of
+FW_MOVE_CONTROL while firmware's move is busy is ignored. A firmware move is
+refused, with done and error set, when its tag is not held, its function is
+quiesced, its length is 0 or above 4,096, it runs past the buffer, or offset
+plus length exceeds FW_MOVE_TOTAL. During a move of ``MOVE_BUF_APST`` the
+``buf_rd`` and ``buf_wr`` ports reach the staging buffer, rows 0 to 3. The
+mover must not read and write the buffer in the same cycle. Firmware buffer
+accesses use the cycles that the mover leaves free. A firmware write is a
+read-modify-write of the row, so firmware must not write rows that a running
+move from the host fills.
+
+Events
+------
+
+The FIFO holds 32 events. The sources are served round robin and a served
+event is always taken, so ``evt_ready`` is the grant. An event that arrives
+while the FIFO is full is dropped and sets the overflow flag.
+
+Features
+--------
+
+Function f's block is at 0800h + 40h x f, with the values in CDW11 format.
+The device-wide features (Power Management, APST, HCTM) live in function 0's
+block only, their offsets read as zero in other blocks and their saved-valid
+bits are held for function 0 only. The current APST table at 0F00h is read
+only. The IVC default of a function is bit 16 of FW_FEAT_IVC_DEFAULT.
+
+Requests take three cycles and the next one is taken when the save event of
+the last one has left. Firmware writes in the cycle of a Set are applied
+first, so the Set wins. The checks of a Set run in this order: Feature Not
+Changeable (device-wide FID on a virtual function), Feature Identifier Not
+Saveable, Invalid Field in Command, Command Sequence Error. SEL 3 returns 5h
+except 4h for Number of Queues, 1h for a device-wide FID on a virtual
+function, and 1h for Volatile Write Cache when no cache is present. A Set of
+APST with an enabled entry (nonzero ITPT) whose ITPS is above NPSS fails with
+Invalid Field in Command, and the HCTM range is not checked against Identify
+limits because those are firmware's. Number of Queues reports 0 for a kind
+with an empty grant. DW0 of a Set is 0 except for Number of Queues. The save
+event carries the FID in arg0 and, for IVC, the global vector in arg1.
+
+On ``fn_clear[f]`` the current values of f reload in the next cycle and the
+Number of Queues value returns to the grant. The IVC bits of f's vectors
+reload one function per cycle, so they are correct two cycles after the
+pulse when one function is cleared. A clear of function 0 also reloads the
+device-wide values and requests the restored power state from the power
+unit. The staging read port returns the row given in the previous cycle.
+
+Power and thermal
+-----------------
+
+The millisecond tick counts 1,000 microsecond ticks and the idle time is
+kept to the microsecond, so an APST transition is requested exactly ITPT ms
+after the idle condition began or after the last acknowledged change. The
+device is idle when every function holds only AERs and no running function
+has a ready SQ. With no request pending, a host request is issued first,
+then a wake, then an autonomous transition. A host request that arrives
+while another request is pending waits for its acknowledge. ``pick_allow``
+is low in a non-operational state, while one is requested, and while the
+pick budget of the current microsecond is spent.
+
+==================== ======= =================================================
+register (1000h+)    access  fields
+==================== ======= =================================================
+FW_PWR_STATE         RO      device PS [4:0], requested PS [12:8], request
+                             pending [16], idle [17], picks allowed [18]
+FW_PWR_THERMAL_STAGE RO      stage [1:0]
+FW_PWR_TMT1_COUNT,   RW      transitions into stage 1 or 2, saturating, any
+FW_PWR_TMT2_COUNT            write clears
+FW_PWR_TMT1_TIME,    RW      whole seconds in stage 1 or 2, saturating, any
+FW_PWR_TMT2_TIME             write clears
+FW_PWR_LAST_TEMP     RO      last sample [15:0], a sample was seen [31]
+==================== ======= =================================================
+
+The stage is recomputed from the last sample whenever HCTM changes. The
+millisecond remainder of each stage's time is kept across exits.
+EVT_POWER_STATE has reason 0 (host), 1 (autonomous) or 2 (wake), arg0 the new
+state and arg1 the old one. EVT_THERMAL_STAGE has arg0 the new stage and arg1
+the temperature. One event of each kind can wait, and a newer one replaces
+it.
+
+Memories
+--------
+
+================== ============= ==============================================
+memory             wrapper       use
+================== ============= ==============================================
+mailbox FIFO       hal_fifo      16 x 526 b, RAM inside the FIFO
+tag table          hal_ram_1p    1,024 x 6 b
+mailbox buffer     hal_ram_1r1w  64 x 512 b
+APST tables        flops         default, saved, current and staging, 2,048 b
+================== ============= ==============================================

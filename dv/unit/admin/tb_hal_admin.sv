@@ -1,0 +1,1049 @@
+module tb_hal_admin;
+  import hal_pkg::*;
+  import admin_tb_pkg::*;
+
+  localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned Other = 99;
+
+  logic clk;
+  logic rst_n;
+
+  // firmware slave
+  logic awvalid;
+  logic awready;
+  logic [FW_ADDR_W-1:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [FW_ADDR_W-1:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic fw_irq;
+
+  // admin ports
+  logic cmd_valid;
+  logic cmd_ready;
+  hal_admin_cmd_t cmd;
+  logic cpl_valid;
+  logic cpl_ready;
+  hal_cpl_req_t cpl;
+  logic qop_valid;
+  logic qop_ready;
+  hal_qop_t qop;
+  logic [NUM_QUEUES-1:0] sq_valid;
+  logic [NUM_QUEUES-1:0] cq_valid;
+  logic [NUM_QUEUES-1:0] cq_attached;
+  logic [NUM_QUEUES-1:0] sq_busy;
+  logic feat_req_valid;
+  logic feat_req_ready;
+  hal_feat_req_t feat_req;
+  logic feat_rsp_valid;
+  hal_feat_rsp_t feat_rsp;
+  hal_regbus_req_t feat_reg;
+  hal_regbus_rdata_t feat_reg_rdata;
+  hal_regbus_req_t pwr_reg;
+  hal_regbus_rdata_t pwr_reg_rdata;
+  logic move_req_valid;
+  logic move_req_ready;
+  hal_move_req_t move_req;
+  logic move_done_valid;
+  logic move_done_error;
+  logic buf_rd_valid;
+  logic [5:0] buf_rd_row;
+  logic [HOST_DATA_W-1:0] buf_rd_data;
+  logic buf_wr_valid;
+  logic [5:0] buf_wr_row;
+  logic [HOST_DATA_W-1:0] buf_wr_data;
+  logic apst_wr_valid;
+  logic [1:0] apst_wr_row;
+  logic [HOST_DATA_W-1:0] apst_wr_data;
+  logic [1:0] apst_rd_row;
+  logic [HOST_DATA_W-1:0] apst_rd_data;
+  logic [EVT_SOURCES-1:0] evt_valid;
+  logic [EVT_SOURCES-1:0] evt_ready;
+  hal_event_t [EVT_SOURCES-1:0] evt;
+  hal_grant_t [NUM_FN-1:0] grant;
+  hal_quota_t [NUM_FN-1:0] quota;
+  logic [NUM_FN-1:0][7:0] fn_weight;
+  hal_ns_t [NUM_NS-1:0] ns;
+  logic [NUM_FN-1:0][NUM_NS-1:0] ns_attach;
+  logic [NUM_FN-1:0][BE_RD_LIMIT_W-1:0] rd_limit;
+  logic [PRESCALE_W-1:0] us_prescale;
+  logic [7:0] rate1;
+  logic [7:0] rate2;
+  logic [PS_W-1:0] npss;
+  logic [NUM_PS-1:0] ps_nonop;
+  logic vwc_present;
+  logic shn_ack_valid;
+  fn_t shn_ack_fn;
+  logic [NUM_FN-1:0][TAG_CNT_W-1:0] aer_held;
+  logic [NUM_FN-1:0] fn_quiesce;
+  hal_fn_status_t [NUM_FN-1:0] fn_status;
+  logic tags_ready;
+
+  // features and power
+  logic [NUM_FN-1:0] fn_has_ioq;
+  logic [NUM_FN-1:0] fn_clear;
+  hal_arb_feat_t [NUM_FN-1:0] arb_feat;
+  hal_coalesce_t [NUM_FN-1:0] coalesce;
+  logic [NUM_VECTORS-1:0] vector_cd;
+  hal_hctm_t hctm;
+  logic apst_enable;
+  logic [APST_ENTRIES-1:0][63:0] apst_table;
+  logic host_ps_valid;
+  logic [PS_W-1:0] host_ps;
+  logic [PS_W-1:0] device_ps;
+  logic us_tick;
+  logic pick_allow;
+  logic pm_req;
+  logic [PS_W-1:0] pm_ps;
+
+  logic [2:0] source_valid;
+  hal_event_t [2:0] source_event;
+  bit shn_ack_seen;
+  int shn_ack_last;
+  int errors;
+  int checks;
+  hal_cpl_req_t completions[$];
+  hal_qop_t qops[$];
+  hal_move_req_t moves[$];
+  logic [7:0] host_data[int][int];
+  bit move_fail;
+  int attach_count[NUM_QUEUES];
+  int handshakes;
+  hal_event_t accepted[$];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // sources other than features and power are driven here
+  assign evt_valid[EVT_SRC_CTRL] = source_valid[0];
+  assign evt[EVT_SRC_CTRL] = source_event[0];
+  assign evt_valid[EVT_SRC_QSTATE] = source_valid[1];
+  assign evt[EVT_SRC_QSTATE] = source_event[1];
+  assign evt_valid[EVT_SRC_MSIX] = source_valid[2];
+  assign evt[EVT_SRC_MSIX] = source_event[2];
+
+  hal_admin u_admin (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .s_fw_awvalid_i   (awvalid),
+      .s_fw_awready_o   (awready),
+      .s_fw_awaddr_i    (awaddr),
+      .s_fw_awprot_i    (3'b000),
+      .s_fw_wvalid_i    (wvalid),
+      .s_fw_wready_o    (wready),
+      .s_fw_wdata_i     (wdata),
+      .s_fw_wstrb_i     (4'hF),
+      .s_fw_bvalid_o    (bvalid),
+      .s_fw_bready_i    (bready),
+      .s_fw_bresp_o     (bresp),
+      .s_fw_arvalid_i   (arvalid),
+      .s_fw_arready_o   (arready),
+      .s_fw_araddr_i    (araddr),
+      .s_fw_arprot_i    (3'b000),
+      .s_fw_rvalid_o    (rvalid),
+      .s_fw_rready_i    (rready),
+      .s_fw_rdata_o     (rdata),
+      .s_fw_rresp_o     (rresp),
+      .fw_irq_o         (fw_irq),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_o      (cmd_ready),
+      .cmd_i            (cmd),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_ready_i      (cpl_ready),
+      .cpl_o            (cpl),
+      .qop_valid_o      (qop_valid),
+      .qop_ready_i      (qop_ready),
+      .qop_o            (qop),
+      .sq_valid_i       (sq_valid),
+      .cq_valid_i       (cq_valid),
+      .cq_attached_i    (cq_attached),
+      .sq_busy_i        (sq_busy),
+      .feat_req_valid_o (feat_req_valid),
+      .feat_req_ready_i (feat_req_ready),
+      .feat_req_o       (feat_req),
+      .feat_rsp_valid_i (feat_rsp_valid),
+      .feat_rsp_i       (feat_rsp),
+      .feat_reg_o       (feat_reg),
+      .feat_reg_rdata_i (feat_reg_rdata),
+      .pwr_reg_o        (pwr_reg),
+      .pwr_reg_rdata_i  (pwr_reg_rdata),
+      .move_req_valid_o (move_req_valid),
+      .move_req_ready_i (move_req_ready),
+      .move_req_o       (move_req),
+      .move_done_valid_i(move_done_valid),
+      .move_done_error_i(move_done_error),
+      .buf_rd_valid_i   (buf_rd_valid),
+      .buf_rd_row_i     (buf_rd_row),
+      .buf_rd_data_o    (buf_rd_data),
+      .buf_wr_valid_i   (buf_wr_valid),
+      .buf_wr_row_i     (buf_wr_row),
+      .buf_wr_data_i    (buf_wr_data),
+      .apst_wr_valid_o  (apst_wr_valid),
+      .apst_wr_row_o    (apst_wr_row),
+      .apst_wr_data_o   (apst_wr_data),
+      .apst_rd_row_o    (apst_rd_row),
+      .apst_rd_data_i   (apst_rd_data),
+      .evt_valid_i      (evt_valid),
+      .evt_ready_o      (evt_ready),
+      .evt_i            (evt),
+      .grant_o          (grant),
+      .quota_o          (quota),
+      .fn_weight_o      (fn_weight),
+      .ns_o             (ns),
+      .ns_attach_o      (ns_attach),
+      .rd_limit_o       (rd_limit),
+      .us_prescale_o    (us_prescale),
+      .throttle_rate1_o (rate1),
+      .throttle_rate2_o (rate2),
+      .npss_o           (npss),
+      .ps_nonop_o       (ps_nonop),
+      .vwc_present_o    (vwc_present),
+      .shn_ack_valid_o  (shn_ack_valid),
+      .shn_ack_fn_o     (shn_ack_fn),
+      .fn_aer_held_o    (aer_held),
+      .fn_quiesce_i     (fn_quiesce),
+      .fn_status_i      (fn_status),
+      .tags_ready_i     (tags_ready)
+  );
+
+  hal_features u_features (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (feat_req_valid),
+      .req_ready_o    (feat_req_ready),
+      .req_i          (feat_req),
+      .rsp_valid_o    (feat_rsp_valid),
+      .rsp_o          (feat_rsp),
+      .reg_i          (feat_reg),
+      .reg_rdata_o    (feat_reg_rdata),
+      .apst_wr_valid_i(apst_wr_valid),
+      .apst_wr_row_i  (apst_wr_row),
+      .apst_wr_data_i (apst_wr_data),
+      .apst_rd_row_i  (apst_rd_row),
+      .apst_rd_data_o (apst_rd_data),
+      .grant_i        (grant),
+      .fn_has_ioq_i   (fn_has_ioq),
+      .vwc_present_i  (vwc_present),
+      .npss_i         (npss),
+      .fn_clear_i     (fn_clear),
+      .arb_feat_o     (arb_feat),
+      .coalesce_o     (coalesce),
+      .vector_cd_o    (vector_cd),
+      .hctm_o         (hctm),
+      .apst_enable_o  (apst_enable),
+      .apst_table_o   (apst_table),
+      .host_ps_valid_o(host_ps_valid),
+      .host_ps_o      (host_ps),
+      .device_ps_i    (device_ps),
+      .evt_valid_o    (evt_valid[EVT_SRC_FEATURES]),
+      .evt_ready_i    (evt_ready[EVT_SRC_FEATURES]),
+      .evt_o          (evt[EVT_SRC_FEATURES])
+  );
+
+  hal_power u_power (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .us_prescale_i   (us_prescale),
+      .npss_i          (npss),
+      .ps_nonop_i      (ps_nonop),
+      .throttle_rate1_i(rate1),
+      .throttle_rate2_i(rate2),
+      .hctm_i          (hctm),
+      .apst_enable_i   (apst_enable),
+      .apst_table_i    (apst_table),
+      .host_ps_valid_i (host_ps_valid),
+      .host_ps_i       (host_ps),
+      .device_ps_o     (device_ps),
+      .fn_tags_held_i  (aer_held),
+      .fn_aer_held_i   (aer_held),
+      .fn_has_ready_i  ('0),
+      .fn_running_i    ('0),
+      .pick_commit_i   (1'b0),
+      .pick_allow_o    (pick_allow),
+      .us_tick_o       (us_tick),
+      .pm_req_o        (pm_req),
+      .pm_ps_o         (pm_ps),
+      .pm_ack_i        (pm_req),
+      .temp_valid_i    (1'b0),
+      .temp_kelvin_i   ('0),
+      .reg_i           (pwr_reg),
+      .reg_rdata_o     (pwr_reg_rdata),
+      .evt_valid_o     (evt_valid[EVT_SRC_POWER]),
+      .evt_ready_i     (evt_ready[EVT_SRC_POWER]),
+      .evt_o           (evt[EVT_SRC_POWER])
+  );
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
+  end
+
+  // queue state model: pool queues created and deleted by queue operations
+  int created_cq[NUM_QUEUES];
+
+  always @(posedge clk) begin
+    if (rst_n && qop_valid && qop_ready) begin
+      qops.push_back(qop);
+      unique case (qop.op)
+        QOP_CREATE_CQ: cq_valid[qop.qidx] <= 1'b1;
+        QOP_CREATE_SQ: begin
+          sq_valid[qop.qidx] <= 1'b1;
+          attach_count[qop.cqidx]++;
+          created_cq[qop.qidx] = int'(qop.cqidx);
+        end
+        QOP_DELETE_SQ: begin
+          sq_valid[qop.qidx] <= 1'b0;
+          if (created_cq[qop.qidx] >= 0) attach_count[created_cq[qop.qidx]]--;
+          created_cq[qop.qidx] = -1;
+        end
+        QOP_DELETE_CQ: cq_valid[qop.qidx] <= 1'b0;
+        default: ;
+      endcase
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int q = 0; q < NUM_QUEUES; q++) cq_attached[q] <= attach_count[q] != 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      fn_has_ioq[f] <= |(sq_valid & queue_mask(f)) || |(cq_valid & queue_mask(f));
+    end
+  end
+
+  function automatic logic [NUM_QUEUES-1:0] queue_mask(int f);
+    logic [NUM_QUEUES-1:0] mask = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q >= grant[f].sq_base && q < grant[f].sq_base + grant[f].sq_count) mask[q] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // completion sink with some back-pressure
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) completions.push_back(cpl);
+  end
+
+  always @(negedge clk) begin
+    cpl_ready <= $urandom_range(3) != 0;
+  end
+
+  // accepted firmware events, in order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < EVT_SOURCES; s++) begin
+        if (evt_valid[s] && evt_ready[s]) accepted.push_back(evt[s]);
+      end
+    end
+  end
+
+  // data mover model: host data of a tag at byte offsets, moved row by row
+  initial begin
+    move_req_ready = 1'b0;
+    move_done_valid = 1'b0;
+    move_done_error = 1'b0;
+    buf_rd_valid = 1'b0;
+    buf_wr_valid = 1'b0;
+    buf_rd_row = '0;
+    buf_wr_row = '0;
+    buf_wr_data = '0;
+    forever begin
+      @(negedge clk);
+      move_req_ready = rst_n;
+      #1;
+      if (move_req_valid && move_req_ready) begin
+        hal_move_req_t m;
+        int rows;
+        m = move_req;
+        moves.push_back(m);
+        @(negedge clk);
+        move_req_ready = 1'b0;
+        rows = (int'(m.length) + 63) / 64;
+        for (int r = 0; r < rows; r++) begin
+          if (m.dir == MOVE_FROM_HOST) begin
+            for (int b = 0; b < 64; b++) begin
+              int offset;
+              offset = int'(m.cmd_offset) + 64 * r + b;
+              buf_wr_data[8*b+:8] = host_data.exists(int'(m.tag)) &&
+                  host_data[m.tag].exists(offset) ? host_data[m.tag][offset] : 8'h00;
+            end
+            buf_wr_valid = 1'b1;
+            buf_wr_row   = 6'(int'(m.buf_row) + r);
+            @(negedge clk);
+            buf_wr_valid = 1'b0;
+          end else begin
+            buf_rd_valid = 1'b1;
+            buf_rd_row   = 6'(int'(m.buf_row) + r);
+            @(negedge clk);
+            buf_rd_valid = 1'b0;
+            for (int b = 0; b < 64; b++) begin
+              if (64 * r + b < int'(m.length)) begin
+                host_data[m.tag][int'(m.cmd_offset)+64*r+b] = buf_rd_data[8*b+:8];
+              end
+            end
+          end
+        end
+        repeat (3) @(negedge clk);
+        move_done_valid = 1'b1;
+        move_done_error = move_fail;
+        @(negedge clk);
+        move_done_valid = 1'b0;
+        move_done_error = 1'b0;
+      end
+    end
+  end
+
+  task automatic check(string what, longint seen, longint expected);
+    checks++;
+    if (seen != expected) begin
+      errors++;
+      $error("%s: seen %0h, expected %0h", what, seen, expected);
+    end
+  endtask
+
+  // firmware bus
+  task automatic fw_write(int addr, logic [31:0] data);
+    bit aw_taken;
+    bit w_taken;
+    awvalid = 1'b1;
+    awaddr  = FW_ADDR_W'(addr);
+    wvalid  = 1'b1;
+    wdata   = data;
+    while (awvalid || wvalid) begin
+      #1;
+      aw_taken = awvalid && awready;
+      w_taken  = wvalid && wready;
+      @(negedge clk);
+      if (aw_taken) awvalid = 1'b0;
+      if (w_taken) wvalid = 1'b0;
+    end
+    bready = 1'b1;
+    while (!bvalid) @(negedge clk);
+    check("bresp okay", bresp, 0);
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic fw_read(int addr, output logic [31:0] data);
+    arvalid = 1'b1;
+    araddr  = FW_ADDR_W'(addr);
+    #1;
+    while (!arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    check("rresp okay", rresp, 0);
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic fw_expect(string what, int addr, logic [31:0] expected);
+    logic [31:0] data;
+    fw_read(addr, data);
+    check(what, data, expected);
+  endtask
+
+  function automatic int fn_reg(int fn, logic [7:0] offset);
+    return int'(FW_FN_BASE) + fn * int'(FW_FN_STRIDE) + int'(offset);
+  endfunction
+
+  // admin commands
+  function automatic hal_sqe_t make_sqe(logic [7:0] opcode, logic [15:0] cid, logic [31:0] cdw10,
+                                        logic [31:0] cdw11, logic [63:0] prp1);
+    hal_sqe_t sqe = '0;
+    sqe.cdw0.opc = opcode;
+    sqe.cdw0.cid = cid;
+    sqe.cdw10 = cdw10;
+    sqe.cdw11 = cdw11;
+    sqe.dptr1 = prp1;
+    sqe.cdw12 = {cid, opcode, 8'h5A};
+    return sqe;
+  endfunction
+
+  task automatic send(int tag, int fn, hal_sqe_t sqe);
+    cmd_valid = 1'b1;
+    cmd = '{tag: tag_t'(tag), fn: fn_t'(fn), sqe: sqe};
+    #1;
+    while (!cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  task automatic wait_completion(int tag, output hal_cpl_req_t found, input int limit = 5000);
+    int waited = 0;
+    found = '0;
+    forever begin
+      foreach (completions[i]) begin
+        if (completions[i].tag == tag_t'(tag)) begin
+          found = completions[i];
+          completions.delete(i);
+          return;
+        end
+      end
+      if (waited++ > limit) begin
+        errors++;
+        $error("no completion for tag %0d", tag);
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic command(string what, int tag, int fn, hal_sqe_t sqe, logic [14:0] status,
+                         logic [31:0] dw0 = 0);
+    hal_cpl_req_t found;
+    send(tag, fn, sqe);
+    wait_completion(tag, found);
+    check($sformatf("%s status", what), found.status, status);
+    check($sformatf("%s dw0", what), found.dw0, dw0);
+  endtask
+
+  function automatic hal_sqe_t create_cq(int qid, int qsize, bit pc, bit ien, int iv,
+                                         logic [63:0] base);
+    return make_sqe(OPC_ADM_CREATE_CQ, 16'(qid), {16'(qsize), 16'(qid)}, {16'(iv), 14'b0, ien, pc},
+                    base);
+  endfunction
+
+  function automatic hal_sqe_t create_sq(int qid, int qsize, bit pc, int prio, int cqid,
+                                         logic [63:0] base);
+    return make_sqe(OPC_ADM_CREATE_SQ, 16'(qid), {16'(qsize), 16'(qid)},
+                    {16'(cqid), 13'b0, 2'(prio), pc}, base);
+  endfunction
+
+  function automatic hal_sqe_t delete_queue(logic [7:0] opcode, int qid);
+    return make_sqe(opcode, 16'(qid), 32'(qid), 0, 0);
+  endfunction
+
+  task automatic expect_qop(string what, hal_qop_e op, int qidx, int vector = -1, int cqidx = -1);
+    hal_qop_t seen;
+    repeat (2) @(negedge clk);
+    check($sformatf("%s queue operation", what), qops.size(), 1);
+    if (qops.size() == 0) return;
+    seen = qops.pop_front();
+    check($sformatf("%s op", what), seen.op, op);
+    check($sformatf("%s qidx", what), seen.qidx, qidx);
+    if (vector >= 0) check($sformatf("%s vector", what), seen.vector, vector);
+    if (cqidx >= 0) check($sformatf("%s cq", what), seen.cqidx, cqidx);
+    qops.delete();
+  endtask
+
+  // register map after reset
+  task automatic test_reset_values();
+    logic [31:0] data;
+    fw_expect("id", int'(FW_ID), 32'h4841_4C01);
+    fw_expect("irq enable", int'(FW_IRQ_ENABLE), 0);
+    fw_expect("irq status", int'(FW_IRQ_STATUS), 0);
+    fw_expect("cfg error", int'(FW_CFG_ERROR), 0);
+    fw_expect("prescale 359", int'(FW_US_PRESCALE), 359);
+    fw_expect("vwc present", int'(FW_VWC_PRESENT), 0);
+    fw_expect("throttle", int'(FW_THROTTLE), 0);
+    fw_expect("npss", int'(FW_NPSS), 0);
+    fw_expect("tags ready", int'(FW_TAGS_READY), 1);
+    for (int f = 0; f < NUM_FN; f += 5) begin
+      fw_expect("sq grant", fn_reg(f, FW_FN_SQ_GRANT), 0);
+      fw_expect("cq grant", fn_reg(f, FW_FN_CQ_GRANT), 0);
+      fw_expect("vec grant", fn_reg(f, FW_FN_VEC_GRANT), 0);
+      fw_expect("tag quota", fn_reg(f, FW_FN_TAG_QUOTA), 32'h0400_0000);
+      fw_expect("seg quota", fn_reg(f, FW_FN_SEG_QUOTA), 32'h0040_0000);
+      fw_expect("weight", fn_reg(f, FW_FN_WEIGHT), 1);
+      fw_expect("attach", fn_reg(f, FW_FN_NS_ATTACH), 0);
+      fw_expect("read limit", fn_reg(f, FW_FN_RD_LIMIT), 0);
+      fw_expect("status", fn_reg(f, FW_FN_STATUS), 32'(fn_status[f]));
+    end
+    fw_expect("ns format", int'(FW_NS_BASE) + int'(FW_NS_FORMAT), 0);
+    fw_expect("ps 3", int'(FW_PS_BASE) + 12, 0);
+    fw_expect("mailbox status", int'(FW_MBX_STATUS), 0);
+    fw_expect("event status", int'(FW_EVT_STATUS), 0);
+    fw_expect("move status", int'(FW_MOVE_STATUS), 0);
+    fw_expect("unmapped", 16'h5000, 0);
+    check("prescale port", us_prescale, 359);
+    check("tag max port", quota[7].tag_max, 1024);
+    check("seg max port", quota[7].seg_max, 64);
+    check("weight port", fn_weight[9], 1);
+    check("ns port", ns[3].valid, 0);
+    fw_read(int'(FW_PWR_BASE) + int'(FW_PWR_STATE), data);
+    check("power state through the bus", data[4:0], 0);
+  endtask
+
+  // configuration writes and their checks
+  task automatic test_configuration();
+    logic [31:0] data;
+    fw_write(fn_reg(0, FW_FN_SQ_GRANT), {7'b0, 9'd8, 8'b0, 8'd0});
+    fw_write(fn_reg(0, FW_FN_CQ_GRANT), {7'b0, 9'd4, 8'b0, 8'd0});
+    fw_write(fn_reg(0, FW_FN_VEC_GRANT), {7'b0, 9'd8, 7'b0, 9'd0});
+    fw_expect("sq grant readback", fn_reg(0, FW_FN_SQ_GRANT), 32'h0008_0000);
+    check("sq grant port", grant[0].sq_count, 8);
+    fw_write(fn_reg(1, FW_FN_SQ_GRANT), {7'b0, 9'd4, 8'b0, 8'd6});
+    fw_expect("overlap rejected", int'(FW_CFG_ERROR), 32'h1);
+    check("overlap not applied", grant[1].sq_count, 0);
+    fw_write(int'(FW_CFG_ERROR), 32'h1);
+    fw_expect("error cleared", int'(FW_CFG_ERROR), 0);
+    fw_write(fn_reg(1, FW_FN_SQ_GRANT), {7'b0, 9'd4, 8'b0, 8'd8});
+    fw_expect("adjacent grant", fn_reg(1, FW_FN_SQ_GRANT), 32'h0004_0008);
+    fw_write(fn_reg(1, FW_FN_CQ_GRANT), {7'b0, 9'd8, 8'b0, 8'd250});
+    fw_expect("beyond pool", int'(FW_CFG_ERROR), 32'h2);
+    fw_write(fn_reg(1, FW_FN_VEC_GRANT), {7'b0, 9'd10, 7'b0, 9'd263});
+    fw_expect("vectors beyond pool", int'(FW_CFG_ERROR), 32'h2);
+    fw_write(fn_reg(1, FW_FN_VEC_GRANT), {7'b0, 9'd4, 7'b0, 9'd7});
+    fw_expect("vector overlap", int'(FW_CFG_ERROR), 32'h3);
+    fw_write(int'(FW_CFG_ERROR), 32'hFF);
+    fn_status[2].en = 1'b1;
+    fw_write(fn_reg(2, FW_FN_SQ_GRANT), {7'b0, 9'd1, 8'b0, 8'd100});
+    fw_expect("grant of an enabled function", int'(FW_CFG_ERROR), 32'h4);
+    fn_status[2].en  = 1'b0;
+    fn_status[2].rdy = 1'b1;
+    fw_write(fn_reg(2, FW_FN_CQ_GRANT), {7'b0, 9'd1, 8'b0, 8'd100});
+    fw_expect("grant of a ready function", int'(FW_CFG_ERROR), 32'h4);
+    fn_status[2].rdy = 1'b0;
+    fw_write(int'(FW_CFG_ERROR), 32'hFF);
+    fw_write(fn_reg(0, FW_FN_TAG_QUOTA), {5'b0, 11'd1024, 5'b0, 11'd600});
+    fw_write(fn_reg(1, FW_FN_TAG_QUOTA), {5'b0, 11'd1024, 5'b0, 11'd500});
+    fw_expect("tag minimum sum", int'(FW_CFG_ERROR), 32'h8);
+    fw_write(fn_reg(1, FW_FN_TAG_QUOTA), {5'b0, 11'd300, 5'b0, 11'd400});
+    fw_expect("tag minimum above maximum", int'(FW_CFG_ERROR), 32'h18);
+    fw_write(fn_reg(1, FW_FN_TAG_QUOTA), {5'b0, 11'd1025, 5'b0, 11'd10});
+    fw_expect("tag maximum beyond pool", int'(FW_CFG_ERROR), 32'h1A);
+    fw_write(fn_reg(1, FW_FN_TAG_QUOTA), {5'b0, 11'd1024, 5'b0, 11'd424});
+    fw_expect("tag minimum sum at 1024", fn_reg(1, FW_FN_TAG_QUOTA), 32'h0400_01A8);
+    fw_write(int'(FW_CFG_ERROR), 32'hFF);
+    fw_write(fn_reg(0, FW_FN_SEG_QUOTA), {9'b0, 7'd64, 9'b0, 7'd40});
+    fw_write(fn_reg(3, FW_FN_SEG_QUOTA), {9'b0, 7'd64, 9'b0, 7'd30});
+    fw_expect("segment minimum sum", int'(FW_CFG_ERROR), 32'h20);
+    fw_write(fn_reg(3, FW_FN_SEG_QUOTA), {9'b0, 7'd5, 9'b0, 7'd10});
+    fw_expect("segment minimum above maximum", int'(FW_CFG_ERROR), 32'h60);
+    fw_write(int'(FW_CFG_ERROR), 32'hFF);
+    fw_write(fn_reg(0, FW_FN_TAG_QUOTA), {5'b0, 11'd1024, 5'b0, 11'd0});
+    fw_write(fn_reg(1, FW_FN_TAG_QUOTA), {5'b0, 11'd1024, 5'b0, 11'd0});
+    fw_write(fn_reg(0, FW_FN_SEG_QUOTA), {9'b0, 7'd64, 9'b0, 7'd0});
+    fw_expect("no error after valid quotas", int'(FW_CFG_ERROR), 0);
+
+    // other registers and their ports
+    fw_write(fn_reg(4, FW_FN_WEIGHT), 32'h0000_0022);
+    check("weight port", fn_weight[4], 8'h22);
+    fw_write(fn_reg(4, FW_FN_NS_ATTACH), 32'h0000_8001);
+    check("attach port", ns_attach[4], 16'h8001);
+    fw_write(fn_reg(4, FW_FN_RD_LIMIT), 32'h0000_0123);
+    check("read limit port", rd_limit[4], 12'h123);
+    fw_write(int'(FW_NS_BASE) + 16 * 2 + int'(FW_NS_NSZE_LO), 32'h1234_5678);
+    fw_write(int'(FW_NS_BASE) + 16 * 2 + int'(FW_NS_NSZE_HI), 32'h0000_0009);
+    fw_write(int'(FW_NS_BASE) + 16 * 2 + int'(FW_NS_FORMAT), 32'h8000_000C);
+    check("ns size port", ns[2].nsze, 64'h9_1234_5678);
+    check("ns format port", ns[2].lbads, 12);
+    check("ns valid port", ns[2].valid, 1);
+    fw_expect("ns format readback", int'(FW_NS_BASE) + 16 * 2 + int'(FW_NS_FORMAT), 32'h8000_000C);
+    fw_write(int'(FW_THROTTLE), 32'h0000_0402);
+    check("throttle ports", {rate2, rate1}, 16'h0402);
+    fw_write(int'(FW_NPSS), 32'h3);
+    fw_write(int'(FW_PS_BASE) + 8, 32'h1);
+    fw_write(int'(FW_PS_BASE) + 12, 32'h1);
+    check("nonop port", ps_nonop, 32'hC);
+    fw_write(int'(FW_VWC_PRESENT), 32'h1);
+    check("vwc port", vwc_present, 1);
+    fw_write(fn_reg(3, FW_FN_SHN_ACK), 32'h0);
+    check("shutdown acknowledge seen", shn_ack_seen, 1);
+    check("shutdown acknowledge function", shn_ack_last, 3);
+  endtask
+
+  always @(negedge clk) begin
+    if (shn_ack_valid) begin
+      shn_ack_seen = 1'b1;
+      shn_ack_last = int'(shn_ack_fn);
+    end
+  end
+
+  // queue creation and deletion, every status
+  task automatic test_queues();
+    hal_cpl_req_t found;
+    command("create cq qid 0", 10, 0, create_cq(0, 15, 1, 1, 0, 'h1000), InvalidQueueId);
+    command("create cq qid 5 beyond grant", 11, 0, create_cq(5, 15, 1, 1, 0, 'h1000),
+            InvalidQueueId);
+    command("create cq qsize 0", 12, 0, create_cq(1, 0, 1, 1, 0, 'h1000), InvalidQueueSize);
+    command("create cq qsize 4096", 13, 0, create_cq(1, 4096, 1, 1, 0, 'h1000), InvalidQueueSize);
+    command("create cq pc 0", 14, 0, create_cq(1, 15, 0, 1, 0, 'h1000), InvalidField);
+    command("create cq iv 8", 15, 0, create_cq(1, 15, 1, 1, 8, 'h1000), InvalidVector);
+    command("create cq unaligned", 16, 0, create_cq(1, 15, 1, 1, 0, 'h1200), InvalidField);
+    check("no queue operation for failures", qops.size(), 0);
+    command("create cq 1", 17, 0, create_cq(1, 4095, 1, 1, 7, 'h1000), Success);
+    expect_qop("create cq 1", QOP_CREATE_CQ, 0, 7);
+    command("create cq 1 again", 18, 0, create_cq(1, 15, 1, 1, 0, 'h2000), InvalidQueueId);
+    for (int q = 2; q <= 4; q++) begin
+      command($sformatf("create cq %0d", q), 18 + q, 0, create_cq(q, 31, 1, 1, q, 'h10000 * q),
+              Success);
+      expect_qop("create cq", QOP_CREATE_CQ, q - 1, q);
+    end
+    command("create sq cqid 0", 30, 0, create_sq(1, 15, 1, 1, 0, 'h8000), CqInvalid);
+    command("create sq cqid 5", 31, 0, create_sq(1, 15, 1, 1, 5, 'h8000), CqInvalid);
+    command("create sq 9", 32, 0, create_sq(9, 15, 1, 1, 1, 'h8000), InvalidQueueId);
+    command("create sq qsize 0", 33, 0, create_sq(1, 0, 1, 1, 1, 'h8000), InvalidQueueSize);
+    command("create sq pc 0", 34, 0, create_sq(1, 15, 0, 1, 1, 'h8000), InvalidField);
+    command("create sq unaligned", 35, 0, create_sq(1, 15, 1, 1, 1, 'h8008), InvalidField);
+    for (int q = 1; q <= 8; q++) begin
+      command($sformatf("create sq %0d", q), 40 + q, 0, create_sq(
+              q, 63, 1, q % 4, 1 + (q - 1) % 4, 'h100000 * q), Success);
+      expect_qop("create sq", QOP_CREATE_SQ, q - 1, -1, (q - 1) % 4);
+    end
+    command("create sq 1 again", 50, 0, create_sq(1, 15, 1, 1, 1, 'h8000), InvalidQueueId);
+    command("delete cq 0", 51, 0, delete_queue(OPC_ADM_DELETE_CQ, 0), InvalidQueueId);
+    command("delete cq attached", 52, 0, delete_queue(OPC_ADM_DELETE_CQ, 1), InvalidDeletion);
+    command("delete sq 0", 53, 0, delete_queue(OPC_ADM_DELETE_SQ, 0), InvalidQueueId);
+
+    // delete of a busy sq completes only when it drains, other commands go on
+    sq_busy[0] = 1'b1;
+    send(54, 0, delete_queue(OPC_ADM_DELETE_SQ, 1));
+    repeat (30) @(negedge clk);
+    check("stop issued", qops.size(), 1);
+    if (qops.size() > 0) begin
+      check("stop op", qops[0].op, QOP_STOP_SQ);
+      check("stop qidx", qops[0].qidx, 0);
+    end
+    qops.delete();
+    check("delete waits", completions.size(), 0);
+    command("delete sq 1 while pending", 55, 0, delete_queue(OPC_ADM_DELETE_SQ, 1), InvalidQueueId);
+    command("get arbitration meanwhile", 56, 0, make_sqe(
+            OPC_ADM_GET_FEATURES, 0, 32'h0000_0301, 0, 0), Success, 5);
+    send(57, 0, delete_queue(OPC_ADM_DELETE_SQ, 2));
+    repeat (40) @(negedge clk);
+    wait_completion(57, found);
+    check("idle sq deletes at once", found.status, Success);
+    check("delete of busy sq still waits", completions.size(), 0);
+    qops.delete();
+    sq_busy[0] = 1'b0;
+    wait_completion(54, found);
+    check("busy sq deleted after drain", found.status, Success);
+    check("delete op", qops.size(), 1);
+    if (qops.size() > 0) check("delete op kind", qops[0].op, QOP_DELETE_SQ);
+    qops.delete();
+    command("delete sq 1 again", 58, 0, delete_queue(OPC_ADM_DELETE_SQ, 1), InvalidQueueId);
+    command("delete sq 5", 59, 0, delete_queue(OPC_ADM_DELETE_SQ, 5), Success);
+    repeat (4) @(negedge clk);
+    qops.delete();
+    command("delete cq 2 still used", 60, 0, delete_queue(OPC_ADM_DELETE_CQ, 2), InvalidDeletion);
+    command("delete cq 1 now free", 64, 0, delete_queue(OPC_ADM_DELETE_CQ, 1), Success);
+    expect_qop("delete cq 1", QOP_DELETE_CQ, 0);
+
+    // a function being reset gets no service
+    fn_quiesce[0] = 1'b1;
+    command("quiesced function", 61, 0, create_cq(2, 15, 1, 1, 0, 'h1000), AbortRequested);
+    fn_quiesce[0] = 1'b0;
+
+    // the second function's queues start at its own base
+    fw_write(fn_reg(1, FW_FN_CQ_GRANT), {7'b0, 9'd2, 8'b0, 8'd20});
+    fw_write(fn_reg(1, FW_FN_VEC_GRANT), {7'b0, 9'd4, 7'b0, 9'd8});
+    command("vf create cq 2", 62, 1, create_cq(2, 15, 1, 1, 3, 'h3000), Success);
+    expect_qop("vf create cq 2", QOP_CREATE_CQ, 21, 11);
+    command("vf create sq 4", 63, 1, create_sq(4, 15, 1, 0, 2, 'h4000), Success);
+    expect_qop("vf create sq 4", QOP_CREATE_SQ, 11, -1, 21);
+  endtask
+
+  // features through the admin path
+  task automatic test_features();
+    logic [2047:0] table_bits;
+    logic [  31:0] data;
+    command("get arbitration capabilities", 70, 0, make_sqe(
+            OPC_ADM_GET_FEATURES, 0, 32'h0000_0301, 0, 0), Success, 5);
+    command("set number of queues after creation", 71, 0, make_sqe(
+            OPC_ADM_SET_FEATURES, 0, 32'h07, 32'h000F_000F, 0), SequenceError);
+    command("set number of queues", 72, 2, make_sqe(
+            OPC_ADM_SET_FEATURES, 0, 32'h07, 32'h000F_000F, 0), Success, 32'h0000_0000);
+    command("set coalescing", 73, 0, make_sqe(OPC_ADM_SET_FEATURES, 0, 32'h08, 32'h0507, 0),
+            Success);
+    check("coalescing port", coalesce[0], 16'h0507);
+
+    // apst table from the host, then read back to the host
+    table_bits = '0;
+    table_bits[0*64+:64] = 64'h0000_6410;
+    table_bits[2*64+:64] = 64'h0001_F418;
+    for (int b = 0; b < 256; b++) host_data[80][b] = table_bits[8*b+:8];
+    moves.delete();
+    command("set apst", 80, 0, make_sqe(OPC_ADM_SET_FEATURES, 0, 32'h8000_000C, 32'h1, 0), Success);
+    check("apst move", moves.size(), 1);
+    if (moves.size() > 0) begin
+      check("apst move from host", moves[0].dir, MOVE_FROM_HOST);
+      check("apst move buffer", moves[0].buffer, MOVE_BUF_APST);
+      check("apst move length", moves[0].length, 256);
+      check("apst move total", moves[0].total, 256);
+    end
+    check("apst enabled", apst_enable, 1);
+    check("apst ps0 entry", apst_table[0], 64'h6410);
+    check("apst ps2 entry", apst_table[2], 64'h1F418);
+    fw_read(int'(FW_FEAT_APST_TABLE_SAVED) + 16, data);
+    check("apst saved by sv", data, 32'h1F418);
+    moves.delete();
+    command("get apst", 81, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0C, 0, 0), Success, 1);
+    check("apst get move", moves.size(), 1);
+    for (int b = 0; b < 256; b++) begin
+      if (host_data[81][b] !== table_bits[8*b+:8]) begin
+        check($sformatf("apst get byte %0d", b), host_data[81][b], table_bits[8*b+:8]);
+      end
+    end
+    moves.delete();
+    command("get apst capabilities", 82, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h30C, 0, 0),
+            Success, 5);
+    check("no move for capabilities", moves.size(), 0);
+    move_fail = 1'b1;
+    command("set apst with a failed move", 83, 0, make_sqe(OPC_ADM_SET_FEATURES, 0, 32'h0C, 32'h0, 0
+            ), DataTransferError);
+    move_fail = 1'b0;
+    check("apst still enabled", apst_enable, 1);
+    command("vf set apst", 84, 3, make_sqe(OPC_ADM_SET_FEATURES, 0, 32'h0C, 32'h0, 0),
+            NotChangeable);
+
+    // save event through the event fifo
+    accepted.delete();
+    command("set arbitration and save", 85, 0, make_sqe(
+            OPC_ADM_SET_FEATURES, 0, 32'h8000_0001, 32'h0703_0302, 0), Success);
+    repeat (4) @(negedge clk);
+    fw_expect("apst save event head", int'(FW_EVT_DW0), {12'b0, 4'd0, 8'd0, 8'(EVT_FEATURE_SAVE)});
+    fw_expect("apst save event fid", 16'h2110, 32'h0C);
+    fw_write(int'(FW_EVT_POP), 0);
+    fw_expect("arbitration save event head", int'(FW_EVT_DW0), {
+              12'b0, 4'd0, 8'd0, 8'(EVT_FEATURE_SAVE)});
+    fw_expect("arbitration save event fid", 16'h2110, 32'h01);
+    fw_write(int'(FW_EVT_POP), 0);
+    fw_expect("no more events", int'(FW_EVT_STATUS), 0);
+    check("arbitration port", arb_feat[0], {3'd2, 8'h03, 8'h03, 8'h07});
+  endtask
+
+  // mailbox round trip, data moves and asynchronous event requests
+  task automatic test_mailbox();
+    hal_sqe_t identify;
+    hal_cpl_req_t found;
+    logic [31:0] data;
+    identify = make_sqe(OPC_ADM_IDENTIFY, 16'h1234, 32'h1, 0, 64'hABC000);
+    identify.nsid = 32'h7;
+    send(200, 2, identify);
+    send(201, 1, make_sqe(OPC_ADM_ASYNC_EVENT, 16'h55, 0, 0, 0));
+    send(202, 1, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h05, 0, 0));
+    repeat (10) @(negedge clk);
+    fw_expect("mailbox count", int'(FW_MBX_STATUS), 3);
+    check("aer held", aer_held[1], 1);
+    check("no irq while disabled", fw_irq, 0);
+    fw_write(int'(FW_IRQ_ENABLE), 32'h1);
+    repeat (2) @(negedge clk);
+    check("irq while mailbox not empty", fw_irq, 1);
+    fw_expect("irq status", int'(FW_IRQ_STATUS), 32'h1);
+    fw_expect("head tag", int'(FW_MBX_CMD_TAG), {12'b0, 4'd2, 6'b0, 10'd200});
+    for (int k = 0; k < 16; k++) begin
+      fw_expect($sformatf("entry dword %0d", k), int'(FW_MBX_CMD_ENTRY) + 4 * k,
+                identify[32*k+:32]);
+    end
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    fw_expect("aer next", int'(FW_MBX_CMD_TAG), {12'b0, 4'd1, 6'b0, 10'd201});
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    fw_expect("get features 05h to firmware", int'(FW_MBX_CMD_TAG), {12'b0, 4'd1, 6'b0, 10'd202});
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    fw_expect("mailbox empty", int'(FW_MBX_STATUS), 0);
+    repeat (2) @(negedge clk);
+    check("irq falls", fw_irq, 0);
+
+    // firmware fills rows 2 and 3 and moves 100 bytes to offset 8 of the command data
+    for (int k = 0; k < 32; k++) begin
+      fw_write(int'(FW_MBX_BUFFER) + 128 + 4 * k, 32'hC0DE_0000 + k);
+    end
+    fw_expect("buffer readback", int'(FW_MBX_BUFFER) + 128 + 4 * 5, 32'hC0DE_0005);
+    fw_write(int'(FW_MOVE_TAG), 200);
+    fw_write(int'(FW_MOVE_CMD_OFFSET), 8);
+    fw_write(int'(FW_MOVE_TOTAL), 4096);
+    moves.delete();
+    fw_write(int'(FW_MOVE_CONTROL), {1'b0, 9'b0, 6'd2, 3'b0, 13'd100});
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move done", data, 32'h2);
+    check("one move", moves.size(), 1);
+    if (moves.size() > 0) begin
+      check("move tag", moves[0].tag, 200);
+      check("move offset", moves[0].cmd_offset, 8);
+      check("move row", moves[0].buf_row, 2);
+      check("move direction", moves[0].dir, MOVE_TO_HOST);
+      check("move buffer", moves[0].buffer, MOVE_BUF_MAILBOX);
+    end
+    for (int b = 0; b < 100; b++) begin
+      logic [31:0] word = 32'hC0DE_0000 + b / 4;
+      if (host_data[200][8+b] !== word[8*(b%4)+:8]) begin
+        check($sformatf("moved byte %0d", b), host_data[200][8+b], word[8*(b%4)+:8]);
+      end
+    end
+
+    // data from the host into the buffer
+    for (int b = 0; b < 64; b++) host_data[200][b] = 8'(b * 3);
+    fw_write(int'(FW_MOVE_CMD_OFFSET), 0);
+    fw_write(int'(FW_MOVE_CONTROL), {1'b1, 9'b0, 6'd10, 3'b0, 13'd64});
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move from host done", data, 32'h2);
+    fw_expect("buffer from host", int'(FW_MBX_BUFFER) + 640 + 4, {8'd21, 8'd18, 8'd15, 8'd12});
+
+    // refused moves
+    fw_write(int'(FW_MOVE_CONTROL), {1'b0, 9'b0, 6'd63, 3'b0, 13'd128});
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move past the buffer refused", data, 32'h6);
+    fw_write(int'(FW_MOVE_TAG), 300);
+    fw_write(int'(FW_MOVE_CONTROL), {1'b0, 9'b0, 6'd0, 3'b0, 13'd64});
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move of a tag firmware does not hold refused", data, 32'h6);
+    fw_write(int'(FW_MOVE_TAG), 200);
+    fn_quiesce[2] = 1'b1;
+    moves.delete();
+    fw_write(int'(FW_MOVE_CONTROL), {1'b0, 9'b0, 6'd0, 3'b0, 13'd64});
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move of a quiesced function refused", data, 32'h6);
+    check("no move issued", moves.size(), 0);
+    fn_quiesce[2] = 1'b0;
+
+    // completions
+    fw_write(int'(FW_MBX_CPL_TAG), 200);
+    fw_write(int'(FW_MBX_CPL_DW0), 32'hFEED_0001);
+    fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+    wait_completion(200, found);
+    check("identify status", found.status, Success);
+    check("identify dw0", found.dw0, 32'hFEED_0001);
+    fw_write(int'(FW_MBX_CPL_TAG), 201);
+    fw_write(int'(FW_MBX_CPL_DW0), 32'h0001_0002);
+    fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+    wait_completion(201, found);
+    check("aer dw0", found.dw0, 32'h0001_0002);
+    check("aer released", aer_held[1], 0);
+    fw_write(int'(FW_MBX_CPL_TAG), 202);
+    fw_write(int'(FW_MBX_CPL_STATUS), 32'(InvalidField));
+    wait_completion(202, found);
+    check("firmware error status", found.status, InvalidField);
+    fw_write(int'(FW_MBX_CPL_TAG), 200);
+    fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+    repeat (20) @(negedge clk);
+    check("second completion of a tag dropped", completions.size(), 0);
+    fw_expect("completion tag error", int'(FW_CFG_ERROR), 32'h80);
+    fw_write(int'(FW_CFG_ERROR), 32'h80);
+  endtask
+
+  // event fifo order and overflow
+  task automatic test_events();
+    logic [31:0] data;
+    hal_event_t expected[$];
+    int sent[3];
+    int sources[3] = '{EVT_SRC_CTRL, EVT_SRC_QSTATE, EVT_SRC_MSIX};
+    fw_write(int'(FW_IRQ_ENABLE), 32'h2);
+    accepted.delete();
+    @(negedge clk);
+    for (int cycle = 0; cycle < 50; cycle++) begin
+      bit taken[3];
+      #1;
+      for (int i = 0; i < 3; i++) taken[i] = source_valid[i] && evt_ready[sources[i]];
+      @(negedge clk);
+      for (int i = 0; i < 3; i++) begin
+        if (!source_valid[i] || taken[i]) begin
+          if (taken[i]) sent[i]++;
+          source_valid[i] = 1'b1;
+          source_event[i] = '{
+              kind: EVT_BAD_DOORBELL,
+              reason: 8'(i),
+              fn: 4'(i),
+              reserved: '0,
+              arg0: 16'(sent[i]),
+              arg1: 32'(1000 * i + sent[i])
+          };
+        end
+      end
+    end
+    while (source_valid != '0) begin
+      bit taken[3];
+      #1;
+      for (int i = 0; i < 3; i++) taken[i] = source_valid[i] && evt_ready[sources[i]];
+      @(negedge clk);
+      for (int i = 0; i < 3; i++) if (taken[i]) source_valid[i] = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    check("events taken", accepted.size() > 32, 1);
+    for (int i = 0; i < 32 && i < accepted.size(); i++) expected.push_back(accepted[i]);
+    fw_expect("event status", int'(FW_EVT_STATUS), 32'h8000_0020);
+    check("irq with events", fw_irq, 1);
+    foreach (expected[i]) begin
+      fw_expect($sformatf("event %0d dw0", i), int'(FW_EVT_DW0), {
+                12'b0, expected[i].fn, expected[i].reason, expected[i].kind});
+      fw_expect($sformatf("event %0d dw1", i), int'(FW_EVT_DW1), expected[i].arg1);
+      fw_expect($sformatf("event %0d arg0", i), 16'h2110, 32'(expected[i].arg0));
+      fw_write(int'(FW_EVT_POP), 0);
+    end
+    fw_expect("event fifo empty", int'(FW_EVT_STATUS), 32'h8000_0000);
+    fw_write(int'(FW_EVT_STATUS), 32'h8000_0000);
+    fw_expect("overflow cleared", int'(FW_EVT_STATUS), 0);
+    repeat (2) @(negedge clk);
+    check("irq falls", fw_irq, 0);
+    for (int i = 0; i < 3; i++) begin
+      int next = 0;
+      foreach (expected[k]) begin
+        if (expected[k].fn == 4'(i)) begin
+          check($sformatf("source %0d order", i), expected[k].arg0, next);
+          next++;
+        end
+      end
+      check($sformatf("source %0d served", i), next > 8, 1);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    rst_n = 1'b0;
+    awvalid = 1'b0;
+    awaddr = '0;
+    wvalid = 1'b0;
+    wdata = '0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    qop_ready = 1'b1;
+    sq_valid = '0;
+    cq_valid = '0;
+    sq_busy = '0;
+    fn_quiesce = '0;
+    fn_status = '0;
+    fn_clear = '0;
+    tags_ready = 1'b1;
+    move_fail = 1'b0;
+    shn_ack_seen = 1'b0;
+    source_valid = '0;
+    source_event = '0;
+    foreach (attach_count[q]) attach_count[q] = 0;
+    foreach (created_cq[q]) created_cq[q] = -1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    test_reset_values();
+    repeat (1100) @(negedge clk);
+    test_configuration();
+    test_queues();
+    test_features();
+    test_mailbox();
+    test_events();
+
+    if (errors == 0) begin
+      $display("checks: %0d", checks);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d of %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

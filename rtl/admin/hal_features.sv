@@ -1,0 +1,746 @@
+module hal_features
+  import hal_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       req_valid_i,
+    output logic                                       req_ready_o,
+    input  hal_feat_req_t                              req_i,
+    output logic                                       rsp_valid_o,
+    output hal_feat_rsp_t                              rsp_o,
+    input  hal_regbus_req_t                            reg_i,
+    output hal_regbus_rdata_t                          reg_rdata_o,
+    input  logic                                       apst_wr_valid_i,
+    input  logic              [             1:0]       apst_wr_row_i,
+    input  logic              [ HOST_DATA_W-1:0]       apst_wr_data_i,
+    input  logic              [             1:0]       apst_rd_row_i,
+    output logic              [ HOST_DATA_W-1:0]       apst_rd_data_o,
+    input  hal_grant_t        [      NUM_FN-1:0]       grant_i,
+    input  logic              [      NUM_FN-1:0]       fn_has_ioq_i,
+    input  logic                                       vwc_present_i,
+    input  logic              [        PS_W-1:0]       npss_i,
+    input  logic              [      NUM_FN-1:0]       fn_clear_i,
+    output hal_arb_feat_t     [      NUM_FN-1:0]       arb_feat_o,
+    output hal_coalesce_t     [      NUM_FN-1:0]       coalesce_o,
+    output logic              [ NUM_VECTORS-1:0]       vector_cd_o,
+    output hal_hctm_t                                  hctm_o,
+    output logic                                       apst_enable_o,
+    output logic              [APST_ENTRIES-1:0][63:0] apst_table_o,
+    output logic                                       host_ps_valid_o,
+    output logic              [        PS_W-1:0]       host_ps_o,
+    input  logic              [        PS_W-1:0]       device_ps_i,
+    output logic                                       evt_valid_o,
+    input  logic                                       evt_ready_i,
+    output hal_event_t                                 evt_o
+);
+
+  `include "hal_assert.svh"
+
+  // saved-valid bits, one per saveable feature
+  typedef struct packed {
+    logic hctm;
+    logic apst;
+    logic ivc;
+    logic ic;
+    logic vwc;
+    logic pm;
+    logic arb;
+  } saved_valid_t;
+
+  // power management value, cdw11 bits 7:0
+  typedef struct packed {
+    logic [2:0] wh;
+    logic [PS_W-1:0] ps;
+  } pm_value_t;
+
+  // the current volatile write cache enable, read only, in the spare word of each block
+  localparam logic [5:0] FeatVwcCurrent = 6'h38;
+
+  localparam logic [31:0] CapSaveable = 32'h1;
+  localparam logic [31:0] CapChangeable = 32'h4;
+  localparam int unsigned VectorWords = (NUM_VECTORS + 31) / 32;
+  localparam int unsigned FnBlockSpan = NUM_FN * FW_FEAT_FN_STRIDE;
+  localparam logic [11:0] IvcSavedOffset = 12'(FW_FEAT_IVC_SAVED_BASE - FW_FEAT_BASE);
+  localparam logic [11:0] ApstDefaultOffset = 12'(FW_FEAT_APST_TABLE_DEFAULT - FW_FEAT_BASE);
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StLookup,
+    StExecute
+  } state_e;
+
+  function automatic logic [31:0] arb_to_dword(hal_arb_feat_t value);
+    return {value.hpw, value.mpw, value.lpw, 5'b0, value.ab};
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved bits 7:3 are dropped
+  function automatic hal_arb_feat_t arb_from_dword(logic [31:0] value);
+    return '{hpw: value[31:24], mpw: value[23:16], lpw: value[15:8], ab: value[2:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one less than the smaller of request and grant, zero for an empty grant
+  function automatic logic [15:0] queues_granted(logic [15:0] request,
+                                                 logic [POOL_CNT_W-1:0] count);
+    logic [16:0] wanted;
+    wanted = {1'b0, request} + 17'd1;
+    if (count == '0) begin
+      return '0;
+    end else if (wanted < 17'(count)) begin
+      return request;
+    end else begin
+      return 16'(count) - 16'd1;
+    end
+  endfunction
+
+  function automatic logic vector_bit(logic [NUM_VECTORS-1:0] bits, vec_t index);
+    return 32'(index) < NUM_VECTORS && bits[index];
+  endfunction
+
+  // per-function values
+  hal_arb_feat_t [NUM_FN-1:0] arb_current_q;
+  hal_arb_feat_t [NUM_FN-1:0] arb_default_q;
+  hal_arb_feat_t [NUM_FN-1:0] arb_saved_q;
+  hal_coalesce_t [NUM_FN-1:0] ic_current_q;
+  hal_coalesce_t [NUM_FN-1:0] ic_default_q;
+  hal_coalesce_t [NUM_FN-1:0] ic_saved_q;
+  logic [NUM_FN-1:0] vwc_current_q;
+  logic [NUM_FN-1:0] vwc_default_q;
+  logic [NUM_FN-1:0] vwc_saved_q;
+  logic [NUM_FN-1:0] ivc_default_q;
+  logic [NUM_FN-1:0] queues_set_q;
+  logic [NUM_FN-1:0][31:0] queues_q;
+  saved_valid_t [NUM_FN-1:0] saved_valid_q;
+
+  // per-vector coalescing disable
+  logic [NUM_VECTORS-1:0] ivc_current_q;
+  logic [NUM_VECTORS-1:0] ivc_saved_q;
+
+  // device-wide values, owned by function 0
+  logic [2:0] pm_hint_q;
+  pm_value_t pm_default_q;
+  pm_value_t pm_saved_q;
+  logic apste_current_q;
+  logic apste_default_q;
+  logic apste_saved_q;
+  hal_hctm_t hctm_current_q;
+  hal_hctm_t hctm_default_q;
+  hal_hctm_t hctm_saved_q;
+
+  // request pipeline
+  state_e state_q;
+  hal_feat_req_t req_q;
+  logic function0_q;
+  logic iv_valid_q;
+  vec_t vector_q;
+  logic [31:0] queues_default_q;
+  logic [31:0] queues_request_q;
+  logic queues_request_invalid_q;
+
+  logic evt_valid_q;
+  hal_event_t evt_q;
+
+  assign req_ready_o = state_q == StIdle && !evt_valid_q;
+
+  // lookup stage
+  logic [VEC_CNT_W-1:0] grant_vec_count;
+  vec_t grant_vec_base;
+  logic [POOL_CNT_W-1:0] grant_sq_count;
+  logic [POOL_CNT_W-1:0] grant_cq_count;
+  assign grant_vec_count = grant_i[req_q.fn].vec_count;
+  assign grant_vec_base  = grant_i[req_q.fn].vec_base;
+  assign grant_sq_count  = grant_i[req_q.fn].sq_count;
+  assign grant_cq_count  = grant_i[req_q.fn].cq_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      req_q <= '0;
+      function0_q <= 1'b0;
+      iv_valid_q <= 1'b0;
+      vector_q <= '0;
+      queues_default_q <= '0;
+      queues_request_q <= '0;
+      queues_request_invalid_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (req_valid_i && req_ready_o) begin
+            req_q   <= req_i;
+            state_q <= StLookup;
+          end
+        end
+        StLookup: begin
+          function0_q <= req_q.fn == '0;
+          iv_valid_q <= 32'(req_q.cdw11[15:0]) < 32'(grant_vec_count);
+          vector_q <= grant_vec_base + vec_t'(req_q.cdw11[VEC_W-1:0]);
+          queues_default_q <= {
+            queues_granted(16'hFFFE, grant_cq_count), queues_granted(16'hFFFE, grant_sq_count)
+          };
+          queues_request_q <= {
+            queues_granted(req_q.cdw11[31:16], grant_cq_count),
+            queues_granted(req_q.cdw11[15:0], grant_sq_count)
+          };
+          queues_request_invalid_q <= req_q.cdw11[31:16] == 16'hFFFF ||
+                                      req_q.cdw11[15:0] == 16'hFFFF;
+          state_q <= StExecute;
+        end
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  // execute stage
+  fn_t fn;
+  logic execute;
+  logic is_set;
+  logic apst_invalid;
+  logic saved_any;
+  hal_status_t status;
+  logic [31:0] dw0;
+  logic [31:0] value_current;
+  logic [31:0] value_default;
+  logic [31:0] value_saved;
+  logic [31:0] capabilities;
+  logic changeable;
+  logic saveable;
+  logic value_invalid;
+  logic sequence_error;
+  logic set_ok;
+
+  assign fn = req_q.fn;
+  assign execute = state_q == StExecute;
+  assign is_set = req_q.set;
+
+  // feature values as the host sees them
+  always_comb begin
+    value_current = '0;
+    value_default = '0;
+    value_saved = '0;
+    saved_any = 1'b0;
+    changeable = 1'b1;
+    saveable = 1'b1;
+    value_invalid = 1'b0;
+    sequence_error = 1'b0;
+    unique case (req_q.fid)
+      FID_ARBITRATION: begin
+        value_current = arb_to_dword(arb_current_q[fn]);
+        value_default = arb_to_dword(arb_default_q[fn]);
+        value_saved = arb_to_dword(arb_saved_q[fn]);
+        saved_any = saved_valid_q[fn].arb;
+      end
+      FID_POWER_MGMT: begin
+        value_current = 32'({pm_hint_q, device_ps_i});
+        value_default = 32'(pm_default_q);
+        value_saved = 32'(pm_saved_q);
+        saved_any = saved_valid_q[0].pm;
+        changeable = function0_q;
+        value_invalid = req_q.cdw11[PS_W-1:0] > npss_i;
+      end
+      FID_VWC: begin
+        value_current = 32'(vwc_current_q[fn]);
+        value_default = 32'(vwc_default_q[fn]);
+        value_saved = 32'(vwc_saved_q[fn]);
+        saved_any = saved_valid_q[fn].vwc;
+        changeable = vwc_present_i;
+        value_invalid = !vwc_present_i;
+      end
+      FID_NUM_QUEUES: begin
+        value_current = queues_set_q[fn] ? queues_q[fn] : queues_default_q;
+        value_default = queues_default_q;
+        value_saved = queues_default_q;
+        saveable = 1'b0;
+        value_invalid = queues_request_invalid_q;
+        sequence_error = fn_has_ioq_i[fn];
+      end
+      FID_INT_COALESCING: begin
+        value_current = 32'(ic_current_q[fn]);
+        value_default = 32'(ic_default_q[fn]);
+        value_saved = 32'(ic_saved_q[fn]);
+        saved_any = saved_valid_q[fn].ic;
+      end
+      FID_INT_VECTOR_CFG: begin
+        value_current = {15'b0, vector_bit(ivc_current_q, vector_q), req_q.cdw11[15:0]};
+        value_default = {15'b0, ivc_default_q[fn], req_q.cdw11[15:0]};
+        value_saved = {15'b0, vector_bit(ivc_saved_q, vector_q), req_q.cdw11[15:0]};
+        saved_any = saved_valid_q[fn].ivc;
+        value_invalid = !iv_valid_q;
+      end
+      FID_APST: begin
+        value_current = 32'(apste_current_q);
+        value_default = 32'(apste_default_q);
+        value_saved = 32'(apste_saved_q);
+        saved_any = saved_valid_q[0].apst;
+        changeable = function0_q;
+        value_invalid = apst_invalid;
+      end
+      FID_HCTM: begin
+        value_current = hctm_current_q;
+        value_default = hctm_default_q;
+        value_saved = hctm_saved_q;
+        saved_any = saved_valid_q[0].hctm;
+        changeable = function0_q;
+        value_invalid = req_q.cdw11[31:16] != '0 && req_q.cdw11[15:0] != '0 &&
+                        req_q.cdw11[15:0] <= req_q.cdw11[31:16];
+      end
+      default: begin
+        value_invalid = 1'b1;
+      end
+    endcase
+  end
+
+  assign capabilities = (changeable ? CapChangeable : '0) | (saveable ? CapSaveable : '0);
+
+  // status and completion dword 0
+  always_comb begin
+    status = STATUS_SUCCESS;
+    dw0 = '0;
+    set_ok = 1'b0;
+    if (is_set) begin
+      if (!changeable && req_q.fid != FID_VWC) begin
+        status = status_specific(SC_FEATURE_NOT_CHANGEABLE);
+      end else if (req_q.sv && !saveable) begin
+        status = status_specific(SC_FEATURE_NOT_SAVEABLE);
+      end else if (value_invalid) begin
+        status = status_generic(SC_INVALID_FIELD);
+      end else if (sequence_error) begin
+        status = status_generic(SC_COMMAND_SEQUENCE_ERROR);
+      end else begin
+        set_ok = 1'b1;
+        if (req_q.fid == FID_NUM_QUEUES) begin
+          dw0 = queues_request_q;
+        end
+      end
+    end else begin
+      if (req_q.fid != FID_ARBITRATION && req_q.fid != FID_POWER_MGMT && req_q.fid != FID_VWC &&
+          req_q.fid != FID_NUM_QUEUES && req_q.fid != FID_INT_COALESCING &&
+          req_q.fid != FID_INT_VECTOR_CFG && req_q.fid != FID_APST && req_q.fid != FID_HCTM) begin
+        status = status_generic(SC_INVALID_FIELD);
+      end else if (req_q.sel == SEL_CAPABILITIES) begin
+        dw0 = capabilities;
+      end else if (req_q.sel > SEL_CAPABILITIES) begin
+        status = status_generic(SC_INVALID_FIELD);
+      end else if (req_q.fid == FID_INT_VECTOR_CFG && !iv_valid_q) begin
+        status = status_generic(SC_INVALID_FIELD);
+      end else if (req_q.sel == SEL_DEFAULT) begin
+        dw0 = value_default;
+      end else if (req_q.sel == SEL_SAVED) begin
+        dw0 = saved_any ? value_saved : value_default;
+      end else begin
+        dw0 = value_current;
+      end
+    end
+  end
+
+  // apst tables and staging buffer
+  logic apst_load;
+  logic apst_commit;
+  logic apst_restore;
+  logic reg_valid;
+  logic reg_write;
+  logic [11:0] reg_addr;
+  logic [31:0] reg_wdata;
+  logic apst_reg_valid;
+  logic [31:0] apst_reg_rdata;
+
+  assign reg_valid = reg_i.valid;
+  assign reg_write = reg_i.write;
+  assign reg_addr = reg_i.addr;
+  assign reg_wdata = reg_i.wdata;
+
+  assign apst_load = execute && !is_set && req_q.fid == FID_APST && status == STATUS_SUCCESS &&
+                     req_q.sel != SEL_CAPABILITIES;
+  assign apst_commit = execute && set_ok && req_q.fid == FID_APST;
+  assign apst_restore = fn_clear_i[0];
+  assign apst_reg_valid = reg_valid && reg_addr >= ApstDefaultOffset;
+
+  hal_features_apst u_apst (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .stage_wr_valid_i  (apst_wr_valid_i),
+      .stage_wr_row_i    (apst_wr_row_i),
+      .stage_wr_data_i   (apst_wr_data_i),
+      .stage_rd_row_i    (apst_rd_row_i),
+      .stage_rd_data_o   (apst_rd_data_o),
+      .npss_i            (npss_i),
+      .stage_invalid_o   (apst_invalid),
+      .load_valid_i      (apst_load),
+      .load_sel_i        (req_q.sel),
+      .load_saved_valid_i(saved_valid_q[0].apst),
+      .commit_valid_i    (apst_commit),
+      .commit_save_i     (req_q.sv),
+      .restore_i         (apst_restore),
+      .restore_saved_i   (saved_valid_q[0].apst),
+      .reg_valid_i       (apst_reg_valid),
+      .reg_write_i       (reg_write),
+      .reg_table_i       (reg_addr[9:8]),
+      .reg_dword_i       (reg_addr[7:2]),
+      .reg_wdata_i       (reg_wdata),
+      .reg_rdata_o       (apst_reg_rdata),
+      .table_o           (apst_table_o)
+  );
+
+  // firmware register decode, addresses relative to FW_FEAT_BASE
+  logic fn_block;
+  fn_t reg_fn;
+  logic [5:0] reg_offset;
+  logic ivc_block;
+  logic [3:0] ivc_word;
+  logic fw_write_block;
+  logic fw_write_ivc;
+  logic reg_device;
+
+  assign fn_block = 32'(reg_addr) < FnBlockSpan;
+  assign reg_fn = reg_addr[9:6];
+  assign reg_offset = reg_addr[5:0];
+  assign reg_device = reg_fn == '0;
+  assign ivc_block = reg_addr[11:6] == IvcSavedOffset[11:6] && 32'(reg_addr[5:2]) < VectorWords;
+  assign ivc_word = reg_addr[5:2];
+  assign fw_write_block = reg_valid && reg_write && fn_block;
+  assign fw_write_ivc = reg_valid && reg_write && ivc_block;
+
+  // interrupt vector configuration restore, one function per cycle
+  logic [NUM_FN-1:0] ivc_restore_pending_q;
+  logic [NUM_FN-1:0] ivc_restore_pick;
+  logic ivc_restore_active_q;
+  logic [VEC_CNT_W:0] ivc_restore_start_q;
+  logic [VEC_CNT_W:0] ivc_restore_end_q;
+  logic ivc_restore_saved_q;
+  logic ivc_restore_default_q;
+
+  always_comb begin
+    ivc_restore_pick = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      if (ivc_restore_pending_q[f] && ivc_restore_pick == '0) begin
+        ivc_restore_pick[f] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ivc_restore_pending_q <= '0;
+      ivc_restore_active_q <= 1'b0;
+      ivc_restore_start_q <= '0;
+      ivc_restore_end_q <= '0;
+      ivc_restore_saved_q <= 1'b0;
+      ivc_restore_default_q <= 1'b0;
+    end else begin
+      ivc_restore_pending_q <= (ivc_restore_pending_q & ~ivc_restore_pick) | fn_clear_i;
+      ivc_restore_active_q  <= ivc_restore_pick != '0;
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        if (ivc_restore_pick[f]) begin
+          ivc_restore_start_q <= (VEC_CNT_W + 1)'(grant_i[f].vec_base);
+          ivc_restore_end_q <= (VEC_CNT_W + 1)'(grant_i[f].vec_base) +
+                               (VEC_CNT_W + 1)'(grant_i[f].vec_count);
+          ivc_restore_saved_q <= saved_valid_q[f].ivc;
+          ivc_restore_default_q <= ivc_default_q[f];
+        end
+      end
+    end
+  end
+
+  // value updates: firmware writes first, then a set, then a reset of the function
+  logic set_now;
+  logic save_now;
+  assign set_now  = execute && set_ok;
+  assign save_now = set_now && req_q.sv;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_current_q <= '0;
+      arb_default_q <= '0;
+      arb_saved_q <= '0;
+      ic_current_q <= '0;
+      ic_default_q <= '0;
+      ic_saved_q <= '0;
+      vwc_current_q <= '0;
+      vwc_default_q <= '0;
+      vwc_saved_q <= '0;
+      ivc_default_q <= '0;
+      queues_set_q <= '0;
+      queues_q <= '0;
+      saved_valid_q <= '0;
+      pm_hint_q <= '0;
+      pm_default_q <= '0;
+      pm_saved_q <= '0;
+      apste_current_q <= 1'b0;
+      apste_default_q <= 1'b0;
+      apste_saved_q <= 1'b0;
+      hctm_current_q <= '0;
+      hctm_default_q <= '0;
+      hctm_saved_q <= '0;
+    end else begin
+      // firmware
+      if (fw_write_block) begin
+        unique case (reg_offset)
+          FW_FEAT_ARB_DEFAULT: arb_default_q[reg_fn] <= arb_from_dword(reg_wdata);
+          FW_FEAT_ARB_SAVED: arb_saved_q[reg_fn] <= arb_from_dword(reg_wdata);
+          FW_FEAT_VWC_DEFAULT: vwc_default_q[reg_fn] <= reg_wdata[0];
+          FW_FEAT_VWC_SAVED: vwc_saved_q[reg_fn] <= reg_wdata[0];
+          FW_FEAT_IC_DEFAULT: ic_default_q[reg_fn] <= reg_wdata[15:0];
+          FW_FEAT_IC_SAVED: ic_saved_q[reg_fn] <= reg_wdata[15:0];
+          FW_FEAT_IVC_DEFAULT: ivc_default_q[reg_fn] <= reg_wdata[16];
+          FW_FEAT_SAVED_VALID: begin
+            saved_valid_q[reg_fn].arb <= reg_wdata[FID_ARBITRATION[4:0]];
+            saved_valid_q[reg_fn].vwc <= reg_wdata[FID_VWC[4:0]];
+            saved_valid_q[reg_fn].ic  <= reg_wdata[FID_INT_COALESCING[4:0]];
+            saved_valid_q[reg_fn].ivc <= reg_wdata[FID_INT_VECTOR_CFG[4:0]];
+            if (reg_device) begin
+              saved_valid_q[0].pm   <= reg_wdata[FID_POWER_MGMT[4:0]];
+              saved_valid_q[0].apst <= reg_wdata[FID_APST[4:0]];
+              saved_valid_q[0].hctm <= reg_wdata[FID_HCTM[4:0]];
+            end
+          end
+          default: ;
+        endcase
+        if (reg_device) begin
+          unique case (reg_offset)
+            FW_FEAT_PM_DEFAULT: pm_default_q <= reg_wdata[7:0];
+            FW_FEAT_PM_SAVED: pm_saved_q <= reg_wdata[7:0];
+            FW_FEAT_APST_DEFAULT: apste_default_q <= reg_wdata[0];
+            FW_FEAT_APST_SAVED: apste_saved_q <= reg_wdata[0];
+            FW_FEAT_HCTM_DEFAULT: hctm_default_q <= reg_wdata;
+            FW_FEAT_HCTM_SAVED: hctm_saved_q <= reg_wdata;
+            default: ;
+          endcase
+        end
+      end
+
+      // set features
+      if (set_now) begin
+        unique case (req_q.fid)
+          FID_ARBITRATION: arb_current_q[fn] <= arb_from_dword(req_q.cdw11);
+          FID_POWER_MGMT: pm_hint_q <= req_q.cdw11[7:5];
+          FID_VWC: vwc_current_q[fn] <= req_q.cdw11[0];
+          FID_NUM_QUEUES: begin
+            queues_q[fn] <= queues_request_q;
+            queues_set_q[fn] <= 1'b1;
+          end
+          FID_INT_COALESCING: ic_current_q[fn] <= req_q.cdw11[15:0];
+          FID_APST: apste_current_q <= req_q.cdw11[0];
+          FID_HCTM: hctm_current_q <= req_q.cdw11;
+          default: ;
+        endcase
+      end
+      if (save_now) begin
+        unique case (req_q.fid)
+          FID_ARBITRATION: begin
+            arb_saved_q[fn] <= arb_from_dword(req_q.cdw11);
+            saved_valid_q[fn].arb <= 1'b1;
+          end
+          FID_POWER_MGMT: begin
+            pm_saved_q <= req_q.cdw11[7:0];
+            saved_valid_q[0].pm <= 1'b1;
+          end
+          FID_VWC: begin
+            vwc_saved_q[fn] <= req_q.cdw11[0];
+            saved_valid_q[fn].vwc <= 1'b1;
+          end
+          FID_INT_COALESCING: begin
+            ic_saved_q[fn] <= req_q.cdw11[15:0];
+            saved_valid_q[fn].ic <= 1'b1;
+          end
+          FID_INT_VECTOR_CFG: saved_valid_q[fn].ivc <= 1'b1;
+          FID_APST: begin
+            apste_saved_q <= req_q.cdw11[0];
+            saved_valid_q[0].apst <= 1'b1;
+          end
+          FID_HCTM: begin
+            hctm_saved_q <= req_q.cdw11;
+            saved_valid_q[0].hctm <= 1'b1;
+          end
+          default: ;
+        endcase
+      end
+
+      // controller reset or flr
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        if (fn_clear_i[f]) begin
+          arb_current_q[f] <= saved_valid_q[f].arb ? arb_saved_q[f] : arb_default_q[f];
+          ic_current_q[f]  <= saved_valid_q[f].ic ? ic_saved_q[f] : ic_default_q[f];
+          vwc_current_q[f] <= saved_valid_q[f].vwc ? vwc_saved_q[f] : vwc_default_q[f];
+          queues_set_q[f]  <= 1'b0;
+        end
+      end
+      if (fn_clear_i[0]) begin
+        pm_hint_q <= saved_valid_q[0].pm ? pm_saved_q.wh : pm_default_q.wh;
+        apste_current_q <= saved_valid_q[0].apst ? apste_saved_q : apste_default_q;
+        hctm_current_q <= saved_valid_q[0].hctm ? hctm_saved_q : hctm_default_q;
+      end
+    end
+  end
+
+  // vector bits: firmware writes, then a set, then a restore sweep
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ivc_current_q <= '0;
+      ivc_saved_q   <= '0;
+    end else begin
+      if (fw_write_ivc) begin
+        for (int unsigned v = 0; v < NUM_VECTORS; v++) begin
+          if (v / 32 == 32'(ivc_word)) begin
+            ivc_saved_q[v] <= reg_wdata[v%32];
+          end
+        end
+      end
+      if (set_now && req_q.fid == FID_INT_VECTOR_CFG) begin
+        ivc_current_q[vector_q] <= req_q.cdw11[16];
+        if (req_q.sv) begin
+          ivc_saved_q[vector_q] <= req_q.cdw11[16];
+        end
+      end
+      if (ivc_restore_active_q) begin
+        for (int unsigned v = 0; v < NUM_VECTORS; v++) begin
+          if ((VEC_CNT_W + 1)'(v) >= ivc_restore_start_q &&
+              (VEC_CNT_W + 1)'(v) < ivc_restore_end_q) begin
+            ivc_current_q[v] <= ivc_restore_saved_q ? ivc_saved_q[v] : ivc_restore_default_q;
+          end
+        end
+      end
+    end
+  end
+
+  // power state requests from a set or a reset of function 0
+  logic host_ps_valid_q;
+  logic [PS_W-1:0] host_ps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_ps_valid_q <= 1'b0;
+      host_ps_q <= '0;
+    end else begin
+      host_ps_valid_q <= 1'b0;
+      if (fn_clear_i[0]) begin
+        host_ps_valid_q <= 1'b1;
+        host_ps_q <= saved_valid_q[0].pm ? pm_saved_q.ps : pm_default_q.ps;
+      end else if (set_now && req_q.fid == FID_POWER_MGMT) begin
+        host_ps_valid_q <= 1'b1;
+        host_ps_q <= req_q.cdw11[PS_W-1:0];
+      end
+    end
+  end
+
+  assign host_ps_valid_o = host_ps_valid_q;
+  assign host_ps_o = host_ps_q;
+
+  // response
+  logic rsp_valid_q;
+  hal_feat_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      rsp_valid_q <= execute;
+      if (execute) begin
+        rsp_q <= '{status: status, dw0: dw0};
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+
+  // save event to firmware
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_q <= '0;
+    end else if (save_now) begin
+      evt_valid_q <= 1'b1;
+      evt_q <= '{
+          kind: EVT_FEATURE_SAVE,
+          reason: '0,
+          fn: fn,
+          reserved: '0,
+          arg0: 16'(req_q.fid),
+          arg1: req_q.fid == FID_INT_VECTOR_CFG ? 32'(vector_q) : '0
+      };
+    end else if (evt_ready_i) begin
+      evt_valid_q <= 1'b0;
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+
+  // firmware reads
+  logic [VectorWords*32-1:0] ivc_saved_padded;
+  hal_regbus_rdata_t block_rdata_q;
+  logic apst_read_q;
+
+  assign ivc_saved_padded = (VectorWords * 32)'(ivc_saved_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_rdata_q <= '0;
+      apst_read_q   <= 1'b0;
+    end else if (reg_valid) begin
+      block_rdata_q <= '0;
+      apst_read_q   <= apst_reg_valid;
+      if (fn_block) begin
+        unique case (reg_offset)
+          FW_FEAT_ARB_DEFAULT: block_rdata_q <= arb_to_dword(arb_default_q[reg_fn]);
+          FW_FEAT_ARB_SAVED: block_rdata_q <= arb_to_dword(arb_saved_q[reg_fn]);
+          FW_FEAT_PM_DEFAULT: block_rdata_q <= reg_device ? 32'(pm_default_q) : '0;
+          FW_FEAT_PM_SAVED: block_rdata_q <= reg_device ? 32'(pm_saved_q) : '0;
+          FW_FEAT_VWC_DEFAULT: block_rdata_q <= 32'(vwc_default_q[reg_fn]);
+          FW_FEAT_VWC_SAVED: block_rdata_q <= 32'(vwc_saved_q[reg_fn]);
+          FW_FEAT_IC_DEFAULT: block_rdata_q <= 32'(ic_default_q[reg_fn]);
+          FW_FEAT_IC_SAVED: block_rdata_q <= 32'(ic_saved_q[reg_fn]);
+          FW_FEAT_IVC_DEFAULT: block_rdata_q <= {15'b0, ivc_default_q[reg_fn], 16'b0};
+          FW_FEAT_APST_DEFAULT: block_rdata_q <= reg_device ? 32'(apste_default_q) : '0;
+          FW_FEAT_APST_SAVED: block_rdata_q <= reg_device ? 32'(apste_saved_q) : '0;
+          FW_FEAT_HCTM_DEFAULT: block_rdata_q <= reg_device ? hctm_default_q : '0;
+          FW_FEAT_HCTM_SAVED: block_rdata_q <= reg_device ? hctm_saved_q : '0;
+          FW_FEAT_SAVED_VALID: begin
+            block_rdata_q[FID_ARBITRATION[4:0]] <= saved_valid_q[reg_fn].arb;
+            block_rdata_q[FID_POWER_MGMT[4:0]] <= saved_valid_q[reg_fn].pm;
+            block_rdata_q[FID_VWC[4:0]] <= saved_valid_q[reg_fn].vwc;
+            block_rdata_q[FID_INT_COALESCING[4:0]] <= saved_valid_q[reg_fn].ic;
+            block_rdata_q[FID_INT_VECTOR_CFG[4:0]] <= saved_valid_q[reg_fn].ivc;
+            block_rdata_q[FID_APST[4:0]] <= saved_valid_q[reg_fn].apst;
+            block_rdata_q[FID_HCTM[4:0]] <= saved_valid_q[reg_fn].hctm;
+          end
+          FeatVwcCurrent: block_rdata_q <= 32'(vwc_current_q[reg_fn]);
+          default: block_rdata_q <= '0;
+        endcase
+      end else if (ivc_block) begin
+        for (int unsigned word = 0; word < VectorWords; word++) begin
+          if (32'(ivc_word) == word) begin
+            block_rdata_q <= ivc_saved_padded[32*word+:32];
+          end
+        end
+      end
+    end
+  end
+
+  assign reg_rdata_o = apst_read_q ? apst_reg_rdata : block_rdata_q;
+
+  assign arb_feat_o = arb_current_q;
+  assign coalesce_o = ic_current_q;
+  assign vector_cd_o = ivc_current_q;
+  assign hctm_o = hctm_current_q;
+  assign apst_enable_o = apste_current_q;
+
+  // virtual functions never hold a saved device-wide feature
+  `HAL_ASSERT(device_saved_valid_a, (saved_valid_q[NUM_FN-1:1] & {(NUM_FN - 1) {7'b1100010}}) == '0)
+  `HAL_ASSERT(req_stable_a, state_q != StIdle |-> !req_ready_o)
+  `HAL_ASSERT(one_response_a, rsp_valid_o |=> !rsp_valid_o)
+  `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
+  `HAL_ASSERT(
+      vector_in_grant_a,
+      execute && req_q.fid == FID_INT_VECTOR_CFG && iv_valid_q |-> 32'(vector_q) < NUM_VECTORS)
+  `HAL_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
+  `HAL_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+  `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
+  `HAL_ASSERT_KNOWN(host_ps_valid_known_a, host_ps_valid_o)
+  `HAL_COVER(save_event_c, save_now)
+  `HAL_COVER(restore_two_c, $countones(ivc_restore_pending_q) > 1)
+
+endmodule
