@@ -1,0 +1,187 @@
+Host DMA and back-end port
+==========================
+
+Host DMA
+--------
+
+``hal_dma`` is the only AXI4 master on the host port. It is split into a read
+path (``hal_dma_rd``) and a write path (``hal_dma_wr``), which share nothing
+but the busy flags. Every burst uses the attributes below. In this unit and
+in ``hal_be_port`` every ready output is low while ``rst_ni`` is low and in
+the first cycle after it rises.
+
+================ ========================================================
+field            value
+================ ========================================================
+AxSIZE           6 (64 bytes)
+AxBURST          INCR
+AxCACHE          0011b (normal, non-cacheable, bufferable)
+AxPROT           000b
+AxUSER           function number of the request
+AxADDR           request address with bits 5:0 cleared
+AxLEN            beats - 1, at most 7
+================ ========================================================
+
+A request moves 1 to 512 bytes and must stay inside one 512-byte block, so
+no burst crosses 4 KiB. Both paths assert this at their client ports and on
+the bus.
+
+Read path
+~~~~~~~~~
+
+The four read clients are arbitrated round robin. An accepted request takes
+one of 128 read slots, and the slot number is the ARID. Slots come first
+from a counter after reset and then from a free FIFO, so no initialisation
+time is needed. The slot is pushed into the client's order FIFO, which gives
+the drain order.
+
+Slot s owns rows 8s to 8s + 7 of the landing buffer (1,024 x 512 bits in one
+``hal_ram_1r1w``). R beats are registered and written to the row given by
+the slot's beat count, so beats may return in any order and interleaved
+across IDs. RREADY is high whenever the unit is out of reset. A slot is
+complete when its RLAST lands.
+
+The drain serves one client per cycle, round robin over the clients whose
+oldest slot is complete and whose output buffer (4 beats) has room. It reads
+one row per cycle, so landing and drain each sustain one beat per cycle. A
+slot is drained only when complete, because every beat carries the response
+of the whole request. The slot is freed when its last beat is read. A client
+that holds ``rd_beat_ready_i`` low fills only its own buffer.
+
+Every beat of a read carries DMA_ERROR when any of its beats returned SLVERR
+or DECERR, and DMA_OK otherwise (EXOKAY counts as OKAY). A retired read
+returns DMA_RETIRED with zero data on every beat.
+
+Write path
+~~~~~~~~~~
+
+CQ entries and MSI-X messages have strict priority over device-to-host and
+admin data, with round robin inside each group. A request is accepted only
+when a write ID (64, from a counter and then a free FIFO), a place in the AW
+buffer and room for all of its beats in the 16-beat W buffer are available.
+The AW entry is queued at acceptance. ``wr_beat_ready_o`` is high for the
+accepted client from the next cycle until its last beat, and each beat gets
+its strobes (partial first and last beats) as it enters the W buffer. The
+next request can be accepted in the cycle of the previous last beat, so one
+client can stream one beat per cycle. W data follow AW order.
+
+BREADY is high out of reset. The response goes to ``wr_rsp_o`` of the
+request's client one cycle after the B handshake, with DMA_ERROR for SLVERR
+or DECERR. Responses of different IDs come back in bus order.
+
+Retire and busy
+~~~~~~~~~~~~~~~
+
+A request whose function has ``pcie_bme_i`` clear or ``fn_quiesce_i`` set in
+the cycle it is accepted is retired. A retired read takes a slot without an
+AR, so its zero beats keep their place in the client's order. A retired
+write takes no ID. Its beats are accepted and discarded, and DMA_RETIRED is
+answered one cycle after the last beat. BREADY is low in the cycle of that
+last beat, so a client never gets two answers in one cycle. Requests on the
+bus when the function changes finish normally.
+
+``fn_dma_busy_o[f]`` is high from the cycle after a request of f is accepted
+until the cycle after it is answered. A read is answered when its client
+takes the last beat, a write when its response is given.
+
+Back-end port
+-------------
+
+``hal_be_port`` holds the completion path and both streams, and
+``hal_be_dispatch`` the dispatch lists, the read limit and the abort.
+
+Dispatch
+~~~~~~~~
+
+One dispatch message is appended per cycle. When decode and the walker offer
+one in the same cycle they alternate. Each function has its own list linked
+through the tags (next pointers in a 1,024 x 10 bit RAM) with head, tail and
+count registers.
+
+A function is picked round robin among those with a non-empty list. The pick
+reads the head's context (``ctx_rd_*``), and the next cycle decides, sends
+and pops. A function can be picked again two cycles after a pick, or three
+when its new head has to be read from the RAM, while different functions
+can be picked in consecutive cycles. The command queue to the back end holds
+4 entries.
+
+The read limit counts each function's Reads sent and not yet completed by
+the back end, in units of ceil(length / 512). A Read of f is sent only if
+``rd_limit_i[f]`` is 0, nothing of f is outstanding, or the outstanding
+units plus its own stay within the limit. The second case lets a Read larger
+than the limit through on its own. A function whose head does not fit is
+skipped until a completion of f makes room, and the others keep their turns.
+
+================ ===========================================================
+be_cmd_o field   value
+================ ===========================================================
+kind             BE_CMD_IO
+tag, fn          from the dispatch message
+opcode, nsid     from the context
+slba             cdw11:cdw10 for Read, Write and Write Zeroes, otherwise 0
+nlb              cdw12[15:0] for Read, Write and Write Zeroes, otherwise 0
+length           transfer length from the context
+cdw10 to cdw13   as in the context
+================ ===========================================================
+
+``h2d_start`` (tag, fn) is sent one cycle after the back end accepts a
+command whose direction is host to device and whose length is not zero.
+
+Function abort
+~~~~~~~~~~~~~~
+
+While ``fn_quiesce_i[f]`` is set, f is never picked for dispatch. Its queued
+commands, and any that arrive, are popped through the same pick and reported
+on ``cpl_o`` with status Aborted, Requested (DNR set) and DW0 zero. In the
+cycle such a command is picked, ``be_cpl_ready_o`` is low so that the two
+completion sources never meet.
+
+Aborts are served one at a time. After ``abort_valid_i`` the unit waits
+until f's list is empty, no command of f is in the dispatch pipeline and
+``fn_h2d_busy_i[f]`` is low. It then waits until every beat that was in the
+write stream buffer at that moment has left, and queues BE_CMD_ABORT_FN with
+fn (all other fields zero) behind the commands already queued.
+``abort_ready_o`` is a one-cycle pulse in the cycle after the back end accepts
+it.
+
+Completions and read stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A per-tag record (function, host-to-device flag, read units, 1,024 x 15 bits
+in a RAM, with a copy of the function in flops for the read stream) is
+written when a command is sent. A back-end completion is passed to ``cpl_o`` one cycle
+after it is accepted. A status with non-zero SCT or SC marks the tag as
+errored, returns its read units and, for a host-to-device command, sends
+``h2d_abort`` in the same cycle. Sending the tag again clears the mark.
+
+Read beats are registered and go to ``rd_beat_o`` through a 4-beat buffer,
+unchanged except that poison is 0. TUSER (the offset) is passed on every
+beat as received. The beats of one packet must be contiguous on the stream.
+The fate of a packet is decided in the cycle after its first beat is
+accepted, from the tag's errored mark and the function's ``pcie_bme_i`` and
+``fn_quiesce_i`` in that cycle. A forwarded packet gives ``data_inc`` and a
+dropped one ``be_data_err``, once, in that cycle. Since the back end
+completes a tag only after its last beat, ``cpl_o`` of a tag always comes
+after the data events of its packets.
+
+The write stream is a 2-beat buffer from ``wr_beat_i`` to ``be_wr_*`` with
+TUSER = {poison, offset}.
+
+Verification
+------------
+
+The testbenches in ``dv/unit/dma`` model a host (latency up to 400 cycles,
+reordering and interleaving across IDs, slave errors on chosen lines,
+back-pressure on every channel, a byte-exact memory compare), the DMA
+clients, the context port, a back end with interleaved packets and error
+completions, the mover's write stream and function resets.
+
+===================== ===================================== ==================
+test                  measure                               result (seed 1)
+===================== ===================================== ==================
+dma_read_rate         read beats per cycle, latency 400     1.000
+dma_write_rate        write beats per cycle, B latency 400  1.000
+dma_read_slots        most reads on the bus, latency 400    128
+be_port_read_limit    longest wait of a QD1 read behind a   3 cycles
+                      flooding function (limit 64 units)
+===================== ===================================== ==================

@@ -1,0 +1,503 @@
+module hal_be_dispatch
+  import hal_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // commands ready for the back end
+    input  logic         dec_disp_valid_i,
+    output logic         dec_disp_ready_o,
+    input  hal_tag_msg_t dec_disp_i,
+    input  logic         walk_disp_valid_i,
+    output logic         walk_disp_ready_o,
+    input  hal_tag_msg_t walk_disp_i,
+
+    // context read
+    output logic        ctx_rd_valid_o,
+    output tag_t        ctx_rd_tag_o,
+    input  hal_ctx_be_t ctx_i,
+
+    // back-end commands
+    output logic        be_cmd_valid_o,
+    input  logic        be_cmd_ready_i,
+    output hal_be_cmd_t be_cmd_o,
+
+    output logic         h2d_start_valid_o,
+    output hal_tag_msg_t h2d_start_o,
+
+    // function abort
+    input  logic              abort_valid_i,
+    output logic              abort_ready_o,
+    input  fn_t               abort_fn_i,
+    input  logic [NUM_FN-1:0] fn_h2d_busy_i,
+    input  logic [NUM_FN-1:0] fn_quiesce_i,
+
+    // read data limit
+    input logic [NUM_FN-1:0][BE_RD_LIMIT_W-1:0] rd_limit_i,
+
+    // per-tag record of a command sent to the back end
+    output logic                                    record_valid_o,
+    output tag_t                                    record_tag_o,
+    output fn_t                                     record_fn_o,
+    output logic                                    record_h2d_o,
+    output logic [XFER_LEN_W-$clog2(CHUNK_BYTES):0] record_units_o,
+
+    // queued commands dropped by a function reset
+    output logic drop_pick_o,
+    output logic drop_valid_o,
+    output tag_t drop_tag_o,
+
+    // read data returned by completions
+    input logic                                    release_valid_i,
+    input fn_t                                     release_fn_i,
+    input logic [XFER_LEN_W-$clog2(CHUNK_BYTES):0] release_units_i,
+
+    // write stream occupancy
+    input logic [1:0] stream_count_i,
+    input logic       stream_pop_i
+);
+
+  `include "hal_assert.svh"
+
+  localparam int unsigned UnitWidth = XFER_LEN_W - $clog2(CHUNK_BYTES) + 1;
+  localparam int unsigned OutstandingWidth = UnitWidth + TAG_W;
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1);
+
+  typedef logic [UnitWidth-1:0] units_t;
+  typedef logic [OutstandingWidth-1:0] outstanding_t;
+  typedef logic [TAG_CNT_W-1:0] count_t;
+  typedef logic [CmdCountWidth-1:0] cmd_count_t;
+
+  typedef struct packed {
+    hal_be_cmd_t cmd;
+    logic        h2d;
+  } cmd_entry_t;
+
+  typedef enum logic [2:0] {
+    AbortIdle,
+    AbortDrain,
+    AbortStream,
+    AbortSend,
+    AbortWait,
+    AbortDone
+  } abort_state_e;
+
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // intake, one append per cycle
+  logic walk_first_q;
+  logic take_walk;
+  logic append_fire;
+  hal_tag_msg_t append;
+
+  assign take_walk = walk_disp_valid_i && (!dec_disp_valid_i || walk_first_q);
+  assign append_fire = running_q && (dec_disp_valid_i || walk_disp_valid_i);
+  assign append = take_walk ? walk_disp_i : dec_disp_i;
+  assign dec_disp_ready_o = running_q && !take_walk;
+  assign walk_disp_ready_o = running_q && take_walk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_first_q <= 1'b0;
+    end else if (append_fire && dec_disp_valid_i && walk_disp_valid_i) begin
+      walk_first_q <= !walk_first_q;
+    end
+  end
+
+  // per-function lists linked through the tags
+  tag_t [NUM_FN-1:0] head_q;
+  tag_t [NUM_FN-1:0] tail_q;
+  count_t [NUM_FN-1:0] count_q;
+  tag_t next_tag;
+
+  logic s1_valid_q;
+  fn_t s1_fn_q;
+  tag_t s1_tag_q;
+  logic s1_drop_q;
+  logic s1_pop;
+  logic s1_send;
+  logic s1_block;
+  logic next_read;
+  logic s2_valid_q;
+  fn_t s2_fn_q;
+
+  assign next_read = s1_pop && count_q[s1_fn_q] != count_t'(1);
+
+  hal_ram_1r1w #(
+      .WIDTH(TAG_W),
+      .DEPTH(NUM_TAGS)
+  ) u_next (
+      .clk_i          (clk_i),
+      .read_enable_i  (next_read),
+      .read_address_i (s1_tag_q),
+      .read_data_o    (next_tag),
+      .write_enable_i (append_fire && count_q[append.fn] != '0),
+      .write_address_i(tail_q[append.fn]),
+      .write_data_i   (append.tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        logic appended;
+        logic popped;
+        appended = append_fire && append.fn == fn_t'(f);
+        popped   = s1_pop && s1_fn_q == fn_t'(f);
+        count_q[f] <= count_q[f] + count_t'(appended) - count_t'(popped);
+        if (appended) begin
+          tail_q[f] <= append.tag;
+        end
+        if (popped && count_q[f] == count_t'(1)) begin
+          if (appended) begin
+            head_q[f] <= append.tag;
+          end
+        end else if (s2_valid_q && s2_fn_q == fn_t'(f)) begin
+          head_q[f] <= next_tag;
+        end else if (appended && count_q[f] == '0) begin
+          head_q[f] <= append.tag;
+        end
+      end
+    end
+  end
+
+  // read data outstanding per function, in 512-byte units
+  outstanding_t [NUM_FN-1:0] outstanding_q;
+  units_t [NUM_FN-1:0] room_q;
+  logic [NUM_FN-1:0] unlimited_q;
+  logic [NUM_FN-1:0] idle_q;
+  units_t [NUM_FN-1:0] need_q;
+  logic [NUM_FN-1:0] need_known_q;
+  units_t s1_units;
+  units_t s1_need;
+  logic s1_read;
+  logic s1_fits;
+
+  function automatic logic fits(units_t need, units_t room, logic unlimited, logic idle);
+    return unlimited || idle || need <= room;
+  endfunction
+
+  // the room is one cycle older than the count, which is safe because a
+  // function dispatches at most every second cycle and completions only
+  // make the room larger
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+      unlimited_q <= '1;
+      idle_q <= '1;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        outstanding_t limit;
+        limit = outstanding_t'(rd_limit_i[f]);
+        unlimited_q[f] <= rd_limit_i[f] == '0;
+        idle_q[f] <= outstanding_q[f] == '0;
+        if (limit <= outstanding_q[f]) begin
+          room_q[f] <= '0;
+        end else if (limit - outstanding_q[f] > outstanding_t'({UnitWidth{1'b1}})) begin
+          room_q[f] <= '1;
+        end else begin
+          room_q[f] <= units_t'(limit - outstanding_q[f]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        outstanding_t added;
+        outstanding_t released;
+        added = (s1_send && s1_fn_q == fn_t'(f)) ? outstanding_t'(s1_need) : '0;
+        released = (release_valid_i && release_fn_i == fn_t'(f)) ?
+            outstanding_t'(release_units_i) : '0;
+        outstanding_q[f] <= outstanding_q[f] + added - released;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q <= '0;
+      need_known_q <= '0;
+    end else if (s1_pop) begin
+      need_known_q[s1_fn_q] <= 1'b0;
+    end else if (s1_block) begin
+      need_q[s1_fn_q] <= s1_need;
+      need_known_q[s1_fn_q] <= 1'b1;
+    end
+  end
+
+  // pick a function, round robin
+  logic [NUM_FN-1:0] busy;
+  logic [NUM_FN-1:0] pick_request;
+  logic [NUM_FN-1:0] pick_grant;
+  fn_t pick_fn;
+  logic pick_fire;
+  logic pick_drop;
+  logic abort_hold;
+  cmd_count_t cmd_count;
+  logic cmd_space;
+
+  assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) < CmdDepth;
+
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_pick
+    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f));
+    assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
+        (fn_quiesce_i[f] || (cmd_space && !abort_hold &&
+        (!need_known_q[f] || fits(
+        need_q[f], room_q[f], unlimited_q[f], idle_q[f]
+    ))));
+  end
+
+  hal_rr_arb #(
+      .N(NUM_FN)
+  ) u_pick_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (pick_request),
+      .advance_i    (pick_fire),
+      .grant_o      (pick_grant),
+      .grant_index_o(pick_fn),
+      .grant_valid_o(pick_fire)
+  );
+
+  assign pick_drop = fn_quiesce_i[pick_fn];
+  assign ctx_rd_valid_o = pick_fire && !pick_drop;
+  assign ctx_rd_tag_o = head_q[pick_fn];
+  assign drop_pick_o = pick_fire && pick_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_fn_q <= '0;
+      s1_tag_q <= '0;
+      s1_drop_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_fn_q <= '0;
+    end else begin
+      s1_valid_q <= pick_fire;
+      if (pick_fire) begin
+        s1_fn_q   <= pick_fn;
+        s1_tag_q  <= head_q[pick_fn];
+        s1_drop_q <= pick_drop;
+      end
+      s2_valid_q <= next_read;
+      s2_fn_q <= s1_fn_q;
+    end
+  end
+
+  // check the limit and send
+  logic s1_lba;
+  hal_be_cmd_t s1_cmd;
+
+  assign s1_units = units_t'(ctx_i.length >> $clog2(
+      CHUNK_BYTES
+  )) + units_t'(ctx_i.length[$clog2(
+      CHUNK_BYTES
+  )-1:0] != '0);
+  assign s1_read = ctx_i.opcode == OPC_IO_READ;
+  assign s1_need = s1_read ? s1_units : '0;
+  assign s1_fits = s1_drop_q || fits(
+      s1_need, room_q[s1_fn_q], unlimited_q[s1_fn_q], idle_q[s1_fn_q]
+  );
+  assign s1_pop = s1_valid_q && s1_fits;
+  assign s1_send = s1_pop && !s1_drop_q;
+  assign s1_block = s1_valid_q && !s1_fits;
+  assign s1_lba = ctx_i.opcode == OPC_IO_READ || ctx_i.opcode == OPC_IO_WRITE ||
+      ctx_i.opcode == OPC_IO_WRITE_ZEROES;
+
+  always_comb begin
+    s1_cmd = '0;
+    s1_cmd.kind = BE_CMD_IO;
+    s1_cmd.tag = s1_tag_q;
+    s1_cmd.fn = s1_fn_q;
+    s1_cmd.opcode = ctx_i.opcode;
+    s1_cmd.nsid = ctx_i.nsid;
+    s1_cmd.slba = s1_lba ? {ctx_i.cdw11, ctx_i.cdw10} : '0;
+    s1_cmd.nlb = s1_lba ? ctx_i.cdw12[15:0] : '0;
+    s1_cmd.length = ctx_i.length;
+    s1_cmd.cdw10 = ctx_i.cdw10;
+    s1_cmd.cdw11 = ctx_i.cdw11;
+    s1_cmd.cdw12 = ctx_i.cdw12;
+    s1_cmd.cdw13 = ctx_i.cdw13;
+  end
+
+  assign record_valid_o = s1_send;
+  assign record_tag_o = s1_tag_q;
+  assign record_fn_o = s1_fn_q;
+  assign record_h2d_o = ctx_i.dir == DIR_H2D && ctx_i.length != '0;
+  assign record_units_o = s1_need;
+
+  assign drop_valid_o = s1_valid_q && s1_drop_q;
+  assign drop_tag_o = s1_tag_q;
+
+  // function abort
+  abort_state_e abort_state_q;
+  fn_t abort_fn_q;
+  logic [1:0] stream_left_q;
+  logic abort_push;
+  logic cmd_push;
+  logic cmd_push_ready;
+  cmd_entry_t cmd_push_entry;
+  cmd_entry_t cmd_entry;
+
+  assign abort_hold = abort_state_q == AbortSend;
+  assign abort_push = abort_hold && !s1_send && cmd_push_ready;
+  assign abort_ready_o = abort_state_q == AbortDone;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_state_q <= AbortIdle;
+      abort_fn_q <= '0;
+      stream_left_q <= '0;
+    end else begin
+      unique case (abort_state_q)
+        AbortIdle: begin
+          if (running_q && abort_valid_i) begin
+            abort_fn_q <= abort_fn_i;
+            abort_state_q <= AbortDrain;
+          end
+        end
+        AbortDrain: begin
+          // beats already past the mover may still sit in the write stream
+          if (count_q[abort_fn_q] == '0 && !busy[abort_fn_q] && !fn_h2d_busy_i[abort_fn_q]) begin
+            stream_left_q <= stream_count_i - 2'(stream_pop_i);
+            abort_state_q <= AbortStream;
+          end
+        end
+        AbortStream: begin
+          if (stream_left_q == '0) begin
+            abort_state_q <= AbortSend;
+          end else if (stream_pop_i) begin
+            stream_left_q <= stream_left_q - 2'd1;
+          end
+        end
+        AbortSend: begin
+          if (abort_push) begin
+            abort_state_q <= AbortWait;
+          end
+        end
+        AbortWait: begin
+          if (be_cmd_valid_o && be_cmd_ready_i && be_cmd_o.kind == BE_CMD_ABORT_FN) begin
+            abort_state_q <= AbortDone;
+          end
+        end
+        AbortDone: begin
+          abort_state_q <= AbortIdle;
+        end
+        default: begin
+          abort_state_q <= AbortIdle;
+        end
+      endcase
+    end
+  end
+
+  // command queue to the back end
+  always_comb begin
+    cmd_push_entry = '0;
+    if (s1_send) begin
+      cmd_push_entry.cmd = s1_cmd;
+      cmd_push_entry.h2d = record_h2d_o;
+    end else begin
+      cmd_push_entry.cmd.kind = BE_CMD_ABORT_FN;
+      cmd_push_entry.cmd.fn   = abort_fn_q;
+    end
+  end
+
+  assign cmd_push = s1_send || abort_push;
+
+  hal_fifo #(
+      .data_t(cmd_entry_t),
+      .DEPTH (CmdDepth)
+  ) u_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (cmd_push),
+      .in_ready_o (cmd_push_ready),
+      .in_data_i  (cmd_push_entry),
+      .out_valid_o(be_cmd_valid_o),
+      .out_ready_i(be_cmd_ready_i),
+      .out_data_o (cmd_entry),
+      .count_o    (cmd_count)
+  );
+
+  assign be_cmd_o = cmd_entry.cmd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h2d_start_valid_o <= 1'b0;
+    end else begin
+      h2d_start_valid_o <= be_cmd_valid_o && be_cmd_ready_i && cmd_entry.h2d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (be_cmd_valid_o && be_cmd_ready_i) begin
+      h2d_start_o <= '{tag: cmd_entry.cmd.tag, fn: cmd_entry.cmd.fn};
+    end
+  end
+
+  // assertion state: tags waiting in the lists
+  logic [NUM_TAGS-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (append_fire) begin
+        queued_q[append.tag] <= 1'b1;
+      end
+      if (s1_pop) begin
+        queued_q[s1_tag_q] <= 1'b0;
+      end
+    end
+  end
+
+  `HAL_ASSERT(pick_onehot_a, pick_fire |-> pick_grant == NUM_FN'(1) << pick_fn)
+  `HAL_ASSERT(append_new_tag_a, append_fire |-> !queued_q[append.tag])
+  `HAL_ASSERT(pop_queued_tag_a, s1_pop |-> queued_q[s1_tag_q])
+  `HAL_ASSERT(ctx_fn_a, s1_send |-> ctx_i.fn == s1_fn_q)
+  `HAL_ASSERT(cmd_no_overflow_a, cmd_push |-> cmd_push_ready)
+  `HAL_ASSERT(one_push_a, !(s1_send && abort_push))
+  `HAL_ASSERT(release_no_underflow_a,
+              release_valid_i |-> outstanding_q[release_fn_i] >= outstanding_t'(release_units_i))
+  `HAL_ASSERT(abort_fn_stable_a, abort_state_q != AbortIdle |-> abort_fn_i == abort_fn_q)
+  `HAL_ASSERT(abort_held_a, abort_state_q != AbortIdle |-> abort_valid_i)
+  `HAL_ASSERT(stream_count_a, stream_count_i <= 2'd2)
+  `HAL_ASSERT(dec_stable_a, dec_disp_valid_i && !dec_disp_ready_o |=> dec_disp_valid_i && $stable
+                            (dec_disp_i))
+  `HAL_ASSERT(walk_stable_a,
+              walk_disp_valid_i && !walk_disp_ready_o |=> walk_disp_valid_i && $stable(walk_disp_i))
+  `HAL_ASSERT(cmd_stable_a, be_cmd_valid_o && !be_cmd_ready_i |=> be_cmd_valid_o && $stable
+                            (be_cmd_o))
+  `HAL_ASSERT_KNOWN(cmd_valid_known_a, be_cmd_valid_o)
+  `HAL_ASSERT_KNOWN(ctx_rd_valid_known_a, ctx_rd_valid_o)
+  `HAL_ASSERT_KNOWN(h2d_start_known_a, h2d_start_valid_o)
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_checks
+    `HAL_ASSERT(count_range_a, 32'(count_q[f]) <= NUM_TAGS)
+    `HAL_ASSERT(limit_held_a,
+                s1_send && s1_fn_q == fn_t'(f) && s1_need != '0 && rd_limit_i[f] != '0 &&
+                outstanding_q[f] != '0 && $stable(
+                    rd_limit_i[f]
+                ) |-> outstanding_q[f] + outstanding_t'(s1_need) <= outstanding_t'(rd_limit_i[f]))
+  end
+  `HAL_COVER(blocked_c, s1_block)
+  `HAL_COVER(drop_c, drop_valid_o)
+  `HAL_COVER(abort_c, abort_ready_o)
+
+endmodule

@@ -1,0 +1,390 @@
+module hal_be_port
+  import hal_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // dispatch from decode and from the walker
+    input  logic         dec_disp_valid_i,
+    output logic         dec_disp_ready_o,
+    input  hal_tag_msg_t dec_disp_i,
+    input  logic         walk_disp_valid_i,
+    output logic         walk_disp_ready_o,
+    input  hal_tag_msg_t walk_disp_i,
+
+    // context read
+    output logic        ctx_rd_valid_o,
+    output tag_t        ctx_rd_tag_o,
+    input  hal_ctx_be_t ctx_i,
+
+    // back-end command and completion
+    output logic        be_cmd_valid_o,
+    input  logic        be_cmd_ready_i,
+    output hal_be_cmd_t be_cmd_o,
+    input  logic        be_cpl_valid_i,
+    output logic        be_cpl_ready_o,
+    input  hal_be_cpl_t be_cpl_i,
+
+    // back-end write-data stream
+    output logic                              be_wr_tvalid_o,
+    input  logic                              be_wr_tready_i,
+    output logic            [HOST_DATA_W-1:0] be_wr_tdata_o,
+    output logic            [HOST_STRB_W-1:0] be_wr_tkeep_o,
+    output logic            [      TAG_W-1:0] be_wr_tid_o,
+    output hal_be_wr_user_t                   be_wr_tuser_o,
+    output logic                              be_wr_tlast_o,
+
+    // back-end read-data stream
+    input  logic                              be_rd_tvalid_i,
+    output logic                              be_rd_tready_o,
+    input  logic            [HOST_DATA_W-1:0] be_rd_tdata_i,
+    input  logic            [HOST_STRB_W-1:0] be_rd_tkeep_i,
+    input  logic            [      TAG_W-1:0] be_rd_tid_i,
+    input  hal_be_rd_user_t                   be_rd_tuser_i,
+    input  logic                              be_rd_tlast_i,
+
+    // join events
+    output logic        cpl_valid_o,
+    output hal_be_cpl_t cpl_o,
+    output logic        data_inc_valid_o,
+    output tag_t        data_inc_tag_o,
+    output logic        data_err_valid_o,
+    output tag_t        data_err_tag_o,
+
+    // host-to-device mover
+    output logic         h2d_start_valid_o,
+    output hal_tag_msg_t h2d_start_o,
+    output logic         h2d_abort_valid_o,
+    output tag_t         h2d_abort_tag_o,
+    input  logic         wr_beat_valid_i,
+    output logic         wr_beat_ready_o,
+    input  hal_be_beat_t wr_beat_i,
+
+    // device-to-host chunker
+    output logic         rd_beat_valid_o,
+    input  logic         rd_beat_ready_i,
+    output hal_be_beat_t rd_beat_o,
+
+    // function state
+    input  logic                                 abort_valid_i,
+    output logic                                 abort_ready_o,
+    input  fn_t                                  abort_fn_i,
+    input  logic [NUM_FN-1:0]                    fn_h2d_busy_i,
+    input  logic [NUM_FN-1:0]                    fn_quiesce_i,
+    input  logic [NUM_FN-1:0]                    pcie_bme_i,
+    input  logic [NUM_FN-1:0][BE_RD_LIMIT_W-1:0] rd_limit_i
+);
+
+  `include "hal_assert.svh"
+
+  localparam int unsigned UnitWidth = XFER_LEN_W - $clog2(CHUNK_BYTES) + 1;
+  localparam int unsigned ReadDepth = 4;
+  localparam int unsigned ReadCountWidth = $clog2(ReadDepth + 1);
+
+  typedef logic [UnitWidth-1:0] units_t;
+  typedef logic [ReadCountWidth-1:0] read_count_t;
+
+  typedef struct packed {
+    fn_t    fn;
+    logic   h2d;
+    units_t read_units;
+  } record_t;
+
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // dispatch
+  logic record_valid;
+  tag_t record_tag;
+  fn_t record_fn;
+  logic record_h2d;
+  units_t record_units;
+  logic drop_pick;
+  logic drop_valid;
+  tag_t drop_tag;
+  logic release_valid;
+  fn_t release_fn;
+  units_t release_units;
+  logic [1:0] stream_count;
+  logic stream_pop;
+
+  hal_be_dispatch u_dispatch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dec_disp_valid_i (dec_disp_valid_i),
+      .dec_disp_ready_o (dec_disp_ready_o),
+      .dec_disp_i       (dec_disp_i),
+      .walk_disp_valid_i(walk_disp_valid_i),
+      .walk_disp_ready_o(walk_disp_ready_o),
+      .walk_disp_i      (walk_disp_i),
+      .ctx_rd_valid_o   (ctx_rd_valid_o),
+      .ctx_rd_tag_o     (ctx_rd_tag_o),
+      .ctx_i            (ctx_i),
+      .be_cmd_valid_o   (be_cmd_valid_o),
+      .be_cmd_ready_i   (be_cmd_ready_i),
+      .be_cmd_o         (be_cmd_o),
+      .h2d_start_valid_o(h2d_start_valid_o),
+      .h2d_start_o      (h2d_start_o),
+      .abort_valid_i    (abort_valid_i),
+      .abort_ready_o    (abort_ready_o),
+      .abort_fn_i       (abort_fn_i),
+      .fn_h2d_busy_i    (fn_h2d_busy_i),
+      .fn_quiesce_i     (fn_quiesce_i),
+      .rd_limit_i       (rd_limit_i),
+      .record_valid_o   (record_valid),
+      .record_tag_o     (record_tag),
+      .record_fn_o      (record_fn),
+      .record_h2d_o     (record_h2d),
+      .record_units_o   (record_units),
+      .drop_pick_o      (drop_pick),
+      .drop_valid_o     (drop_valid),
+      .drop_tag_o       (drop_tag),
+      .release_valid_i  (release_valid),
+      .release_fn_i     (release_fn),
+      .release_units_i  (release_units),
+      .stream_count_i   (stream_count),
+      .stream_pop_i     (stream_pop)
+  );
+
+  // per-tag records
+  record_t record_write;
+  record_t record_read;
+  fn_t stream_fn;
+  logic [NUM_TAGS-1:0] errored_q;
+
+  assign record_write = '{fn: record_fn, h2d: record_h2d, read_units: record_units};
+
+  // a dropped command takes the completion slot of the cycle after its pick
+  logic cpl_accept;
+  logic c1_valid_q;
+  hal_be_cpl_t c1_cpl_q;
+  logic c1_error;
+
+  assign be_cpl_ready_o = running_q && !drop_pick;
+  assign cpl_accept = be_cpl_valid_i && be_cpl_ready_o;
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_record (
+      .clk_i          (clk_i),
+      .read_enable_i  (cpl_accept),
+      .read_address_i (be_cpl_i.tag),
+      .read_data_o    (record_read),
+      .write_enable_i (record_valid),
+      .write_address_i(record_tag),
+      .write_data_i   (record_write)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+    end else begin
+      c1_valid_q <= cpl_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_accept) begin
+      c1_cpl_q <= be_cpl_i;
+    end
+  end
+
+  assign c1_error = {c1_cpl_q.status.sct, c1_cpl_q.status.sc} != '0;
+
+  assign release_valid = c1_valid_q;
+  assign release_fn = record_read.fn;
+  assign release_units = record_read.read_units;
+
+  always_comb begin
+    cpl_valid_o = c1_valid_q || drop_valid;
+    cpl_o = c1_cpl_q;
+    if (!c1_valid_q) begin
+      cpl_o = '{tag: drop_tag, status: status_generic(SC_ABORT_REQUESTED), dw0: '0};
+    end
+  end
+
+  assign h2d_abort_valid_o = c1_valid_q && c1_error && record_read.h2d;
+  assign h2d_abort_tag_o   = c1_cpl_q.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      errored_q <= '0;
+    end else begin
+      if (record_valid) begin
+        errored_q[record_tag] <= 1'b0;
+      end
+      if (c1_valid_q && c1_error) begin
+        errored_q[c1_cpl_q.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // read stream
+  logic rd_accept;
+  logic rd_in_packet_q;
+  logic rd_valid_q;
+  logic rd_first_q;
+  logic rd_drop_q;
+  logic rd_drop;
+  hal_be_beat_t rd_beat_q;
+  read_count_t rd_count;
+  logic rd_push_ready;
+
+  assign be_rd_tready_o = running_q && 32'(rd_count) + 32'(rd_valid_q) < ReadDepth;
+  assign rd_accept = be_rd_tvalid_i && be_rd_tready_o;
+
+  hal_ram_1r1w #(
+      .WIDTH(FN_W),
+      .DEPTH(NUM_TAGS)
+  ) u_stream_fn (
+      .clk_i          (clk_i),
+      .read_enable_i  (rd_accept && !rd_in_packet_q),
+      .read_address_i (be_rd_tid_i),
+      .read_data_o    (stream_fn),
+      .write_enable_i (record_valid),
+      .write_address_i(record_tag),
+      .write_data_i   (record_fn)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_in_packet_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      rd_first_q <= 1'b0;
+      rd_drop_q <= 1'b0;
+    end else begin
+      if (rd_accept) begin
+        rd_in_packet_q <= !be_rd_tlast_i;
+        rd_first_q <= !rd_in_packet_q;
+      end
+      rd_valid_q <= rd_accept;
+      if (rd_valid_q) begin
+        rd_drop_q <= rd_drop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_accept) begin
+      rd_beat_q <= '{
+          data: be_rd_tdata_i,
+          keep: be_rd_tkeep_i,
+          tag: be_rd_tid_i,
+          offset: be_rd_tuser_i.offset,
+          poison: 1'b0,
+          last: be_rd_tlast_i
+      };
+    end
+  end
+
+  // the drop decision is taken at the first beat and holds for the packet
+  assign rd_drop = rd_first_q ?
+      (errored_q[rd_beat_q.tag] || !pcie_bme_i[stream_fn] || fn_quiesce_i[stream_fn]) : rd_drop_q;
+
+  hal_fifo #(
+      .data_t(hal_be_beat_t),
+      .DEPTH (ReadDepth)
+  ) u_read (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_valid_q && !rd_drop),
+      .in_ready_o (rd_push_ready),
+      .in_data_i  (rd_beat_q),
+      .out_valid_o(rd_beat_valid_o),
+      .out_ready_i(rd_beat_ready_i),
+      .out_data_o (rd_beat_o),
+      .count_o    (rd_count)
+  );
+
+  assign data_inc_valid_o = rd_valid_q && rd_first_q && !rd_drop;
+  assign data_inc_tag_o   = rd_beat_q.tag;
+  assign data_err_valid_o = rd_valid_q && rd_first_q && rd_drop;
+  assign data_err_tag_o   = rd_beat_q.tag;
+
+  // write stream
+  logic wr_push_ready;
+  hal_be_beat_t wr_beat;
+
+  assign wr_beat_ready_o = running_q && wr_push_ready;
+
+  hal_fifo #(
+      .data_t(hal_be_beat_t),
+      .DEPTH (2)
+  ) u_write (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_beat_valid_i && wr_beat_ready_o),
+      .in_ready_o (wr_push_ready),
+      .in_data_i  (wr_beat_i),
+      .out_valid_o(be_wr_tvalid_o),
+      .out_ready_i(be_wr_tready_i),
+      .out_data_o (wr_beat),
+      .count_o    (stream_count)
+  );
+
+  assign be_wr_tdata_o = wr_beat.data;
+  assign be_wr_tkeep_o = wr_beat.keep;
+  assign be_wr_tid_o = wr_beat.tag;
+  assign be_wr_tuser_o = '{poison: wr_beat.poison, offset: wr_beat.offset};
+  assign be_wr_tlast_o = wr_beat.last;
+  assign stream_pop = be_wr_tvalid_o && be_wr_tready_i;
+
+  // assertion state: tags at the back end
+  logic [NUM_TAGS-1:0] at_back_end_q;
+  tag_t rd_packet_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_back_end_q   <= '0;
+      rd_packet_tag_q <= '0;
+    end else begin
+      if (record_valid) begin
+        at_back_end_q[record_tag] <= 1'b1;
+      end
+      if (cpl_accept) begin
+        at_back_end_q[be_cpl_i.tag] <= 1'b0;
+      end
+      if (rd_accept) begin
+        rd_packet_tag_q <= be_rd_tid_i;
+      end
+    end
+  end
+
+  `HAL_ASSERT(cpl_known_tag_a, cpl_accept |-> at_back_end_q[be_cpl_i.tag])
+  `HAL_ASSERT(record_free_tag_a, record_valid |-> !at_back_end_q[record_tag])
+  `HAL_ASSERT(rd_known_tag_a,
+              rd_accept && !rd_in_packet_q |-> at_back_end_q[be_rd_tid_i] || errored_q[be_rd_tid_i])
+  `HAL_ASSERT(rd_packet_tag_a, rd_accept && rd_in_packet_q |-> be_rd_tid_i == rd_packet_tag_q)
+  `HAL_ASSERT(one_completion_a, !(c1_valid_q && drop_valid))
+  `HAL_ASSERT(rd_no_overflow_a, rd_valid_q && !rd_drop |-> rd_push_ready)
+  `HAL_ASSERT(cpl_stable_a, be_cpl_valid_i && !be_cpl_ready_o |=> be_cpl_valid_i && $stable
+                            (be_cpl_i))
+  `HAL_ASSERT(rd_in_stable_a,
+              be_rd_tvalid_i && !be_rd_tready_o |=> be_rd_tvalid_i && $stable
+              ({be_rd_tdata_i, be_rd_tkeep_i, be_rd_tid_i, be_rd_tuser_i, be_rd_tlast_i}))
+  `HAL_ASSERT(rd_out_stable_a, rd_beat_valid_o && !rd_beat_ready_i |=> rd_beat_valid_o && $stable
+                               (rd_beat_o))
+  `HAL_ASSERT(wr_out_stable_a,
+              be_wr_tvalid_o && !be_wr_tready_i |=> be_wr_tvalid_o && $stable
+              ({be_wr_tdata_o, be_wr_tkeep_o, be_wr_tid_o, be_wr_tuser_o, be_wr_tlast_o}))
+  `HAL_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
+  `HAL_ASSERT_KNOWN(rd_valid_known_a, rd_beat_valid_o)
+  `HAL_ASSERT_KNOWN(wr_valid_known_a, be_wr_tvalid_o)
+  `HAL_ASSERT_KNOWN(events_known_a, {data_inc_valid_o, data_err_valid_o, h2d_abort_valid_o,
+                                     h2d_start_valid_o})
+  `HAL_ASSERT_KNOWN(readies_known_a, {be_cpl_ready_o, be_rd_tready_o, wr_beat_ready_o,
+                                      dec_disp_ready_o, walk_disp_ready_o, abort_ready_o})
+  `HAL_COVER(rd_drop_c, data_err_valid_o)
+  `HAL_COVER(h2d_abort_c, h2d_abort_valid_o)
+
+endmodule
