@@ -1,0 +1,137 @@
+Completion engine and MSI-X
+===========================
+
+Completion engine (hal_cq)
+--------------------------
+
+The engine takes one job per cycle into a four-stage pipeline. A job is a new
+completion from ``cpl``, the head of a park list (a drain) or a retired entry
+that is written again (a rewrite). Rewrites go first, and drains and new
+completions alternate when both wait, so a completion is accepted at least
+every second cycle.
+
+===== ===========================================================================
+stage action
+===== ===========================================================================
+S0    select the job, read its context (``ctx_rd``), pop a park or retire list
+S1    read the CQ state (``cq_rd``) and the landed SQ head (``sqhd_rd``)
+S2    full check and decision: post, rewrite, park or drop
+S3    commit: ``cq_wr``, entry write request, list append or tag drop
+===== ===========================================================================
+
+The full check in S2 uses the tail and phase of a post to the same CQ in S3,
+which the state read in S1 cannot see yet. A read in the cycle of a
+``cq_wr`` already carries it, so S3 is the only bypass. A CQ is full when
+(tail + 1) mod (size + 1) equals head. The head may be older than the last
+doorbell, which can only make the CQ look fuller.
+
+A new completion parks when its function's bus master enable is clear, when
+its CQ is full, or when its CQ has parked entries. Parked entries include one
+being appended in S3 and one just popped in S1, so a later completion never
+overtakes a parked one. Park lists are linked through the tags with one list
+per CQ. Head and tail pointers are flops and the next pointers a 1,024-entry
+memory.
+
+Draining is a level condition. A CQ is a drain candidate while its list is
+not empty, ``cq_space`` is set and its function's bus master enable is set,
+or while its function is quiesced. The condition is registered and a
+round-robin arbiter over the 272 CQs picks one candidate into a pick
+register. A CQ has at most one drain in flight and is blocked until one cycle
+after its drain commits, when ``cq_space`` shows the new tail. A drain
+therefore never finds its CQ full, and a head doorbell that lands while a
+completion is between its head read and its append is seen on the next cycle
+(``cq_head_db`` is only used for coverage). A drain whose bus master enable
+falls before S2 is posted anyway and comes back retired.
+
+A post writes the 16-byte entry as one beat at ``base + 16 x tail`` with the
+tag as cookie. The entry is repeated in all four 16-byte lanes and the
+strobes select one. DW1 is 0, SQID is the host queue ID and SQHD the landed
+head read in S1. The write response is handled as follows.
+
+============ ====================================================================
+response     action
+============ ====================================================================
+DMA_OK       free the tag, send ``irq`` unless the function is quiesced
+DMA_ERROR    free the tag, ``fatal`` for the function, no ``irq``
+DMA_RETIRED  keep the tag on its function's retire list; it is written again to
+             the same slot with the same content once bus master enable is set,
+             or freed if the function is quiesced
+============ ====================================================================
+
+A job of a quiesced function is dropped in S2 and its tag freed, which covers
+new completions, parked entries (drained while quiesced) and retired entries.
+Freed tags from write responses go first, drops wait in a four-entry FIFO.
+``fn_clear`` empties the function's retire list, and its park lists are
+already empty by then.
+
+A job enters S0 only if the entry FIFO (4), the drop FIFO (4) and the
+interrupt FIFO (64) have room for every job in flight, counting writes not
+yet answered against the interrupt FIFO. So at most 64 entry writes are
+outstanding, and no stage ever stalls.
+
+============================= ===== ======= ===============================
+memory                        depth width   contents
+============================= ===== ======= ===============================
+park next pointers            1,024 10      next tag in a CQ's park list
+retire next pointers          1,024 10      next tag in a function's list
+payload                       1,024 47      status and DW0, written at accept
+slot                          1,024 25      slot, phase and SQHD of a post
+notice                        1,024 23      function, CQ, vector, IEN
+============================= ===== ======= ===============================
+
+MSI-X (hal_msix)
+----------------
+
+The table holds 272 entries of address and data in a memory, cleared in the
+272 cycles after reset. BAR accesses wait until then. Mask bits, pending
+messages and each vector's function are flops. Masks reset to 1.
+
+BAR accesses answer two cycles after acceptance. Dword d of function f's
+entry v is at 2000h + 16v + 4d for v below the vector count, global vector
+``vec_base + v``. Other entries read 0 and ignore writes. Address and data
+writes are merged with the byte strobes. Vector control reads the mask in bit
+0 and is written with strobe 0. PBA dword k at 3800h + 4k shows the vectors
+32k to 32k + 31 of the function and is read only. A table write is held
+while a message is between its final check and the DMA, so a mask written by
+the host holds for every later message.
+
+An interrupt event with IEN clear is ignored. It fires its vector at once
+when the CQ is an admin CQ, the vector's CD bit is set, or THR or TIME of the
+function's Interrupt Coalescing value is 0. Otherwise the vector's count
+rises and, on its first entry, a deadline of now + 100 x TIME + 1 us is
+stored. The vector fires when the count reaches THR + 1. A sweep reads one
+deadline per cycle and fires a vector whose deadline has passed, so a vector
+fires between TIME x 100 us and that time plus 1.8 us after its first entry
+with 360 cycles per microsecond.
+Any fire clears the count.
+
+A fired vector owes a message. A message is picked by a round-robin arbiter
+among owed vectors that are unmasked with MSI-X enabled, the function not
+masked and bus master enable set. The table entry is read and checked again
+before it goes to the DMA, and a vector blocked by then owes it again. The
+PBA shows owed vectors that are blocked. The 4-byte message is repeated in
+every dword lane.
+
+============ ====================================================================
+response     action
+============ ====================================================================
+DMA_OK       none
+DMA_RETIRED  the vector owes its message again if bus master enable of its
+             function fell since the message was issued, otherwise it was
+             retired by a reset of the function and is dropped
+DMA_ERROR    ``EVT_MSIX_WRITE_ERROR`` with arg0 the global vector
+============ ====================================================================
+
+The cookie carries the vector and a four-bit count of bus master enable
+falls of the function, which tells the two retire causes apart. At most 32
+messages are outstanding so that every error fits the event FIFO.
+
+``fn_clear`` drops the owed messages and coalescing state of the function's
+vectors and, with ``fn_flr``, sets their mask bits. Functions cleared in the
+same cycle are handled one per cycle by their vector grant.
+
+Limits
+------
+
+A message already presented to the DMA when its function is cleared can
+still be sent.

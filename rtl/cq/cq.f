@@ -1,0 +1,4 @@
+rtl/cq/hal_cq_list.sv
+rtl/cq/hal_cq.sv
+rtl/cq/hal_msix_coalesce.sv
+rtl/cq/hal_msix.sv
