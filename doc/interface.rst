@@ -642,11 +642,13 @@ offset  name               access fields
                                   [31] (1 = from host); the write starts it
 20CCh   FW_MOVE_STATUS     RO     busy[0], done[1], error[2]
 20D0h   FW_MOVE_TOTAL      RW     total length of the command's data
-2100h   FW_EVT_STATUS      RO     events waiting [5:0], overflow [31]
-2104h   FW_EVT_DW0         RO     kind[7:0], reason[15:8], fn[19:16],
-                                  arg0[31:16] of the head event
+2100h   FW_EVT_STATUS      RW     events waiting [5:0], overflow [31]; writing
+                                  bit 31 clears the overflow flag
+2104h   FW_EVT_DW0         RO     kind[7:0], reason[15:8], fn[19:16] of the
+                                  head event
 2108h   FW_EVT_DW1         RO     arg1 of the head event
 210Ch   FW_EVT_POP         WO     any write pops the head event
+2110h   FW_EVT_ARG0        RO     arg0[15:0] of the head event
 3000h   FW_MBX_BUFFER      RW     4 KiB mailbox data buffer
 ======= ================== ====== ==============================================
 

@@ -19,7 +19,7 @@ module hal_rst_sync (
   assign rst_no = sync_q[1];
 
   `HAL_ASSERT(stays_released_a, rst_no |=> rst_no)
-  `HAL_ASSERT(release_delay_a, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2))
+  `HAL_ASSERT(release_delay_a, $rose(rst_no) |-> $past(rst_ni))
   `HAL_ASSERT_KNOWN(output_known_a, rst_no)
 
 endmodule

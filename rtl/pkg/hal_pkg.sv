@@ -434,6 +434,7 @@ package hal_pkg;
   localparam logic [FW_ADDR_W-1:0] FW_EVT_DW0 = 16'h2104;
   localparam logic [FW_ADDR_W-1:0] FW_EVT_DW1 = 16'h2108;
   localparam logic [FW_ADDR_W-1:0] FW_EVT_POP = 16'h210C;
+  localparam logic [FW_ADDR_W-1:0] FW_EVT_ARG0 = 16'h2110;
   localparam logic [FW_ADDR_W-1:0] FW_MBX_BUFFER = 16'h3000;
   localparam int unsigned MBX_BUFFER_ROWS = 64;
 
@@ -473,7 +474,7 @@ package hal_pkg;
     DB_HEAD_BEYOND_TAIL = 8'h05
   } hal_db_reason_e;
 
-  // dw0 = {arg0, reason, fn, kind}, dw1 = arg1
+  // firmware reads kind, reason and fn in one dword, arg1 and arg0 in two more
   typedef struct packed {
     logic [31:0] arg1;
     logic [15:0] arg0;
