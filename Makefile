@@ -4,7 +4,6 @@ TOP      := hal_top
 DESIGN_F := rtl/hal_top.f
 MACROS_F := rtl/macros.f
 JOBS     ?= $(shell nproc)
-MODELS   := $(wildcard model/*.m)
 
 include tools/tools.mk
 
@@ -25,21 +24,9 @@ test:
 elab:
 	$(ELAB)
 
-# each Murphi model must finish within five minutes without an error
+# protocol models and their fault variants, outside CI
 model:
-	@command -v rumur > /dev/null || { echo "model: rumur is not installed"; exit 1; }
-	@test -n "$(MODELS)" || { echo "model: no model/*.m found"; exit 1; }
-	@mkdir -p build/model
-	@status=0; for source in $(MODELS); do \
-	  name=build/model/$$(basename $$source .m); \
-	  echo "model: $$source"; \
-	  if rumur --output $$name.c $$source && cc -O2 -mcx16 -o $$name $$name.c -lpthread \
-	     && timeout 300 $$name > $$name.log 2>&1 && grep -q "No error found" $$name.log; then \
-	    echo "model: PASS $$source"; \
-	  else \
-	    echo "model: FAIL $$source, see $$name.log"; status=1; \
-	  fi; \
-	done; exit $$status
+	$(MAKE) -C model
 
 clean:
 	rm -rf build

@@ -355,8 +355,12 @@ Data Transfer Error.
 
 Entries of one CQ are written in the order their commands complete, never
 into a full CQ (tail + 1 equal to head modulo E). A completion for a full CQ
-waits in that CQ's park list and does not hold up any other CQ. Parked
-entries are posted as soon as a head doorbell makes room. SQs may share a CQ.
+waits in that CQ's park list and does not hold up any other CQ, and a
+completion for a CQ that already has parked entries joins the list behind
+them. Draining is a level condition: whenever a CQ's park list is non-empty,
+its head shows room and its function's bus master enable is set, the oldest
+parked entry is posted, whatever order the head doorbell, the park and any
+earlier drain took place in. SQs may share a CQ.
 The tag is freed when the write of the entry is acknowledged.
 
 Ordering rules
