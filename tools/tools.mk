@@ -9,3 +9,5 @@ tools-check:
 	@for tool in $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool, it is part of the machine image"; exit 1; }; \
 	done
+
+include tools/synth.mk
