@@ -1,0 +1,187 @@
+Controller registers and queue state
+====================================
+
+``hal_ctrl`` decodes the BAR slave, holds the controller registers of the 16
+functions and sequences enable, shutdown, controller reset and FLR. It
+contains one ``hal_ctrl_fn`` per function. ``hal_qstate`` holds the 272 SQs
+and 272 CQs, checks doorbells and keeps the pointers that the arbiter, the
+fetch unit and the completion engine read.
+
+BAR slave
+---------
+
+Address bits 17:14 select the function and bits 13:0 the offset. Address
+bits 1:0 and the protection bits are ignored. The slave takes one access at a
+time. AW and W are held in one register each and may arrive in either order
+or together, so a write is accepted every second cycle. When a read and a
+write both wait, they alternate. BRESP and RRESP are always OKAY. The ready
+outputs of both modules are low while ``rst_ni`` is low and in the first
+cycle after it rises.
+
+Offsets below 1000h hold the controller registers, and the unused ones read
+0 and ignore writes. Writes from 1000h to 1FFFh are doorbells, posted to
+``hal_qstate`` with index (offset - 1000h) / 4 and value wdata[15:0] whatever
+the byte strobes. Doorbells read 0. Accesses from 2000h to 3FFFh (MSI-X table
+and PBA) go out on the msix port with the dword offset, and the BAR response
+follows the msix response, which also acknowledges a write.
+
+A doorbell is forwarded only while the function has CSTS.RDY set and is not
+in a controller reset or FLR, shutdown included. Other doorbells complete
+without effect and raise no event. An access to a function in FLR completes
+without effect and reads 0, from the cycle ``flr_i`` rises to the cycle after
+it falls. Register writes apply the byte strobes.
+
+========= ========================= ==========================================
+offset    register                  behaviour
+========= ========================= ==========================================
+0h, 4h    CAP                       ``CAP_VALUE``, read-only
+8h        VS                        ``VS_VALUE``, read-only
+Ch, 10h   INTMS, INTMC              read 0, writes ignored
+14h       CC                        EN, CSS, MPS, AMS, SHN, IOSQES, IOCQES
+1Ch       CSTS                      RDY, CFS, SHST, read-only
+20h       NSSR                      reads 0, writes ignored
+24h       AQA                       ASQS 11:0, ACQS 27:16
+28h, 2Ch  ASQ                       bits 11:0 read 0
+30h, 34h  ACQ                       bits 11:0 read 0
+========= ========================= ==========================================
+
+CC.CSS, CC.MPS, CC.AMS, AQA, ASQ and ACQ change only while CC.EN and
+CSTS.RDY are both 0, judged on the values before the write. A write of
+CC.SHN = 11b leaves SHN unchanged. Every register resets to 0 except CAP and
+VS.
+
+Enable
+------
+
+A function with CC.EN = 1 and CSTS.RDY = 0 that has not failed its check
+requests an enable. The lowest requesting function is granted and checks its
+registers in the next cycle. The check fails if CC.MPS exceeds CAP.MPSMAX,
+CC.AMS is neither 000b nor 001b, CC.CSS is not 000b, or ASQS or ACQS is 0.
+A failure sets CSTS.CFS and raises no event. A pass raises ``aq_cfg_valid``
+for one cycle, queues ``EVT_CTRL_ENABLE``, and sets CSTS.RDY in the next
+cycle. Clearing CC.EN after a failed check clears CFS at once, without a
+reset sequence.
+
+Shutdown
+--------
+
+CC.SHN = 01b or 10b while the function is ready sets SHST to 01b and stops
+picks (``fn_running`` low). The type is taken when the shutdown starts. A
+normal shutdown then waits until ``fn_tags_held`` equals ``fn_aer_held`` and
+``fn_fetch_busy`` is low. An abrupt shutdown does not wait. ``EVT_SHUTDOWN`` is
+queued with arg0 = SHN, and SHST becomes 10b on ``shn_ack_valid`` for the
+function. SHST stays 10b, and the function stays stopped, until a controller
+reset or FLR, even if SHN is cleared.
+
+Controller reset and FLR
+------------------------
+
+CC.EN = 0 while the function is ready (shutting down included), or a rising
+``flr_i``, starts the quiesce sequence. ``fn_quiesce`` rises in the next
+cycle, ``EVT_CTRL_RESET`` or ``EVT_FLR`` is queued and one ``be_abort`` is
+requested. The sequence waits until every one of these holds: the abort was
+accepted, ``fn_tags_held`` is 0, ``fn_fetch_busy`` and ``fn_dma_busy`` are
+low, the function's events have entered the event FIFO, and no doorbell of
+the function waits in the doorbell register. ``fn_clear`` is then high for
+one cycle (cycle T).
+
+In cycle T + 4 the reset is reported: CSTS.RDY, CFS and SHST read 0, and
+``fn_quiesce`` falls. A controller reset keeps CC as written. An FLR resets
+every register of the function and raises ``flr_done`` until ``flr_i``
+falls. ``fn_flr`` is high from the cycle after ``flr_i`` rises until
+``flr_done`` falls, so it is high at ``fn_clear``.
+
+A CC.EN = 1 written during a controller reset is kept in CC. The enable then
+starts in cycle T + 4 and CSTS.RDY rises two cycles later, so the host sees
+RDY low for at least two cycles. An FLR that arrives during a controller
+reset joins it: the FLR event is queued and no second abort is sent. An FLR
+that arrives between ``fn_clear`` and T + 4 runs a new sequence. An FLR
+that arrives in the one cycle of the enable check is taken in the next cycle.
+
+``fetch_fatal`` or ``cq_fatal`` sets CSTS.CFS of a function that is ready
+or in a controller reset and queues ``EVT_FATAL_FETCH`` or
+``EVT_FATAL_CQ_WRITE``. Otherwise it is ignored. ``fn_running`` is high while
+the function is ready and enabled with SHN = 00b, CFS clear, no reset under
+way, and ``pcie_bme`` set (registered once).
+
+Events
+------
+
+Each function keeps one pending bit per event kind and sends its kinds in
+the order enable, fetch fatal, CQ fatal, shutdown, reset, FLR. A round-robin
+arbiter over the functions pushes one event per cycle into a 4-entry FIFO in
+front of ``evt_o``. A second fatal event of one kind that is still pending
+merges with it. Aborts are granted round robin into a register that holds
+``be_abort_valid`` until it is accepted.
+
+Queue state
+-----------
+
+Pointers, sizes, functions, CQ indices, priorities and flags are flops. The
+SQ base with the host queue ID and the CQ base with vector and interrupt
+enable are two 272-entry memories behind ``hal_ram_1r1w``, written at create
+and read by the ``arb_rd`` and ``cq_rd`` ports. ``aq_cfg`` is registered
+and creates SQ and CQ 256 + f one cycle later. ``qop_ready`` is low in that
+cycle and otherwise high.
+
+============= ==============================================================
+operation     effect
+============= ==============================================================
+aq_cfg        SQ 256 + f (urgent, host ID 0, CQ 256 + f) and CQ 256 + f
+              (interrupts on, vector ``vec_base``, phase 1, attached 1)
+CREATE_SQ     pointers 0, valid, attached count of its CQ + 1
+CREATE_CQ     pointers 0, phase 1, valid
+STOP_SQ       stopped, so not ready
+DELETE_SQ     valid and stopped cleared, attached count of its CQ - 1
+DELETE_CQ     valid cleared
+fn_clear      every queue of the function invalid, its attached counts 0
+commit        fetch pointer + count, with wrap
+land          head + count, with wrap
+cq_wr         CQ tail and phase written
+============= ==============================================================
+
+``sq_ready``, ``cq_space`` and the valid, stopped and attached outputs are
+registered from the next-state values. The read ports return, one cycle
+later, the state of the request cycle including that cycle's commit, land,
+doorbell and CQ write. ``fn_has_ioq`` comes from a count of valid pool
+queues per function.
+
+Doorbells
+---------
+
+A doorbell is mapped in the cycle it is taken and checked in the next cycle
+against the registered state. Index 2q names SQ q and index 2q + 1 names CQ
+q. Host queue 0 is queue 256 + f, and a host queue q up to the granted count
+is pool queue base + q - 1. That state
+includes every land and CQ write up to the cycle the doorbell was taken, so
+a land in the same cycle as the doorbell counts and a land one cycle later
+does not. With E = size + 1:
+
+======================= ======================================================
+reason                  condition, checked in this order
+======================= ======================================================
+``DB_NO_QUEUE``         q beyond the grant, queue not valid, or owned by
+                        another function
+``DB_TAIL_RANGE``,      value > size (wdata[15:12] set included)
+``DB_HEAD_RANGE``
+``DB_TAIL_LAPS``        (new - head) mod E < (tail - head) mod E
+``DB_HEAD_BEYOND_TAIL`` (new - head) mod E > (tail - head) mod E
+======================= ======================================================
+
+The modulo compares are made as ring interval tests on the raw pointers. A
+bad doorbell is dropped and pushes ``EVT_BAD_DOORBELL`` with the reason,
+function, arg0 = index and arg1 = value into an 8-entry FIFO. ``db_ready``
+is low while that FIFO has no room for the doorbell in the check stage and a
+new one. A good head doorbell writes the head, and ``cq_head_db`` is high in
+the next cycle, the first in which ``cq_rd`` and ``cq_space`` show the new
+head.
+
+Assertions
+----------
+
+Both modules assert that their handshake outputs have no X on valid and a
+stable payload until accepted, that no FIFO overflows, that one enable is
+checked at a time, that ``fn_clear`` lasts one cycle inside ``fn_quiesce``
+and that no event bit is lost. ``hal_qstate`` also asserts that a commit
+never passes the tail, a land never passes the fetch pointer, a CQ write
+never fills its ring, and ``fn_has_ioq`` matches the valid queues.

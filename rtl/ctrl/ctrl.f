@@ -1,0 +1,3 @@
+rtl/ctrl/hal_ctrl_fn.sv
+rtl/ctrl/hal_ctrl.sv
+rtl/ctrl/hal_qstate.sv
