@@ -696,6 +696,7 @@ module hal_top
     .pcie_bme_i        (pcie_bme_i),
     .fn_clear_i        (fn_clear),
     .fn_flr_i          (fn_flr),
+    .fn_quiesce_i      (fn_quiesce),
     .wr_req_valid_o    (dma_wr_req_valid[DMA_WR_MSIX]),
     .wr_req_ready_i    (dma_wr_req_ready[DMA_WR_MSIX]),
     .wr_req_o          (dma_wr_req[DMA_WR_MSIX]),

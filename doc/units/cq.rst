@@ -4,6 +4,12 @@ Completion engine and MSI-X
 Completion engine (hal_cq)
 --------------------------
 
+The engine is split along its pipeline. ``hal_cq_post`` selects jobs, keeps
+the park lists and runs stages S0 to S3. ``hal_cq_store`` holds what follows
+a commit: the entry writes, the write responses, the retire lists with the
+slot of every post, and the interrupt and drop FIFOs. ``hal_cq`` only
+connects the two, and the types they share are in ``hal_cq_pkg``.
+
 The engine takes one job per cycle into a four-stage pipeline. A job is a new
 completion from ``cpl``, the head of a park list (a drain) or a retired entry
 that is written again (a rewrite). Rewrites go first, and drains and new
@@ -79,6 +85,19 @@ slot                          1,024 25      slot, phase and SQHD of a post
 notice                        1,024 23      function, CQ, vector, IEN
 ============================= ===== ======= ===============================
 
+Directed tests in ``dv/unit/cq`` take completions and land head doorbells in
+chosen cycles, and check at the ports which cycle each CQ state read fell in.
+
+========================== ===================================================
+test                       case
+========================== ===================================================
+``cq_post_gap_of_one``     three completions to one CQ, gaps of 0 to 3 cycles
+``cq_park_order``          D finds a CQ full, E reads the doorbell's new head
+``cq_head_db_during_park`` doorbell from 3 cycles before to 7 after a head read
+``cq_drain_finds_full``    two wait on a full CQ of 2 and one slot is freed
+``cq_irq_after_write_ack`` interrupt-driven host, writes answered out of order
+========================== ===================================================
+
 MSI-X (hal_msix)
 ----------------
 
@@ -107,7 +126,7 @@ Any fire clears the count.
 
 A fired vector owes a message. A message is picked by a round-robin arbiter
 among owed vectors that are unmasked with MSI-X enabled, the function not
-masked and bus master enable set. The table entry is read and checked again
+masked, bus master enable set and the function not quiesced. The table entry is read and checked again
 before it goes to the DMA, and a vector blocked by then owes it again. The
 PBA shows owed vectors that are blocked. The 4-byte message is repeated in
 every dword lane.
@@ -116,22 +135,29 @@ every dword lane.
 response     action
 ============ ====================================================================
 DMA_OK       none
-DMA_RETIRED  the vector owes its message again if bus master enable of its
-             function fell since the message was issued, otherwise it was
-             retired by a reset of the function and is dropped
+DMA_RETIRED  the vector owes its message again, unless its function is
+             quiesced, in which case the message is dropped
 DMA_ERROR    ``EVT_MSIX_WRITE_ERROR`` with arg0 the global vector
 ============ ====================================================================
 
-The cookie carries the vector and a four-bit count of bus master enable
-falls of the function, which tells the two retire causes apart. At most 32
-messages are outstanding so that every error fits the event FIFO.
+The cookie carries the vector. At most 32 messages are outstanding so that
+every error fits the event FIFO.
 
-``fn_clear`` drops the owed messages and coalescing state of the function's
-vectors and, with ``fn_flr``, sets their mask bits. Functions cleared in the
-same cycle are handled one per cycle by their vector grant.
+While ``fn_quiesce`` of a function is set, its interrupt events are ignored,
+and the owed messages and aggregation of every vector whose last event came
+from that function are dropped. A message of the function that is checked
+or waiting for the DMA is dropped too, except one whose request the DMA has
+already seen, which stays until it is taken. The DMA retires that request,
+and the retire response drops it. ``fn_clear`` drops the owed messages and
+coalescing state of the function's vectors by its grant and, with
+``fn_flr``, sets their mask bits. Functions cleared in the same cycle are
+handled one per cycle by their vector grant.
 
 Limits
 ------
 
-A message already presented to the DMA when its function is cleared can
-still be sent.
+The DMA must answer every message of a quiesced function before the quiesce
+ends, because a retire answered after it makes the message owed again. The
+DMA counts these requests among the function's outstanding writes, which the
+quiesce waits for. A request already shown to the DMA when the quiesce
+starts is sent if the DMA takes it after the quiesce has ended.

@@ -28,6 +28,7 @@ module hal_msix
     input logic [NUM_FN-1:0] pcie_bme_i,
     input logic [NUM_FN-1:0] fn_clear_i,
     input logic [NUM_FN-1:0] fn_flr_i,
+    input logic [NUM_FN-1:0] fn_quiesce_i,
 
     // message writes
     output logic             wr_req_valid_o,
@@ -49,7 +50,6 @@ module hal_msix
 
   localparam int unsigned OutDepth = 2;
   localparam int unsigned EventDepth = 32;
-  localparam int unsigned EpochWidth = 4;
   localparam int unsigned InitWidth = $clog2(NUM_VECTORS);
   localparam int unsigned OutstandingWidth = $clog2(EventDepth + 1);
   localparam int unsigned MessageBytes = 4;
@@ -72,11 +72,6 @@ module hal_msix
     fn_t  fn;
     vec_t vector;
   } error_t;
-
-  typedef struct packed {
-    logic [EpochWidth-1:0] epoch;
-    vec_t                  vector;
-  } cookie_t;
 
   typedef enum logic [1:0] {
     TargetNone,
@@ -106,44 +101,37 @@ module hal_msix
 
   // function state
   logic [NUM_FN-1:0] fn_open;
-  logic [NUM_FN-1:0] bme_q;
-  logic [NUM_FN-1:0][EpochWidth-1:0] epoch_q;
+  fn_t [NUM_VECTORS-1:0] vector_fn_q;
+  logic [NUM_VECTORS-1:0] quiesced;
 
   assign fn_open = pcie_msix_en_i & ~pcie_msix_fmask_i & pcie_bme_i;
 
-  // a message retired with no bus master enable drop since it was issued
-  // was retired by a reset of its function, so it is not owed again
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bme_q   <= '0;
-      epoch_q <= '0;
-    end else begin
-      bme_q <= pcie_bme_i;
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        if (bme_q[f] && !pcie_bme_i[f]) begin
-          epoch_q[f] <= epoch_q[f] + EpochWidth'(1);
-        end
-      end
-    end
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_quiesced
+    assign quiesced[v] = fn_quiesce_i[vector_fn_q[v]];
   end
 
-  // coalescing
+  // coalescing, events of a function in reset are dropped
+  logic coalesce_valid;
   logic seen_valid;
   vec_t seen_vector;
   fn_t seen_fn;
   logic [NUM_VECTORS-1:0] fire;
   logic [NUM_VECTORS-1:0] clear_vectors;
+  logic [NUM_VECTORS-1:0] drop_vectors;
+
+  assign coalesce_valid = irq_valid_i && !fn_quiesce_i[irq_i.fn];
+  assign drop_vectors   = clear_vectors | quiesced;
 
   hal_msix_coalesce u_coalesce (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .irq_valid_i  (irq_valid_i),
+      .irq_valid_i  (coalesce_valid),
       .irq_ready_o  (irq_ready_o),
       .irq_i        (irq_i),
       .coalesce_i   (coalesce_i),
       .vector_cd_i  (vector_cd_i),
       .us_tick_i    (us_tick_i),
-      .clear_i      (clear_vectors),
+      .clear_i      (drop_vectors),
       .seen_valid_o (seen_valid),
       .seen_vector_o(seen_vector),
       .seen_fn_o    (seen_fn),
@@ -299,7 +287,6 @@ module hal_msix
   logic [NUM_VECTORS-1:0] mask_q;
   logic [NUM_VECTORS-1:0] owed_q;
   logic [NUM_VECTORS-1:0] open_q;
-  fn_t [NUM_VECTORS-1:0] vector_fn_q;
   logic mask_write;
   logic pick_load;
   vec_t pick_vector;
@@ -309,6 +296,11 @@ module hal_msix
   vec_t response_vector;
 
   assign mask_write = bar_busy_q && bar_write_q && bar_target_q == TargetControl && bar_wstrb_q[0];
+
+  // an event taken just before its function's reset began still fires once
+  logic seen_quiesced;
+
+  assign seen_quiesced = seen_valid && fn_quiesce_i[seen_fn];
 
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_vector
     logic owe;
@@ -328,7 +320,7 @@ module hal_msix
         end else if (mask_write && bar_vector_q == vec_t'(v)) begin
           mask_q[v] <= bar_wdata_q[0];
         end
-        if (clear_vectors[v]) begin
+        if (drop_vectors[v] || (seen_quiesced && seen_vector == vec_t'(v))) begin
           owed_q[v] <= 1'b0;
         end else if (owe) begin
           owed_q[v] <= 1'b1;
@@ -434,7 +426,7 @@ module hal_msix
   logic [$clog2(EventDepth+1)-1:0] event_count;
   logic message_room;
 
-  assign candidate = owed_q & open_q & ~mask_q & ~clear_vectors;
+  assign candidate = owed_q & open_q & ~mask_q & ~drop_vectors;
 
   hal_rr_arb #(
       .N(NUM_VECTORS)
@@ -469,6 +461,7 @@ module hal_msix
   // check against the mask and function state as the message leaves
   fn_t  check_fn;
   logic check_blocked;
+  logic check_drop;
   logic out_push;
   logic out_push_ready;
   out_t out_push_data;
@@ -487,8 +480,9 @@ module hal_msix
 
   assign check_fn = vector_fn_q[check_vector_q];
   assign check_blocked = mask_q[check_vector_q] || !fn_open[check_fn];
-  assign check_return = check_valid_q && check_blocked;
-  assign out_push = check_valid_q && !check_blocked;
+  assign check_drop = check_valid_q && fn_quiesce_i[check_fn];
+  assign check_return = check_valid_q && check_blocked && !check_drop;
+  assign out_push = check_valid_q && !check_blocked && !check_drop;
 
   always_comb begin
     out_push_data.req.addr = {
@@ -496,9 +490,7 @@ module hal_msix
     };
     out_push_data.req.length = CHUNK_LEN_W'(MessageBytes);
     out_push_data.req.fn = check_fn;
-    out_push_data.req.cookie = DMA_COOKIE_W'(cookie_t
-'{epoch: epoch_q[check_fn], vector: check_vector_q}
-    );
+    out_push_data.req.cookie = DMA_COOKIE_W'(check_vector_q);
     out_push_data.data = table_read_data.data;
   end
 
@@ -510,6 +502,9 @@ module hal_msix
   logic [31:0] beat_data;
   logic req_fire;
   vec_t request_vector;
+  logic request_shown_q;
+  logic request_quiesced;
+  logic request_drop;
 
   hal_fifo #(
       .data_t(out_t),
@@ -522,12 +517,26 @@ module hal_msix
       .in_ready_o (out_push_ready),
       .in_data_i  (out_push_data),
       .out_valid_o(out_valid),
-      .out_ready_i(req_fire),
+      .out_ready_i(req_fire || request_drop),
       .out_data_o (out_data),
       .count_o    (out_count)
   );
 
-  assign wr_req_valid_o = out_valid && 32'(beat_count) < OutDepth;
+  // a message of a function in reset is dropped unless the dma has already
+  // seen its request, which must then stay until taken
+  assign request_quiesced = fn_quiesce_i[out_data.req.fn];
+  assign request_drop = out_valid && request_quiesced && !request_shown_q;
+  assign wr_req_valid_o = out_valid && 32'(beat_count) < OutDepth &&
+      (!request_quiesced || request_shown_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_shown_q <= 1'b0;
+    end else begin
+      request_shown_q <= wr_req_valid_o && !wr_req_ready_i;
+    end
+  end
+
   assign wr_req_o = out_data.req;
   assign req_fire = wr_req_valid_o && wr_req_ready_i;
   assign request_vector = out_data.req.cookie[VEC_W-1:0];
@@ -554,25 +563,23 @@ module hal_msix
 
   assign message_busy   = check_valid_q || out_valid || wr_beat_valid_o;
 
-  // responses
-  cookie_t response_cookie;
+  // responses, a message retired during a reset of its function is not owed again
   fn_t response_fn;
   logic error_push;
   logic error_push_ready;
   error_t error_out;
 
-  assign response_cookie = cookie_t'(wr_rsp_i.cookie[$bits(cookie_t)-1:0]);
-  assign response_vector = response_cookie.vector;
+  assign response_vector = vec_t'(wr_rsp_i.cookie[VEC_W-1:0]);
   assign response_fn = vector_fn_q[response_vector];
-  assign retire_owed = wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED &&
-      response_cookie.epoch != epoch_q[response_fn];
+  assign retire_owed = wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !fn_quiesce_i[response_fn];
   assign error_push = wr_rsp_valid_i && wr_rsp_i.resp == DMA_ERROR;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + outstanding_t'(out_push) - outstanding_t'(wr_rsp_valid_i);
+      outstanding_q <= outstanding_q + outstanding_t'(out_push) - outstanding_t'(wr_rsp_valid_i) -
+          outstanding_t'(request_drop);
     end
   end
 
@@ -619,6 +626,8 @@ module hal_msix
   `HAL_ASSERT(table_port_free_a, !(bar_fire && message_read))
   `HAL_ASSERT(pick_owed_a, pick_load |-> owed_q[pick_vector])
   `HAL_ASSERT(no_masked_message_a, req_fire |-> !mask_q[request_vector])
+  `HAL_ASSERT(no_quiesced_request_a, wr_req_valid_o && !request_shown_q |-> !request_quiesced)
+  `HAL_ASSERT(no_quiesced_owed_a, (owed_q & quiesced & $past(quiesced)) == '0)
   `HAL_ASSERT(no_table_write_in_flight_a, table_write && !init_q |-> !message_busy)
   `HAL_ASSERT(
       vector_range_a,
@@ -627,6 +636,9 @@ module hal_msix
   `HAL_COVER(blocked_at_check_c, check_return)
   `HAL_COVER(retire_owed_c, retire_owed)
   `HAL_COVER(flr_clear_c, clear_any && clear_flr)
+  `HAL_COVER(quiesce_drop_request_c, request_drop)
+  `HAL_COVER(quiesce_drop_check_c, check_drop)
+  `HAL_COVER(quiesce_retire_c, wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !retire_owed)
 
 `ifndef SYNTHESIS
   // a message goes out only for a vector that fired or was pending
@@ -640,7 +652,7 @@ module hal_msix
     end else begin
       for (int unsigned v = 0; v < NUM_VECTORS; v++) begin
         claimed_shadow[v] <= claimed_shadow[v] + ((pick_load && pick_vector == vec_t'(v)) ? 1 : 0) -
-            (((out_push || check_return) && check_vector_q == vec_t'(v)) ? 1 : 0);
+            (((out_push || check_return || check_drop) && check_vector_q == vec_t'(v)) ? 1 : 0);
       end
     end
   end

@@ -197,6 +197,31 @@ module tb_hal_cq;
   hal_dma_wr_req_t req_queue[$];
   write_t pending[$];
 
+  // scripted completions and doorbells, by the cycle they are taken
+  longint script_at[$];
+  int script_sq[$];
+  tag_t script_tags[$];
+  bit scripted[NUM_TAGS];
+  longint scripted_at[NUM_TAGS];
+  int late_accepts;
+  longint db_script_at[$];
+  int db_script_cq[$];
+  longint db_land_cycle;
+  int latency_script[$];
+  int consume_limit[NumCq];
+  bit irq_driven[NumCq];
+  bit service[NumCq];
+
+  // what the ports showed for each tag
+  tag_t ctx_tag;
+  int read_count[NUM_TAGS];
+  longint first_read_cycle[NUM_TAGS];
+  bit first_read_full[NUM_TAGS];
+  longint last_read_cycle[NUM_TAGS];
+  longint req_cycle[NUM_TAGS];
+  int posted_cq[NumCq];
+  int rd_on_write;
+
   function automatic int cq_of(qidx_t q);
     for (int k = 0; k < NumCq; k++) begin
       if (cq_qidx[k] == q) return k;
@@ -222,6 +247,43 @@ module tb_hal_cq;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
+  // a new completion on sq s, with its context
+  task automatic present(int s, bit from_script, longint at);
+    tag_t t;
+    int k;
+    hal_ctx_cpl_t c;
+    hal_cpl_req_t r;
+    do t = tag_t'($urandom); while (held[t]);
+    k = sq_cq[s];
+    // a function in reset fetches nothing, so only commands it already held
+    // complete for a while after the reset starts
+    if (fn_quiesce[cq_fn[k]] && !late_completions) begin
+      s = 0;
+      k = sq_cq[0];
+    end
+    c.fn = cq_fn[k];
+    c.sq = qidx_t'(s + 10);
+    c.host_qid = (cq_qidx[k] >= ADMIN_QIDX_BASE) ? '0 : HOST_QID_W'(s + 1);
+    c.cqidx = cq_qidx[k];
+    c.cid = 16'($urandom);
+    c.admin = cq_qidx[k] >= ADMIN_QIDX_BASE;
+    c.aer = 1'b0;
+    ctx_mem[t] = c;
+    held[t] = 1'b1;
+    acked[t] = 1'b0;
+    held_count[c.fn]++;
+    held_all++;
+    scripted[t] = from_script;
+    scripted_at[t] = at;
+    read_count[t] = 0;
+    req_cycle[t] = -1;
+    r.tag = t;
+    r.status = chance(90) ? STATUS_SUCCESS : status_generic(8'($urandom_range(1, 20)));
+    r.dw0 = $urandom;
+    cpl_valid <= 1'b1;
+    cpl <= r;
+  endtask
+
   // the cycle model of everything around the engine
   always @(posedge clk) begin
     hal_cq_state_t state;
@@ -235,6 +297,7 @@ module tb_hal_cq;
       if (ctx_rd_valid) begin
         if (!held[ctx_rd_tag]) fail($sformatf("context read of free tag %0d", ctx_rd_tag));
         ctx <= ctx_mem[ctx_rd_tag];
+        ctx_tag <= ctx_rd_tag;
       end
 
       // cq state read, with the updates of this cycle
@@ -254,6 +317,13 @@ module tb_hal_cq;
           state.fn = cq_fn[k];
           state.valid = 1'b1;
           cq_rd_state <= state;
+          if (read_count[ctx_tag] == 0) begin
+            first_read_cycle[ctx_tag] = cycle;
+            first_read_full[ctx_tag]  = advance(state.tail, state.size) == state.head;
+          end
+          read_count[ctx_tag]++;
+          last_read_cycle[ctx_tag] = cycle;
+          if (cq_wr_valid && cq_wr_idx == cq_rd_idx) rd_on_write++;
         end
       end
       begin
@@ -276,6 +346,7 @@ module tb_hal_cq;
           q_tail[k]  = cq_wr_tail;
           q_phase[k] = cq_wr_phase;
           posted++;
+          posted_cq[k]++;
         end
       end
       if (db_now) begin
@@ -316,42 +387,19 @@ module tb_hal_cq;
         e.sq_head_full = sq_head_full[e.sq];
         e.accepted = cycle;
         accept_cycle[cpl.tag] = cycle;
+        if (scripted[cpl.tag]) begin
+          script_tags.push_back(cpl.tag);
+          if (cycle != scripted_at[cpl.tag]) late_accepts++;
+        end
         if (!fn_quiesce[c.fn]) expected[k].push_back(e);
         issued++;
       end
       if (!cpl_valid || cpl_ready) begin
         cpl_valid <= 1'b0;
         if (to_issue.size() != 0 && !chance(cpl_gap_percent) && held_all < NUM_TAGS - 8) begin
-          int s;
-          tag_t t;
-          hal_ctx_cpl_t c;
-          hal_cpl_req_t r;
-          s = to_issue.pop_front();
-          do t = tag_t'($urandom); while (held[t]);
-          k = sq_cq[s];
-          // a function in reset fetches nothing, so only commands it already held
-          // complete for a while after the reset starts
-          if (fn_quiesce[cq_fn[k]] && !late_completions) begin
-            s = 0;
-            k = sq_cq[0];
-          end
-          c.fn = cq_fn[k];
-          c.sq = qidx_t'(s + 10);
-          c.host_qid = (cq_qidx[k] >= ADMIN_QIDX_BASE) ? '0 : HOST_QID_W'(s + 1);
-          c.cqidx = cq_qidx[k];
-          c.cid = 16'($urandom);
-          c.admin = cq_qidx[k] >= ADMIN_QIDX_BASE;
-          c.aer = 1'b0;
-          ctx_mem[t] = c;
-          held[t] = 1'b1;
-          acked[t] = 1'b0;
-          held_count[c.fn]++;
-          held_all++;
-          r.tag = t;
-          r.status = chance(90) ? STATUS_SUCCESS : status_generic(8'($urandom_range(1, 20)));
-          r.dw0 = $urandom;
-          cpl_valid <= 1'b1;
-          cpl <= r;
+          present(to_issue.pop_front(), 1'b0, 0);
+        end else if (to_issue.size() == 0 && script_at.size() != 0 && script_at[0] <= cycle + 1) begin
+          present(script_sq.pop_front(), 1'b1, script_at.pop_front());
         end
       end
 
@@ -361,6 +409,7 @@ module tb_hal_cq;
         if (wr_req.addr[3:0] != 4'h0) fail("entry write is not 16-byte aligned");
         if (writing[tag_t'(wr_req.cookie)]) fail("second write of a tag in flight");
         writing[tag_t'(wr_req.cookie)] = 1'b1;
+        if (req_cycle[tag_t'(wr_req.cookie)] < 0) req_cycle[tag_t'(wr_req.cookie)] = cycle;
         write_head[tag_t'(wr_req.cookie)] = sq_head_full[int'(ctx_mem[tag_t'(wr_req.cookie)].sq) - 10];
         req_queue.push_back(wr_req);
       end
@@ -372,10 +421,11 @@ module tb_hal_cq;
         end else begin
           r = req_queue.pop_front();
           if (!wr_beat.last) fail("single beat without last");
-          w.tag = tag_t'(r.cookie);
+          w.tag  = tag_t'(r.cookie);
           w.addr = r.addr;
-          w.cqe = hal_cqe_t'(wr_beat.data[128*r.addr[5:4]+:128]);
-          w.due = cycle + longint'($urandom_range(latency_min, latency_max));
+          w.cqe  = hal_cqe_t'(wr_beat.data[128*r.addr[5:4]+:128]);
+          if (latency_script.size() != 0) w.due = cycle + longint'(latency_script.pop_front());
+          else w.due = cycle + longint'($urandom_range(latency_min, latency_max));
           k = (r.addr >= HostBase) ? int'((r.addr - HostBase) / CqStride) : -1;
           if (k < 0 || k >= NumCq) fail("write outside every cq");
           if (r.fn != ctx_mem[w.tag].fn) fail("write carries the wrong function");
@@ -470,6 +520,7 @@ module tb_hal_cq;
               irq.admin != (cq_qidx[k] >= ADMIN_QIDX_BASE))
             fail("interrupt event fields differ from the cq");
           irq_seen[k]++;
+          if (irq_driven[k]) service[k] = 1'b1;
         end
       end
       if (fatal_valid) begin
@@ -480,13 +531,16 @@ module tb_hal_cq;
       // host reads entries by phase and rings head doorbells
       db_now = 1'b0;
       for (int q = 0; q < NumCq; q++) begin
-        if (chance(consume_percent[q]) && !cq_dead[q]) begin
+        bit may_read;
+        may_read = irq_driven[q] ? service[q] : chance(consume_percent[q]);
+        if (may_read && !cq_dead[q] && consume_limit[q] != 0) begin
           if (hole[q][host_head[q]]) begin
             // the slot whose write failed keeps its old entry, so mark it read
             hole[q][host_head[q]] = 1'b0;
             host_entry[q][host_head[q]].phase = host_phase[q];
             host_phase[q] ^= (host_head[q] == cq_size[q]);
             host_head[q] = advance(host_head[q], cq_size[q]);
+            if (consume_limit[q] > 0) consume_limit[q]--;
           end else if (host_entry[q][host_head[q]].phase == host_phase[q]) begin
             hal_cqe_t got;
             expect_t  e;
@@ -524,8 +578,22 @@ module tb_hal_cq;
             host_unread[q][host_head[q]] = 1'b0;
             host_phase[q] ^= (host_head[q] == cq_size[q]);
             host_head[q] = advance(host_head[q], cq_size[q]);
+            if (consume_limit[q] > 0) consume_limit[q]--;
+          end else if (irq_driven[q]) begin
+            // the service routine ends at the first entry with the old phase
+            service[q] = 1'b0;
+            if (host_rung[q] != host_head[q]) force_db_cq = q;
           end
         end
+      end
+      if (db_script_at.size() != 0 && db_script_at[0] <= cycle) fail("doorbell script fell behind");
+      if (db_script_at.size() != 0 && db_script_at[0] == cycle + 1) begin
+        void'(db_script_at.pop_front());
+        db_now = 1'b1;
+        db_cq = db_script_cq.pop_front();
+        db_value = host_head[db_cq];
+        host_rung[db_cq] = host_head[db_cq];
+        db_land_cycle = cycle + 1;
       end
       for (int q = 0; q < NumCq; q++) begin
         if (!db_now && host_rung[q] != host_head[q] && (chance(
@@ -722,52 +790,305 @@ module tb_hal_cq;
     check_interrupts();
   endtask
 
-  task automatic test_head_db_park();
-    // a cq of four entries holds three. the host reads them and rings the head
-    // doorbell at every offset around the completion that finds the cq full.
-    cq_size[0] = qptr_t'(3);
-    reset_cq_model(0);
+  // scripted stimulus: a completion taken in cycle at, a head doorbell landing in cycle at
+  task automatic schedule(int sq, longint at);
+    script_at.push_back(at);
+    script_sq.push_back(sq);
+  endtask
+
+  task automatic ring_at(int k, longint at);
+    db_script_at.push_back(at);
+    db_script_cq.push_back(k);
+  endtask
+
+  // the tag of the next scripted completion that was taken
+  task automatic next_script_tag(output tag_t t);
+    longint start;
+    start = cycle;
+    while (script_tags.size() == 0) begin
+      @(negedge clk);
+      if (cycle - start > 200) $fatal(1, "scripted completion never taken");
+    end
+    t = script_tags.pop_front();
+  endtask
+
+  task automatic wait_acked(int k, int count, string what);
+    longint start;
+    start = cycle;
+    while (ok_count[k] < count) begin
+      @(negedge clk);
+      if (cycle - start > 300) begin
+        fail($sformatf(
+             "%s: cq %0d has %0d acknowledged entries, expected %0d", what, k, ok_count[k], count));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_consumed(int k, string what);
+    longint start;
+    start = cycle;
+    while (consume_limit[k] > 0) begin
+      @(negedge clk);
+      if (cycle - start > 100) begin
+        fail($sformatf("%s: host could not read cq %0d", what, k));
+        break;
+      end
+    end
+  endtask
+
+  // every completion posted, answered and read by the host, within limit cycles
+  task automatic settle(int limit, string what);
+    longint start;
+    start = cycle;
+    while (to_issue.size() != 0 || script_at.size() != 0 || cpl_valid || expected_total() != 0 ||
+           held_total() != 0 || pending.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: not settled after %0d cycles", what, limit));
+        break;
+      end
+    end
+  endtask
+
+  task automatic directed_defaults();
     cpl_gap_percent = 0;
     req_ready_percent = 100;
     beat_ready_percent = 100;
+    irq_ready_percent = 100;
     latency_min = 2;
     latency_max = 2;
-    for (int offset = 0; offset < 12; offset++) begin
-      longint ring_cycle;
+  endtask
+
+  task automatic check_script_timing();
+    if (late_accepts != 0)
+      fail($sformatf("%0d scripted completions were not taken in their cycle", late_accepts));
+  endtask
+
+  task automatic test_post_gap_of_one();
+    // three completions to one cq of five entries with every pair of gaps from 0 to 3 cycles.
+    // gaps 0 and 1 make the third read its tail in the cycle the second is written.
+    int reads_before;
+    cq_size[0] = qptr_t'(4);
+    reset_cq_model(0);
+    directed_defaults();
+    consume_percent[0] = 100;
+    ring_percent[0] = 100;
+    reads_before = rd_on_write;
+    for (int first = 0; first < 4; first++) begin
+      for (int second = 0; second < 4; second++) begin
+        longint at;
+        at = cycle + 4;
+        schedule(0, at);
+        schedule(0, at + 1 + first);
+        schedule(0, at + 2 + first + second);
+        settle(300, $sformatf("gaps %0d and %0d", first, second));
+        script_tags.delete();
+      end
+    end
+    check_script_timing();
+    if (rd_on_write == reads_before) fail("no cq read met a tail write to the same cq");
+    $display("post_gap_of_one: %0d reads in the cycle of a tail write", rd_on_write - reads_before);
+    drain_all();
+    check_interrupts();
+  endtask
+
+  task automatic test_park_order();
+    // a cq of four holds three entries and the host has read one. d and e come
+    // back to back, and the head doorbell lands at every offset around them.
+    int hits;
+    cq_size[0] = qptr_t'(3);
+    reset_cq_model(0);
+    directed_defaults();
+    ring_percent[0] = 0;
+    consume_percent[0] = 100;
+    hits = 0;
+    for (int offset = 0; offset < 7; offset++) begin
+      longint at;
+      tag_t d;
+      tag_t e;
       int acked_before;
-      int accepted_before;
-      consume_percent[0] = 0;
-      ring_percent[0] = 0;
+      consume_limit[0] = 0;
       acked_before = ok_count[0];
-      issue(3, 0);
-      while (ok_count[0] != acked_before + 3) @(negedge clk);
-      consume_percent[0] = 100;
-      while (expected[0].size() != 0) @(negedge clk);
-      consume_percent[0] = 0;
-      wait_cycles(5);
-      accepted_before = issued;
-      issue(1, 0);
-      while (issued == accepted_before) @(negedge clk);
-      wait_cycles(offset);
-      force_db_cq = 0;
-      ring_cycle  = cycle;
-      while (ok_count[0] != acked_before + 4) begin
+      for (int i = 0; i < 3; i++) schedule(0, cycle + 3 + i);
+      wait_acked(0, acked_before + 3, "park_order fill");
+      script_tags.delete();
+      consume_limit[0] = 1;
+      wait_consumed(0, "park_order");
+      at = cycle + 4;
+      schedule(0, at);
+      schedule(0, at + 1);
+      ring_at(0, at + offset);
+      next_script_tag(d);
+      next_script_tag(e);
+      wait_cycles(60);
+      if (first_read_full[d] && !first_read_full[e]) hits++;
+      if (req_cycle[d] < 0) fail($sformatf("offset %0d: d not posted after the doorbell", offset));
+      if (req_cycle[e] >= 0)
+        fail($sformatf("offset %0d: e posted into a cq that only had room for d", offset));
+      consume_limit[0] = -1;
+      ring_percent[0]  = 100;
+      settle(400, $sformatf("park_order offset %0d", offset));
+      ring_percent[0] = 0;
+    end
+    check_script_timing();
+    if (hits == 0) fail("no offset had d find the cq full and e find room");
+    $display("park_order: %0d offsets with d full and e not", hits);
+    drain_all();
+    check_interrupts();
+  endtask
+
+  task automatic test_head_db_park();
+    // a cq of four holds three entries that the host has read without ringing.
+    // a completion comes, and the head doorbell lands at every offset from two
+    // cycles before it to eight after, across its head read and its park.
+    bit seen_offset[int];
+    cq_size[0] = qptr_t'(3);
+    reset_cq_model(0);
+    directed_defaults();
+    ring_percent[0] = 0;
+    consume_percent[0] = 100;
+    for (int offset = -2; offset <= 8; offset++) begin
+      longint at;
+      tag_t x;
+      int acked_before;
+      consume_limit[0] = 0;
+      acked_before = ok_count[0];
+      for (int i = 0; i < 3; i++) schedule(0, cycle + 3 + i);
+      wait_acked(0, acked_before + 3, "head_db_park fill");
+      script_tags.delete();
+      consume_limit[0] = 3;
+      wait_consumed(0, "head_db_park");
+      at = cycle + 6;
+      schedule(0, at);
+      ring_at(0, at + offset);
+      next_script_tag(x);
+      while (req_cycle[x] < 0) begin
         @(negedge clk);
-        if (cycle - ring_cycle > 200) begin
+        if (cycle - (at + offset) > 200) begin
           fail($sformatf("offset %0d: parked entry not posted after the head doorbell", offset));
           break;
         end
       end
-      consume_percent[0] = 100;
-      ring_percent[0] = 100;
-      while (expected[0].size() != 0 || held_total() != 0 || host_rung[0] != host_head[0]) begin
-        @(negedge clk);
-        if (cycle - ring_cycle > 400) begin
-          fail($sformatf("offset %0d: entry never reached the host", offset));
-          break;
-        end
-      end
+      seen_offset[int'(db_land_cycle-first_read_cycle[x])] = 1'b1;
+      $display(
+          "head_db_park: doorbell %0d cycles after the head read, %s, entry issued %0d cycles after it",
+          db_land_cycle - first_read_cycle[x], first_read_full[x] ? "parked" : "not parked",
+          req_cycle[x] - db_land_cycle);
+      consume_limit[0] = -1;
+      ring_percent[0]  = 100;
+      settle(400, $sformatf("head_db_park offset %0d", offset));
+      ring_percent[0] = 0;
     end
+    check_script_timing();
+    for (int o = -1; o <= 3; o++) begin
+      if (!seen_offset.exists(o))
+        fail($sformatf("no doorbell landed %0d cycles after the head read", o));
+    end
+    drain_all();
+    check_interrupts();
+  endtask
+
+  task automatic test_drain_finds_full();
+    // a cq of two entries. two completions park on it while it is full, and
+    // one entry is freed: exactly one is posted, the other waits for the next
+    // doorbell. then the second completion comes at every offset around the
+    // drain of the first.
+    bit hit;
+    cq_size[0] = qptr_t'(1);
+    reset_cq_model(0);
+    directed_defaults();
+    ring_percent[0] = 0;
+    consume_percent[0] = 100;
+    hit = 1'b0;
+    for (int offset = -3; offset <= 8; offset++) begin
+      longint at;
+      tag_t held_entry;
+      tag_t b;
+      tag_t c;
+      int acked_before;
+      int posted_before;
+      consume_limit[0] = 0;
+      acked_before = ok_count[0];
+      schedule(0, cycle + 3);
+      next_script_tag(held_entry);
+      wait_acked(0, acked_before + 1, "drain_finds_full fill");
+      posted_before = posted_cq[0];
+      schedule(0, cycle + 3);
+      next_script_tag(b);
+      wait_cycles(20);
+      if (req_cycle[b] >= 0) fail($sformatf("offset %0d: b posted into a full cq", offset));
+      consume_limit[0] = 1;
+      wait_consumed(0, "drain_finds_full");
+      at = cycle + 4;
+      ring_at(0, at);
+      schedule(0, at + offset);
+      next_script_tag(c);
+      wait_cycles(60);
+      if (posted_cq[0] != posted_before + 1)
+        fail($sformatf(
+             "offset %0d: %0d entries posted on one free slot", offset, posted_cq[0] - posted_before
+             ));
+      if (req_cycle[b] < 0) fail($sformatf("offset %0d: b not posted", offset));
+      if (req_cycle[c] >= 0) fail($sformatf("offset %0d: c posted into a full cq", offset));
+      if (read_count[b] > 1 && first_read_cycle[c] >= last_read_cycle[b] - 1 &&
+          first_read_cycle[c] <= last_read_cycle[b] + 3)
+        hit = 1'b1;
+      // c waits for the next doorbell and is then posted once
+      consume_limit[0] = 1;
+      wait_consumed(0, "drain_finds_full second");
+      wait_cycles(30);
+      if (req_cycle[c] >= 0) fail($sformatf("offset %0d: c posted before its doorbell", offset));
+      ring_at(0, cycle + 3);
+      wait_cycles(60);
+      if (req_cycle[c] < 0) fail($sformatf("offset %0d: c not posted after the doorbell", offset));
+      if (posted_cq[0] != posted_before + 2)
+        fail($sformatf(
+             "offset %0d: %0d entries posted for two completions",
+             offset,
+             posted_cq[0] - posted_before
+             ));
+      consume_limit[0] = -1;
+      ring_percent[0]  = 100;
+      settle(400, $sformatf("drain_finds_full offset %0d", offset));
+      ring_percent[0] = 0;
+    end
+    check_script_timing();
+    if (!hit) fail("no completion was read while the drain ahead of it was in flight");
+    drain_all();
+    check_interrupts();
+  endtask
+
+  task automatic test_irq_after_write_ack();
+    // an interrupt-driven host on cq 0. back-to-back entries get write
+    // latencies that make later entries answer first.
+    int latencies[6][3] = '{
+        '{40, 5, 0},
+        '{5, 40, 0},
+        '{20, 20, 0},
+        '{30, 1, 0},
+        '{50, 30, 2},
+        '{1, 60, 30}
+    };
+    int counts[6] = '{2, 2, 2, 2, 3, 3};
+    cq_size[0] = qptr_t'(7);
+    reset_cq_model(0);
+    directed_defaults();
+    ring_percent[0] = 0;
+    irq_driven[0]   = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      longint at;
+      at = cycle + 4;
+      for (int i = 0; i < counts[round]; i++) begin
+        latency_script.push_back(latencies[round][i]);
+        schedule(0, at + i);
+      end
+      settle(400, $sformatf("irq_after_write_ack round %0d", round));
+      script_tags.delete();
+      if (latency_script.size() != 0) fail("entry writes fewer than scripted");
+    end
+    check_script_timing();
+    irq_driven[0] = 1'b0;
     drain_all();
     check_interrupts();
   endtask
@@ -884,6 +1205,10 @@ module tb_hal_cq;
       irq_seen[k] = 0;
       ok_count[k] = 0;
       cq_dead[k] = 1'b0;
+      consume_limit[k] = -1;
+      irq_driven[k] = 1'b0;
+      service[k] = 1'b0;
+      posted_cq[k] = 0;
     end
     for (int s = 0; s < NumSq; s++) begin
       sq_head[s] = qptr_t'($urandom);
@@ -894,7 +1219,14 @@ module tb_hal_cq;
       acked[t] = 1'b0;
       writing[t] = 1'b0;
       retired[t] = 1'b0;
+      scripted[t] = 1'b0;
+      read_count[t] = 0;
+      req_cycle[t] = -1;
     end
+    late_accepts = 0;
+    rd_on_write = 0;
+    db_land_cycle = -1;
+    ctx_tag = '0;
     for (int f = 0; f < NUM_FN; f++) held_count[f] = 0;
     held_all = 0;
     late_completions = 1'b0;
@@ -934,6 +1266,10 @@ module tb_hal_cq;
       "full_no_block": test_full_no_block();
       "back_to_back": test_back_to_back();
       "head_db_park": test_head_db_park();
+      "post_gap_of_one": test_post_gap_of_one();
+      "park_order": test_park_order();
+      "drain_finds_full": test_drain_finds_full();
+      "irq_after_write_ack": test_irq_after_write_ack();
       "bme_retire": test_bme_retire();
       "quiesce": test_quiesce();
       "write_error": test_write_error();

@@ -31,6 +31,7 @@ module tb_hal_msix;
   logic [NUM_FN-1:0] bme;
   logic [NUM_FN-1:0] fn_clear;
   logic [NUM_FN-1:0] fn_flr;
+  logic [NUM_FN-1:0] fn_quiesce;
   logic wr_req_valid;
   logic wr_req_ready;
   hal_dma_wr_req_t wr_req;
@@ -63,6 +64,7 @@ module tb_hal_msix;
       .pcie_bme_i       (bme),
       .fn_clear_i       (fn_clear),
       .fn_flr_i         (fn_flr),
+      .fn_quiesce_i     (fn_quiesce),
       .wr_req_valid_o   (wr_req_valid),
       .wr_req_ready_i   (wr_req_ready),
       .wr_req_o         (wr_req),
@@ -87,7 +89,7 @@ module tb_hal_msix;
   int errors;
   int req_ready_percent;
   bit error_next;
-  bit retire_all;
+  bit request_waiting;
   hal_irq_event_t events[$];
   hal_dma_wr_req_t requests[$];
   message_t messages[$];
@@ -129,6 +131,10 @@ module tb_hal_msix;
         irq <= events[0];
       end
 
+      // a request first shown while its function is in reset is a message the reset should drop
+      if (wr_req_valid && !request_waiting && fn_quiesce[wr_req.fn])
+        fail($sformatf("message of vector %0d offered during a reset", wr_req.cookie[VEC_W-1:0]));
+      request_waiting <= wr_req_valid && !wr_req_ready;
       if (wr_req_valid && wr_req_ready) begin
         if (wr_req.length != CHUNK_LEN_W'(4)) fail("message is not 4 bytes");
         if (wr_req.addr[1:0] != 2'b00) fail("message address not dword aligned");
@@ -145,7 +151,7 @@ module tb_hal_msix;
         m.vector = vec_t'(r.cookie[VEC_W-1:0]);
         m.fn = r.fn;
         rsp.cookie = r.cookie;
-        if (!bme[r.fn] || retire_all) begin
+        if (!bme[r.fn] || fn_quiesce[r.fn]) begin
           rsp.resp = DMA_RETIRED;
         end else if (error_next) begin
           rsp.resp   = DMA_ERROR;
@@ -421,11 +427,18 @@ module tb_hal_msix;
     expect_messages(1, 8, 1, 100, "message sent again");
     check_pending(1, 8, 1'b0, "pending cleared after resend");
     // a message retired by a reset of the function is not sent again
-    retire_all = 1'b1;
+    req_ready_percent = 0;
     event_on(1, 8, 1'b1);
+    wait_cycles(20);
+    @(negedge clk);
+    fn_quiesce[1] = 1'b1;
+    wait_cycles(5);
+    req_ready_percent = 100;
     expect_messages(1, 8, 0, 200, "retired by reset");
-    retire_all = 1'b0;
+    @(negedge clk);
+    fn_quiesce[1] = 1'b0;
     expect_messages(1, 8, 0, 200, "not resent after a reset retire");
+    check_pending(1, 8, 1'b0, "nothing owed after a reset retire");
   endtask
 
   task automatic test_write_error();
@@ -481,6 +494,62 @@ module tb_hal_msix;
     expect_messages(0, 1, 1, 100, "other function after flr");
   endtask
 
+  task automatic test_quiesce();
+    int sent;
+    set_entry(1, 2, 1'b0);
+    set_entry(1, 3, 1'b1);
+    set_entry(1, 4, 1'b0);
+    set_entry(1, 5, 1'b0);
+    set_entry(0, 1, 1'b0);
+    coalesce[1] = '{time_100us: 8'd5, threshold: 8'd7};
+    // vector 2 aggregates, vector 3 is masked and pending
+    for (int i = 0; i < 4; i++) event_on(1, 2);
+    event_on(1, 3, 1'b1);
+    wait_cycles(20);
+    check_pending(1, 3, 1'b1, "masked vector before the reset");
+    // vectors 4 and 5 fire while the dma takes nothing, so one request is shown
+    // to the dma and the other waits behind it
+    req_ready_percent = 0;
+    event_on(1, 4, 1'b1);
+    event_on(1, 5, 1'b1);
+    wait_cycles(20);
+    @(negedge clk);
+    fn_quiesce[1] = 1'b1;
+    // events of the function in reset are dropped, other functions go on
+    event_on(1, 2, 1'b1);
+    event_on(0, 1, 1'b1);
+    wait_cycles(5);
+    req_ready_percent = 100;
+    wait_cycles(100);
+    sent = 0;
+    while (messages.size() != 0) begin
+      message_t m;
+      m = messages.pop_front();
+      if (m.fn == fn_t'(1))
+        fail($sformatf("message of vector %0d sent during the reset", m.vector));
+      else if (int'(m.vector) == 1) sent++;
+    end
+    if (sent != 1) fail($sformatf("%0d messages of function 0 during the reset", sent));
+    check_pending(1, 3, 1'b0, "masked vector dropped by the reset");
+    bar_write(1, 'h2000 + 16 * 3 + 12, 32'h0);
+    expect_messages(1, 3, 0, 100, "unmasked after the reset");
+    // the controller clears the function and the reset ends
+    @(negedge clk);
+    fn_clear[1] = 1'b1;
+    @(negedge clk);
+    fn_clear[1]   = 1'b0;
+    fn_quiesce[1] = 1'b0;
+    expect_messages(1, 4, 0, 200, "retired message after the reset");
+    for (int v = 2; v < 6; v++) check_pending(1, v, 1'b0, "pending after the reset");
+    // the aggregation restarted: seven entries stay quiet, the eighth fires
+    for (int i = 0; i < 7; i++) event_on(1, 2);
+    expect_messages(1, 2, 0, 100, "count restarted");
+    event_on(1, 2);
+    expect_messages(1, 2, 1, 100, "count restarted, eighth entry");
+    event_on(1, 5, 1'b1);
+    expect_messages(1, 5, 1, 100, "vector after the reset");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bar_table";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -488,7 +557,8 @@ module tb_hal_msix;
     errors = 0;
     req_ready_percent = 70;
     error_next = 1'b0;
-    retire_all = 1'b0;
+    request_waiting = 1'b0;
+    fn_quiesce = '0;
     rst_n = 1'b0;
     bar_req_valid = 1'b0;
     bar_req = '0;
@@ -531,6 +601,7 @@ module tb_hal_msix;
           "retire": test_retire();
           "write_error": test_write_error();
           "flr": test_flr();
+          "quiesce": test_quiesce();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
       end

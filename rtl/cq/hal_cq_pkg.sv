@@ -1,0 +1,24 @@
+package hal_cq_pkg;
+  import hal_pkg::*;
+
+  // what a rewrite of a retired entry needs again
+  typedef struct packed {
+    qptr_t slot;
+    logic  phase;
+    qptr_t sqhd;
+  } cq_slot_t;
+
+  // what the write response needs
+  typedef struct packed {
+    fn_t   fn;
+    qidx_t cq;
+    vec_t  vector;
+    logic  ien;
+  } cq_notice_t;
+
+  typedef struct packed {
+    hal_dma_wr_req_t req;
+    hal_cqe_t        cqe;
+  } cq_entry_t;
+
+endpackage

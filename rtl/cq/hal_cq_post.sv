@@ -1,0 +1,476 @@
+module hal_cq_post
+  import hal_pkg::*;
+  import hal_cq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // completions from the join
+    input  logic         cpl_valid_i,
+    output logic         cpl_ready_o,
+    input  hal_cpl_req_t cpl_i,
+
+    // completion context read
+    output logic         ctx_rd_valid_o,
+    output tag_t         ctx_rd_tag_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hal_ctx_cpl_t ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // queue state
+    output logic                           cq_rd_valid_o,
+    output qidx_t                          cq_rd_idx_o,
+    input  hal_cq_state_t                  cq_rd_state_i,
+    output qidx_t                          sqhd_rd_sq_o,
+    input  qptr_t                          sqhd_rd_head_i,
+    output logic                           cq_wr_valid_o,
+    output qidx_t                          cq_wr_idx_o,
+    output qptr_t                          cq_wr_tail_o,
+    output logic                           cq_wr_phase_o,
+    input  logic                           cq_head_db_valid_i,
+    input  qidx_t                          cq_head_db_idx_i,
+    input  logic          [NUM_QUEUES-1:0] cq_space_i,
+
+    // room behind the pipeline for the jobs in it
+    output logic [2:0] jobs_o,
+    input  logic       room_i,
+
+    // retired entries to write again
+    input  logic     rewrite_valid_i,
+    input  tag_t     rewrite_tag_i,
+    output logic     rewrite_take_o,
+    input  cq_slot_t rewrite_slot_i,
+
+    // commit
+    output logic       entry_valid_o,
+    output logic       entry_post_o,
+    output tag_t       entry_tag_o,
+    output cq_entry_t  entry_o,
+    output cq_slot_t   entry_slot_o,
+    output cq_notice_t entry_notice_o,
+    output logic       drop_valid_o,
+
+    // function state
+    input logic [NUM_FN-1:0] pcie_bme_i,
+    input logic [NUM_FN-1:0] fn_quiesce_i,
+    input logic [NUM_FN-1:0] fn_clear_i
+);
+
+  `include "hal_assert.svh"
+
+  typedef enum logic [1:0] {
+    JobNew,
+    JobDrain,
+    JobRewrite
+  } job_e;
+
+  typedef enum logic [1:0] {
+    ActPost,
+    ActRewrite,
+    ActPark,
+    ActDrop
+  } action_e;
+
+  typedef struct packed {
+    hal_status_t status;
+    logic [31:0] dw0;
+  } payload_t;
+
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // pipeline registers
+  logic s1_valid_q;
+  job_e s1_kind_q;
+  tag_t s1_tag_q;
+  qidx_t s1_cq_q;
+  payload_t s1_payload_q;
+
+  logic s2_valid_q;
+  job_e s2_kind_q;
+  tag_t s2_tag_q;
+  fn_t s2_fn_q;
+  logic [HOST_QID_W-1:0] s2_host_qid_q;
+  qidx_t s2_cq_q;
+  logic [15:0] s2_cid_q;
+  payload_t s2_payload_q;
+  cq_slot_t s2_slot_q;
+
+  logic s3_valid_q;
+  job_e s3_kind_q;
+  action_e s3_action_q;
+  tag_t s3_tag_q;
+  qidx_t s3_cq_q;
+  fn_t s3_fn_q;
+  qptr_t s3_slot_q;
+  qptr_t s3_next_tail_q;
+  logic s3_next_phase_q;
+  page_addr_t s3_base_q;
+  vec_t s3_vector_q;
+  logic s3_ien_q;
+  hal_cqe_t s3_cqe_q;
+
+  logic d4_valid_q;
+  qidx_t d4_cq_q;
+
+  logic pick_valid_q;
+  qidx_t pick_cq_q;
+
+  logic admit;
+
+  assign jobs_o = 3'(s1_valid_q) + 3'(s2_valid_q) + 3'(s3_valid_q);
+  assign admit  = running_q && room_i;
+
+  // park lists, one per cq
+  logic pl_append;
+  logic pl_pop;
+  tag_t pl_pop_tag;
+  logic [NUM_QUEUES-1:0] pl_nonempty;
+  logic [NUM_QUEUES-1:0] pl_pop_allowed;
+
+  hal_cq_list #(
+      .LISTS(NUM_QUEUES)
+  ) u_park (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(pl_append),
+      .append_list_i (s3_cq_q),
+      .append_tag_i  (s3_tag_q),
+      .pop_valid_i   (pl_pop),
+      .pop_list_i    (pick_cq_q),
+      .pop_tag_o     (pl_pop_tag),
+      .clear_i       ('0),
+      .nonempty_o    (pl_nonempty),
+      .pop_allowed_o (pl_pop_allowed)
+  );
+
+  // drain candidates
+  fn_t [NUM_QUEUES-1:0] cq_fn_q;
+  logic [NUM_QUEUES-1:0] eligible_q;
+  logic [NUM_QUEUES-1:0] blocked;
+  logic [NUM_QUEUES-1:0] drain_request;
+  // the arbiter's one-hot grant is not needed, only its index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] drain_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  qidx_t drain_index;
+  logic drain_any;
+  logic pick_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        eligible_q[q] <= (cq_space_i[q] && pcie_bme_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]];
+      end
+    end
+  end
+
+  // one drain per cq in flight, held until the cq space it used is visible
+  always_comb begin
+    blocked = '0;
+    if (pick_valid_q) begin
+      blocked[pick_cq_q] = 1'b1;
+    end
+    if (s1_valid_q && s1_kind_q == JobDrain) begin
+      blocked[s1_cq_q] = 1'b1;
+    end
+    if (s2_valid_q && s2_kind_q == JobDrain) begin
+      blocked[s2_cq_q] = 1'b1;
+    end
+    if (s3_valid_q && s3_kind_q == JobDrain) begin
+      blocked[s3_cq_q] = 1'b1;
+    end
+    if (d4_valid_q) begin
+      blocked[d4_cq_q] = 1'b1;
+    end
+  end
+
+  assign drain_request = pl_nonempty & eligible_q & pl_pop_allowed & ~blocked;
+
+  hal_rr_arb #(
+      .N(NUM_QUEUES)
+  ) u_drain_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (drain_request),
+      .advance_i    (pick_load),
+      .grant_o      (drain_grant),
+      .grant_index_o(drain_index),
+      .grant_valid_o(drain_any)
+  );
+
+  // source selection
+  logic take_rewrite;
+  logic take_drain;
+  logic take_new;
+  logic prefer_drain_q;
+  logic s0_valid;
+  job_e s0_kind;
+  tag_t s0_tag;
+
+  assign take_rewrite = admit && rewrite_valid_i;
+  assign cpl_ready_o = admit && !rewrite_valid_i && (!pick_valid_q || !prefer_drain_q);
+  assign take_new = cpl_valid_i && cpl_ready_o;
+  assign take_drain = admit && !rewrite_valid_i && pick_valid_q && (prefer_drain_q || !cpl_valid_i);
+  assign rewrite_take_o = take_rewrite;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_drain_q <= 1'b0;
+    end else if (take_drain) begin
+      prefer_drain_q <= 1'b0;
+    end else if (take_new && pick_valid_q) begin
+      prefer_drain_q <= 1'b1;
+    end
+  end
+
+  assign pick_load = drain_any && (!pick_valid_q || take_drain);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_cq_q <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= 1'b1;
+      pick_cq_q <= drain_index;
+    end else if (take_drain) begin
+      pick_valid_q <= 1'b0;
+    end
+  end
+
+  assign pl_pop   = take_drain;
+  assign s0_valid = take_rewrite || take_drain || take_new;
+
+  always_comb begin
+    if (take_rewrite) begin
+      s0_kind = JobRewrite;
+      s0_tag  = rewrite_tag_i;
+    end else if (take_drain) begin
+      s0_kind = JobDrain;
+      s0_tag  = pl_pop_tag;
+    end else begin
+      s0_kind = JobNew;
+      s0_tag  = cpl_i.tag;
+    end
+  end
+
+  assign ctx_rd_valid_o = s0_valid;
+  assign ctx_rd_tag_o   = s0_tag;
+
+  // status and dw0 per tag, kept for parked and retired entries
+  payload_t payload_new;
+  payload_t payload_read;
+
+  assign payload_new = '{status: cpl_i.status, dw0: cpl_i.dw0};
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(payload_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_payload (
+      .clk_i          (clk_i),
+      .read_enable_i  (take_rewrite || take_drain),
+      .read_address_i (s0_tag),
+      .read_data_o    (payload_read),
+      .write_enable_i (take_new),
+      .write_address_i(cpl_i.tag),
+      .write_data_i   (payload_new)
+  );
+
+  // stage 1: context returns, cq state and sq head are read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid) begin
+      s1_kind_q <= s0_kind;
+      s1_tag_q <= s0_tag;
+      s1_cq_q <= pick_cq_q;
+      s1_payload_q <= payload_new;
+    end
+  end
+
+  assign cq_rd_valid_o = s1_valid_q;
+  assign cq_rd_idx_o   = ctx_i.cqidx;
+  assign sqhd_rd_sq_o  = ctx_i.sq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_kind_q <= s1_kind_q;
+      s2_tag_q <= s1_tag_q;
+      s2_fn_q <= ctx_i.fn;
+      s2_host_qid_q <= ctx_i.host_qid;
+      s2_cq_q <= ctx_i.cqidx;
+      s2_cid_q <= ctx_i.cid;
+      s2_payload_q <= (s1_kind_q == JobNew) ? s1_payload_q : payload_read;
+      s2_slot_q <= rewrite_slot_i;
+    end
+  end
+
+  // stage 2: full check with the tail of a post committing ahead of it
+  hal_cq_state_t state;
+  logic bypass;
+  qptr_t tail;
+  logic phase;
+  logic wrap;
+  qptr_t next_tail;
+  logic next_phase;
+  logic full;
+  logic list_busy;
+  action_e s2_action;
+  hal_cqe_t s2_cqe;
+
+  assign state = cq_rd_state_i;
+  assign bypass = s3_valid_q && s3_action_q == ActPost && s3_cq_q == s2_cq_q;
+  assign tail = bypass ? s3_next_tail_q : state.tail;
+  assign phase = bypass ? s3_next_phase_q : state.phase;
+  assign wrap = tail == state.size;
+  assign next_tail = wrap ? '0 : tail + qptr_t'(1);
+  assign next_phase = phase ^ wrap;
+  assign full = next_tail == state.head;
+
+  // parked entries of this cq go first, including one being popped behind
+  assign list_busy = pl_nonempty[s2_cq_q] || (s3_valid_q && s3_action_q == ActPark &&
+      s3_cq_q == s2_cq_q) || (s1_valid_q && s1_kind_q == JobDrain && s1_cq_q == s2_cq_q);
+
+  always_comb begin
+    if (fn_quiesce_i[s2_fn_q]) begin
+      s2_action = ActDrop;
+    end else if (s2_kind_q == JobRewrite) begin
+      s2_action = ActRewrite;
+    end else if (s2_kind_q == JobDrain) begin
+      s2_action = ActPost;
+    end else if (!pcie_bme_i[s2_fn_q] || full || list_busy) begin
+      s2_action = ActPark;
+    end else begin
+      s2_action = ActPost;
+    end
+  end
+
+  always_comb begin
+    s2_cqe.status = s2_payload_q.status;
+    s2_cqe.phase = (s2_kind_q == JobRewrite) ? s2_slot_q.phase : phase;
+    s2_cqe.cid = s2_cid_q;
+    s2_cqe.sqid = 16'(s2_host_qid_q);
+    s2_cqe.sqhd = 16'((s2_kind_q == JobRewrite) ? s2_slot_q.sqhd : sqhd_rd_head_i);
+    s2_cqe.dw1 = '0;
+    s2_cqe.dw0 = s2_payload_q.dw0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      d4_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      d4_valid_q <= s3_valid_q && s3_kind_q == JobDrain;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_kind_q <= s2_kind_q;
+      s3_action_q <= s2_action;
+      s3_tag_q <= s2_tag_q;
+      s3_cq_q <= s2_cq_q;
+      s3_fn_q <= s2_fn_q;
+      s3_slot_q <= (s2_kind_q == JobRewrite) ? s2_slot_q.slot : tail;
+      s3_next_tail_q <= next_tail;
+      s3_next_phase_q <= next_phase;
+      s3_base_q <= state.base;
+      s3_vector_q <= state.vector;
+      s3_ien_q <= state.ien;
+      s3_cqe_q <= s2_cqe;
+    end
+    if (s3_valid_q) begin
+      d4_cq_q <= s3_cq_q;
+    end
+  end
+
+  // stage 3: commit
+  logic s3_post;
+
+  assign s3_post = s3_valid_q && s3_action_q == ActPost;
+  assign pl_append = s3_valid_q && s3_action_q == ActPark;
+
+  assign cq_wr_valid_o = s3_post;
+  assign cq_wr_idx_o = s3_cq_q;
+  assign cq_wr_tail_o = s3_next_tail_q;
+  assign cq_wr_phase_o = s3_next_phase_q;
+
+  assign entry_valid_o = s3_valid_q && (s3_action_q == ActPost || s3_action_q == ActRewrite);
+  assign entry_post_o = s3_post;
+  assign entry_tag_o = s3_tag_q;
+  assign drop_valid_o = s3_valid_q && s3_action_q == ActDrop;
+
+  always_comb begin
+    entry_o.req.addr = {s3_base_q, MIN_PAGE_SHIFT'(0)} +
+        haddr_t'({s3_slot_q, $clog2(CQE_BYTES)'(0)});
+    entry_o.req.length = CHUNK_LEN_W'(CQE_BYTES);
+    entry_o.req.fn = s3_fn_q;
+    entry_o.req.cookie = DMA_COOKIE_W'(s3_tag_q);
+    entry_o.cqe = s3_cqe_q;
+  end
+
+  assign entry_slot_o   = '{slot: s3_slot_q, phase: s3_cqe_q.phase, sqhd: qptr_t'(s3_cqe_q.sqhd)};
+  assign entry_notice_o = '{fn: s3_fn_q, cq: s3_cq_q, vector: s3_vector_q, ien: s3_ien_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_fn_q <= '0;
+    end else if (pl_append) begin
+      cq_fn_q[s3_cq_q] <= s3_fn_q;
+    end
+  end
+
+  // assertions
+
+  `HAL_ASSERT_KNOWN(cpl_ready_known_a, cpl_ready_o)
+  `HAL_ASSERT_KNOWN(ctx_rd_valid_known_a, ctx_rd_valid_o)
+  `HAL_ASSERT_KNOWN(cq_wr_valid_known_a, cq_wr_valid_o)
+  `HAL_ASSERT(admin_queue_a,
+              s1_valid_q |-> ctx_i.admin == (ctx_i.cqidx >= qidx_t'(ADMIN_QIDX_BASE)))
+  `HAL_ASSERT(drain_queue_a, s1_valid_q && s1_kind_q == JobDrain |-> ctx_i.cqidx == s1_cq_q)
+  `HAL_ASSERT(post_valid_queue_a, s2_valid_q && s2_action == ActPost |-> state.valid)
+  `HAL_ASSERT(post_function_a, s2_valid_q && s2_action != ActDrop |-> state.fn == s2_fn_q)
+  `HAL_ASSERT(never_post_full_a, s2_valid_q && s2_action == ActPost |-> !full)
+  `HAL_ASSERT(drain_has_space_a, s2_valid_q && s2_kind_q == JobDrain |-> s2_action != ActPark)
+  `HAL_ASSERT(pick_nonempty_a, pick_valid_q |-> pl_nonempty[pick_cq_q])
+  `HAL_ASSERT(one_source_a, $onehot0({take_rewrite, take_drain, take_new}))
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_clear_checks
+    `HAL_ASSERT(park_empty_at_clear_a, fn_clear_i[cq_fn_q[q]] |-> !pl_nonempty[q])
+  end
+
+  `HAL_COVER(bypass_c, s2_valid_q && bypass)
+  `HAL_COVER(park_full_c, s2_valid_q && s2_kind_q == JobNew && full)
+  `HAL_COVER(park_behind_list_c, s2_valid_q && s2_kind_q == JobNew && !full && list_busy)
+  `HAL_COVER(
+      head_db_during_park_c,
+      cq_head_db_valid_i && s3_valid_q && s3_action_q == ActPark && cq_head_db_idx_i == s3_cq_q)
+  `HAL_COVER(rewrite_c, s3_valid_q && s3_action_q == ActRewrite)
+  `HAL_COVER(drop_c, drop_valid_o)
+  `HAL_COVER(drain_and_new_c, pick_valid_q && cpl_valid_i)
+
+endmodule
