@@ -48,6 +48,14 @@ slot is drained only when complete, because every beat carries the response
 of the whole request. The slot is freed when its last beat is read. A client
 that holds ``rd_beat_ready_i`` low fills only its own buffer.
 
+The two oldest slots of each client are moved out of the order FIFO into
+registers that hold the slot, its last beat, its retired flag and its own
+completion flag, which is set when the slot's RLAST lands. The drain pick
+therefore reads registered state only. A slot reaches these registers two
+cycles after its request is accepted, which is the earliest a retired read
+can start to drain. The second register lets the next slot drain in the
+cycle after the previous one ends.
+
 Every beat of a read carries DMA_ERROR when any of its beats returned SLVERR
 or DECERR, and DMA_OK otherwise (EXOKAY counts as OKAY). A retired read
 returns DMA_RETIRED with zero data on every beat.
@@ -134,7 +142,11 @@ While ``fn_quiesce_i[f]`` is set, f is never picked for dispatch. Its queued
 commands, and any that arrive, are popped through the same pick and reported
 on ``cpl_o`` with status Aborted, Requested (DNR set) and DW0 zero. In the
 cycle such a command is picked, ``be_cpl_ready_o`` is low so that the two
-completion sources never meet.
+completion sources never meet. A dropped host-to-device command with data
+also gets its ``h2d_start``, because the completion join waits for its
+``h2d_done``. The mover discards it at once, since its function is quiesced.
+These starts wait in a four-entry FIFO for a cycle without a normal start,
+and a quiesced function is picked only while that FIFO has room.
 
 Aborts are served one at a time. After ``abort_valid_i`` the unit waits
 until f's list is empty, no command of f is in the dispatch pipeline and

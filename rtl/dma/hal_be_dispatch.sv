@@ -254,10 +254,23 @@ module hal_be_dispatch
 
   assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) < CmdDepth;
 
+  // a dropped host-to-device command still needs its start, so that the mover
+  // discards it and reports it done; these wait here for a free start cycle
+  localparam int unsigned DropStartDepth = 4;
+  logic drop_start_push;
+  logic drop_start_ready;
+  logic drop_start_valid;
+  logic drop_start_pop;
+  hal_tag_msg_t drop_start;
+  logic [$clog2(DropStartDepth+1)-1:0] drop_start_count;
+  logic drop_space;
+
+  assign drop_space = 32'(drop_start_count) + 32'(s1_valid_q && s1_drop_q) < DropStartDepth;
+
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pick
     assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f));
     assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
-        (fn_quiesce_i[f] || (cmd_space && !abort_hold &&
+        ((fn_quiesce_i[f] && drop_space) || (cmd_space && !abort_hold &&
         (!need_known_q[f] || fits(
         need_q[f], room_q[f], unlimited_q[f], idle_q[f]
     ))));
@@ -276,7 +289,7 @@ module hal_be_dispatch
   );
 
   assign pick_drop = fn_quiesce_i[pick_fn];
-  assign ctx_rd_valid_o = pick_fire && !pick_drop;
+  assign ctx_rd_valid_o = pick_fire;
   assign ctx_rd_tag_o = head_q[pick_fn];
   assign drop_pick_o = pick_fire && pick_drop;
 
@@ -438,17 +451,41 @@ module hal_be_dispatch
 
   assign be_cmd_o = cmd_entry.cmd;
 
+  logic normal_start;
+
+  assign drop_start_push = s1_valid_q && s1_drop_q && record_h2d_o;
+  assign normal_start = be_cmd_valid_o && be_cmd_ready_i && cmd_entry.h2d;
+  assign drop_start_pop = drop_start_valid && !normal_start;
+
+  hal_fifo #(
+      .data_t(hal_tag_msg_t),
+      .DEPTH (DropStartDepth)
+  ) u_drop_start (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (drop_start_push),
+      .in_ready_o (drop_start_ready),
+      .in_data_i  ('{tag: s1_tag_q, fn: s1_fn_q}),
+      .out_valid_o(drop_start_valid),
+      .out_ready_i(drop_start_pop),
+      .out_data_o (drop_start),
+      .count_o    (drop_start_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       h2d_start_valid_o <= 1'b0;
     end else begin
-      h2d_start_valid_o <= be_cmd_valid_o && be_cmd_ready_i && cmd_entry.h2d;
+      h2d_start_valid_o <= normal_start || drop_start_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (be_cmd_valid_o && be_cmd_ready_i) begin
+    if (normal_start) begin
       h2d_start_o <= '{tag: cmd_entry.cmd.tag, fn: cmd_entry.cmd.fn};
+    end else if (drop_start_pop) begin
+      h2d_start_o <= drop_start;
     end
   end
 
@@ -498,6 +535,8 @@ module hal_be_dispatch
   end
   `HAL_COVER(blocked_c, s1_block)
   `HAL_COVER(drop_c, drop_valid_o)
+  `HAL_COVER(drop_start_c, drop_start_push)
+  `HAL_ASSERT(drop_start_room_a, drop_start_push |-> drop_start_ready)
   `HAL_COVER(abort_c, abort_ready_o)
 
 endmodule

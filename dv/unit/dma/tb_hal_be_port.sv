@@ -169,6 +169,7 @@ module tb_hal_be_port;
   bit tag_be_abort[NUM_TAGS];
   bit tag_before_abort[NUM_TAGS];
   bit tag_h2d_aborted[NUM_TAGS];
+  bit tag_drop_start_due[NUM_TAGS];
   bit tag_h2d[NUM_TAGS];
   bit tag_read[NUM_TAGS];
   int tag_units[NUM_TAGS];
@@ -630,12 +631,21 @@ module tb_hal_be_port;
       if (h2d_start_valid) begin
         int t;
         t = int'(h2d_start.tag);
-        if (!tag_h2d[t] || tag_h2d_started[t] || int'(h2d_start.fn) != tag_fn[t] ||
-            tag_state[t] < AtBackEnd) begin
-          $error("unexpected h2d start for tag %0d", t);
-          errors++;
+        if (tag_drop_start_due[t]) begin
+          // a host-to-device command dropped by a reset gets its start too
+          if (int'(h2d_start.fn) != tag_fn[t]) begin
+            $error("h2d start of dropped tag %0d with the wrong function", t);
+            errors++;
+          end
+          tag_drop_start_due[t] = 1'b0;
+        end else begin
+          if (!tag_h2d[t] || tag_h2d_started[t] || int'(h2d_start.fn) != tag_fn[t] ||
+              tag_state[t] < AtBackEnd) begin
+            $error("unexpected h2d start for tag %0d", t);
+            errors++;
+          end
+          tag_h2d_started[t] = 1'b1;
         end
-        tag_h2d_started[t] = 1'b1;
       end
       if (h2d_abort_valid) begin
         int t;
@@ -660,6 +670,7 @@ module tb_hal_be_port;
           end
           queued_count[tag_fn[t]]--;
           queue_drops++;
+          tag_drop_start_due[t] = tag_h2d[t];
         end else if (tag_state[t] != AtBackEnd || cpl != cpl_expect[t]) begin
           $error("completion of tag %0d in state %0d differs from the back end's", t, tag_state[t]);
           errors++;
@@ -689,6 +700,7 @@ module tb_hal_be_port;
     if (rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (tag_state[t] == Completed && tag_data_events[t] == tag_packets[t] &&
+            !tag_drop_start_due[t] &&
             !(packet_active && packet.tag == t) && !stray_waiting(
                 t
             )) begin
