@@ -1,0 +1,175 @@
+PRP and SGL engine
+==================
+
+``hal_prp_sgl`` turns a command's data pointer into a list of segments and
+moves the data between host memory and the back end. It contains the segment
+store (``hal_seg_store``), the walker (``hal_prp_walk``), the host-to-device
+mover (``hal_h2d_mover``), the device-to-host chunker (``hal_d2h_chunker``)
+and the admin mover (``hal_admin_mover``). Per-function lists linked through
+the tags (``hal_tag_list``) hold the pending walks and the write-data lists.
+
+Segments
+--------
+
+Segment 0 of every PRP form is PRP1 up to its page end (the whole transfer
+for ``FORM_PRP1``), and the one data block of ``FORM_SGL_BLOCK`` is segment
+0 of that form. ``FORM_PRP2_PAGE`` takes segment 1 from PRP2. The list
+entries of ``FORM_PRP_LIST`` are segments 1 onward and the data blocks of
+``FORM_SGL_WALK`` are segments 0 onward, both read from the command's slot.
+A slot row holds a normalized (address, length) pair in 128 bits.
+
+Every transfer is cut into chunks of at most 512 bytes that end at a 512-byte
+host address boundary, a segment end or the transfer end. Device-to-host
+chunks also end at the end of their packet.
+
+Segment store
+-------------
+
+============================ ===================================================
+item                         implementation
+============================ ===================================================
+segment memory               2,048 x 128 bits, one ``hal_ram_1p``; chunker
+                             reads, then mover reads, then walker writes
+slot state                   64 busy bits, owner function and tag per slot (flops)
+tag to slot                  parallel compare of the tag against the 64 owners
+allocation                   lowest free slot, at most one every two cycles
+============================ ===================================================
+
+A function below ``seg_min`` may allocate while any slot is free. At or above
+it, a function may allocate while it holds fewer than ``seg_max`` slots and
+the free count exceeds the unused minimums of all functions. The rule is
+evaluated from registered counts and is forced false in the cycle after an
+allocation.
+
+A slot is freed when its walk fails, when its host-to-device command reports
+``h2d_done``, when the device-to-host chunk that reaches the transfer end is
+issued, when a new walk arrives for a tag that still owns a slot (a stale slot
+of a command that ended early), and for every slot of function f when
+``fn_quiesce_i[f]`` falls.
+
+Walker
+------
+
+Walk requests are appended to their function's pending list, so
+``walk_ready_o`` is always high. A walk starts, round robin over the
+functions with a pending walk that may allocate a slot (or are quiesced),
+whenever one of the 8 walk entries is free. The context is read in the start
+cycle. Each walk has at most one list read outstanding, and reads of all
+walks return in issue order through one FIFO. One PRP entry or SGL
+descriptor is processed per cycle.
+
+A PRP list read covers the entries still needed, up to the end of the list
+page and the next 512-byte boundary. The last entry of a list page is a chain
+pointer when more than one entry remains. A walk ends as follows.
+
+=========================================================== ==========================
+case                                                        status (generic)
+=========================================================== ==========================
+every entry stored, or SGL blocks cover the transfer        dispatched on ``disp_o``
+PRP2 or a chain pointer not 8-byte aligned                  Invalid PRP Offset (13h)
+data entry with a nonzero page offset                       Invalid PRP Offset (13h)
+list entries needed exceed 32                               Invalid Field (02h)
+list read answered with ``DMA_ERROR`` or ``DMA_RETIRED``    Data Transfer Error (04h)
+first descriptor not a Segment or Last Segment              SGL Descriptor Type Invalid (11h)
+bit bucket, unknown type, or data block subtype not 0h      SGL Descriptor Type Invalid (11h)
+segment length 0 or not a multiple of 16, or address not    Invalid SGL Segment
+16-byte aligned                                             Descriptor (0Dh)
+segment descriptor not last in a Segment, or in a Last      Invalid SGL Segment
+Segment                                                     Descriptor (0Dh)
+Segment ends with a data block and data is still missing    Invalid SGL Segment Descriptor (0Dh)
+Last Segment ends and data is still missing                 Data SGL Length Invalid (0Fh)
+a 33rd data block of nonzero length, or a 65th descriptor   Invalid Number of SGL Descriptors (0Eh)
+function quiesced                                           Internal Error (06h)
+=========================================================== ==========================
+
+Data blocks of zero length are skipped, and a block is cut to the transfer
+bytes still missing. The walk stops at the first descriptor that completes
+the transfer, and the rest of an outstanding read is discarded.
+
+Host-to-device mover
+--------------------
+
+``h2d_start`` appends the tag to its function's write-data list. Each
+function with a loaded cursor is picked round robin, one chunk per two
+cycles in total, and a chunk read is issued only while the credit count is
+nonzero. The count starts at zero, adds ``credit_count_i`` and drops by one
+per chunk read, so every packet takes exactly one credit. Up to 64 chunks are
+in flight. Read data is rotated from host alignment to transfer-offset
+alignment, and every beat of a packet carries the transfer offset of the
+packet's first byte.
+
+A chunk whose read returned an error goes out with ``poison`` set on every
+beat and reports ``data_err`` at its last beat. ``h2d_abort`` of an active tag,
+or a quiesce of its function, discards the chunks not yet read. A marker
+then follows the tag's started chunks, and ``h2d_done`` is reported when the
+marker or the last packet leaves, so ``h2d_done`` always follows the tag's
+last packet. An abort of a tag that is no longer active is ignored.
+``fn_h2d_busy_o[f]`` is high from a chunk's read request to the end of its
+packet.
+
+Device-to-host chunker
+----------------------
+
+At the first beat of a packet the context and the tag's segment cursor
+(segment index and offset, a 1,024 x 24-bit ``hal_ram_1r1w``; a packet at
+offset 0 starts at segment 0) are read, then the segment. Bytes are rotated
+to host alignment into one of four 512-byte chunk buffers (flops), and a beat
+that spans two chunks is written over two cycles. Opening a chunk costs one
+cycle. A full buffer is written as one request followed by its beats,
+``wr_issue`` and, for the last chunk of a packet, ``data_dec`` are reported
+at the request, and ``wr_done`` one cycle after the response. The cookie is
+the tag. Data beyond the transfer length, and a packet of a tag without
+device-to-host data, is consumed without a write, reports ``data_dec`` at the
+packet end and fails the ``no_excess_data_a`` assertion, because the back end
+must never send it.
+
+Admin mover
+-----------
+
+The admin mover runs one move at a time. It reads the context through the
+walk context port (ahead of the walker), treats PRP2 as a page when
+``total`` fits PRP1 and one page and as a list otherwise, and reads the list
+entry of each page through the admin read client, following chains from
+PRP2. Toward the host, each chunk is staged in a 512-byte buffer from the
+buffer rows and then written. From the host, bytes are assembled into whole
+rows, and the last partial row of a move is written with zeros after its
+last byte. ``move_done`` reports an error for a PRP offset error or any
+``DMA_ERROR`` or ``DMA_RETIRED``. The move stops after the chunk that saw the
+error, once its writes are answered.
+
+Limits
+------
+
+* The chunker takes one cycle to open each chunk and two cycles for a beat
+  that crosses a chunk end, and each packet start adds three to four cycles.
+  It therefore falls short of one beat per cycle for packets of 512 bytes.
+* A device-to-host command that ends before its last chunk (back-end error,
+  dropped data) keeps its slot until its tag is walked again or its function
+  is reset, because no port reports the end of such a command.
+* Every write request is followed by its beats, and the next request waits
+  for the last beat.
+
+Testbench
+---------
+
+``dv/unit/prp_sgl`` drives the unit with a context table, a host memory with
+per-client in-order read data, random latency and gaps, error blocks, a
+back-end model and reference models of the PRP, SGL and chunk rules. Every
+host access is checked against the bytes of the live lists and buffers, and
+every packet against the reference chunk sequence.
+
+=============== =================================================================
+test            content
+=============== =================================================================
+prp_sweep       4 KiB pages, sizes 512 B to 128 KiB in steps of 4.5 KiB, random
+                PRP1 and list offsets (chains near page ends), both directions
+prp_small       every multiple of 512 bytes up to 128 KiB, both directions
+page16k         16 KiB pages
+dr10            five 4 KiB reads at PRP1 offset 100h with 512-byte packets
+abort           aborts in mid-write, then a 128 KiB write on the recovered credits
+poison          read errors (poison, ``data_err``) and write errors
+walk_errors     PRP offset, chain alignment, list read error, PRP2 alignment
+sgl             24 random multi-segment SGLs and five SGL error cases
+admin           moves to and from the host across PRP1, PRP2 pages and lists
+quota           one slot for one function and a minimum for another
+=============== =================================================================

@@ -1,0 +1,1029 @@
+module tb_hal_prp_sgl;
+
+  import hal_pkg::*;
+  import tb_prp_sgl_pkg::*;
+
+  localparam int InitialCredits = 12;
+
+  logic clk;
+  logic rst_n;
+  longint cycle = 0;
+  longint watchdog_limit;
+  string test_name;
+  int ready_percent;
+  int max_latency;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= #1 cycle + 1;
+
+  // dut signals
+  logic walk_valid;
+  logic walk_ready;
+  hal_tag_msg_t walk;
+  logic walk_ctx_rd_valid;
+  tag_t walk_ctx_rd_tag;
+  hal_ctx_data_t walk_ctx;
+  logic h2d_ctx_rd_valid;
+  tag_t h2d_ctx_rd_tag;
+  hal_ctx_data_t h2d_ctx;
+  logic d2h_ctx_rd_valid;
+  tag_t d2h_ctx_rd_tag;
+  hal_ctx_data_t d2h_ctx;
+  hal_quota_t [NUM_FN-1:0] quota;
+  logic disp_valid;
+  logic disp_ready;
+  hal_tag_msg_t disp;
+  logic walk_cpl_valid;
+  logic walk_cpl_ready;
+  hal_cpl_req_t walk_cpl;
+  logic [2:0] rd_req_valid;
+  logic [2:0] rd_req_ready;
+  hal_dma_rd_req_t rd_req[3];
+  logic [2:0] rd_beat_valid;
+  logic [2:0] rd_beat_ready;
+  hal_dma_rd_beat_t rd_beat[3];
+  logic [1:0] wr_req_valid;
+  logic [1:0] wr_req_ready;
+  hal_dma_wr_req_t wr_req[2];
+  logic [1:0] wr_beat_valid;
+  logic [1:0] wr_beat_ready;
+  hal_dma_wr_beat_t wr_beat[2];
+  logic [1:0] wr_rsp_valid;
+  hal_dma_wr_rsp_t wr_rsp[2];
+  logic h2d_start_valid;
+  hal_tag_msg_t h2d_start;
+  logic h2d_abort_valid;
+  tag_t h2d_abort_tag;
+  logic credit_valid;
+  logic [BE_CREDIT_W-1:0] credit_count;
+  logic be_wr_valid;
+  logic be_wr_ready;
+  hal_be_beat_t be_wr;
+  logic be_rd_valid;
+  logic be_rd_ready;
+  hal_be_beat_t be_rd;
+  logic [NUM_FN-1:0] fn_h2d_busy;
+  logic data_dec_valid;
+  tag_t data_dec_tag;
+  logic data_err_valid;
+  tag_t data_err_tag;
+  logic wr_issue_valid;
+  tag_t wr_issue_tag;
+  logic wr_done_valid;
+  tag_t wr_done_tag;
+  logic h2d_done_valid;
+  tag_t h2d_done_tag;
+  logic move_req_valid;
+  logic move_req_ready;
+  hal_move_req_t move_req;
+  logic move_done_valid;
+  logic move_done_error;
+  logic buf_rd_valid;
+  logic [5:0] buf_rd_row;
+  logic [HOST_DATA_W-1:0] buf_rd_data;
+  logic buf_wr_valid;
+  logic [5:0] buf_wr_row;
+  logic [HOST_DATA_W-1:0] buf_wr_data;
+  logic [NUM_FN-1:0] fn_quiesce;
+  logic [NUM_FN-1:0] pcie_bme;
+
+  hal_prp_sgl u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .walk_valid_i        (walk_valid),
+      .walk_ready_o        (walk_ready),
+      .walk_i              (walk),
+      .walk_ctx_rd_valid_o (walk_ctx_rd_valid),
+      .walk_ctx_rd_tag_o   (walk_ctx_rd_tag),
+      .walk_ctx_i          (walk_ctx),
+      .h2d_ctx_rd_valid_o  (h2d_ctx_rd_valid),
+      .h2d_ctx_rd_tag_o    (h2d_ctx_rd_tag),
+      .h2d_ctx_i           (h2d_ctx),
+      .d2h_ctx_rd_valid_o  (d2h_ctx_rd_valid),
+      .d2h_ctx_rd_tag_o    (d2h_ctx_rd_tag),
+      .d2h_ctx_i           (d2h_ctx),
+      .quota_i             (quota),
+      .disp_valid_o        (disp_valid),
+      .disp_ready_i        (disp_ready),
+      .disp_o              (disp),
+      .walk_cpl_valid_o    (walk_cpl_valid),
+      .walk_cpl_ready_i    (walk_cpl_ready),
+      .walk_cpl_o          (walk_cpl),
+      .walk_rd_req_valid_o (rd_req_valid[0]),
+      .walk_rd_req_ready_i (rd_req_ready[0]),
+      .walk_rd_req_o       (rd_req[0]),
+      .walk_rd_beat_valid_i(rd_beat_valid[0]),
+      .walk_rd_beat_ready_o(rd_beat_ready[0]),
+      .walk_rd_beat_i      (rd_beat[0]),
+      .h2d_rd_req_valid_o  (rd_req_valid[1]),
+      .h2d_rd_req_ready_i  (rd_req_ready[1]),
+      .h2d_rd_req_o        (rd_req[1]),
+      .h2d_rd_beat_valid_i (rd_beat_valid[1]),
+      .h2d_rd_beat_ready_o (rd_beat_ready[1]),
+      .h2d_rd_beat_i       (rd_beat[1]),
+      .adm_rd_req_valid_o  (rd_req_valid[2]),
+      .adm_rd_req_ready_i  (rd_req_ready[2]),
+      .adm_rd_req_o        (rd_req[2]),
+      .adm_rd_beat_valid_i (rd_beat_valid[2]),
+      .adm_rd_beat_ready_o (rd_beat_ready[2]),
+      .adm_rd_beat_i       (rd_beat[2]),
+      .d2h_wr_req_valid_o  (wr_req_valid[0]),
+      .d2h_wr_req_ready_i  (wr_req_ready[0]),
+      .d2h_wr_req_o        (wr_req[0]),
+      .d2h_wr_beat_valid_o (wr_beat_valid[0]),
+      .d2h_wr_beat_ready_i (wr_beat_ready[0]),
+      .d2h_wr_beat_o       (wr_beat[0]),
+      .d2h_wr_rsp_valid_i  (wr_rsp_valid[0]),
+      .d2h_wr_rsp_i        (wr_rsp[0]),
+      .adm_wr_req_valid_o  (wr_req_valid[1]),
+      .adm_wr_req_ready_i  (wr_req_ready[1]),
+      .adm_wr_req_o        (wr_req[1]),
+      .adm_wr_beat_valid_o (wr_beat_valid[1]),
+      .adm_wr_beat_ready_i (wr_beat_ready[1]),
+      .adm_wr_beat_o       (wr_beat[1]),
+      .adm_wr_rsp_valid_i  (wr_rsp_valid[1]),
+      .adm_wr_rsp_i        (wr_rsp[1]),
+      .h2d_start_valid_i   (h2d_start_valid),
+      .h2d_start_i         (h2d_start),
+      .h2d_abort_valid_i   (h2d_abort_valid),
+      .h2d_abort_tag_i     (h2d_abort_tag),
+      .credit_valid_i      (credit_valid),
+      .credit_count_i      (credit_count),
+      .wr_beat_valid_o     (be_wr_valid),
+      .wr_beat_ready_i     (be_wr_ready),
+      .wr_beat_o           (be_wr),
+      .rd_beat_valid_i     (be_rd_valid),
+      .rd_beat_ready_o     (be_rd_ready),
+      .rd_beat_i           (be_rd),
+      .fn_h2d_busy_o       (fn_h2d_busy),
+      .data_dec_valid_o    (data_dec_valid),
+      .data_dec_tag_o      (data_dec_tag),
+      .data_err_valid_o    (data_err_valid),
+      .data_err_tag_o      (data_err_tag),
+      .wr_issue_valid_o    (wr_issue_valid),
+      .wr_issue_tag_o      (wr_issue_tag),
+      .wr_done_valid_o     (wr_done_valid),
+      .wr_done_tag_o       (wr_done_tag),
+      .h2d_done_valid_o    (h2d_done_valid),
+      .h2d_done_tag_o      (h2d_done_tag),
+      .move_req_valid_i    (move_req_valid),
+      .move_req_ready_o    (move_req_ready),
+      .move_req_i          (move_req),
+      .move_done_valid_o   (move_done_valid),
+      .move_done_error_o   (move_done_error),
+      .buf_rd_valid_o      (buf_rd_valid),
+      .buf_rd_row_o        (buf_rd_row),
+      .buf_rd_data_i       (buf_rd_data),
+      .buf_wr_valid_o      (buf_wr_valid),
+      .buf_wr_row_o        (buf_wr_row),
+      .buf_wr_data_o       (buf_wr_data),
+      .fn_quiesce_i        (fn_quiesce),
+      .pcie_bme_i          (pcie_bme)
+  );
+
+  // host memory clients
+  for (genvar c = 0; c < 3; c++) begin : g_read
+    tb_dma_read #(
+        .CLIENT(c)
+    ) u_read (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .req_valid_i    (rd_req_valid[c]),
+        .req_ready_o    (rd_req_ready[c]),
+        .req_i          (rd_req[c]),
+        .beat_valid_o   (rd_beat_valid[c]),
+        .beat_ready_i   (rd_beat_ready[c]),
+        .beat_o         (rd_beat[c]),
+        .ready_percent_i(ready_percent),
+        .max_latency_i  (max_latency)
+    );
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_write
+    tb_dma_write #(
+        .ADMIN(c == 1)
+    ) u_write (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .req_valid_i    (wr_req_valid[c]),
+        .req_ready_o    (wr_req_ready[c]),
+        .req_i          (wr_req[c]),
+        .beat_valid_i   (wr_beat_valid[c]),
+        .beat_ready_o   (wr_beat_ready[c]),
+        .beat_i         (wr_beat[c]),
+        .rsp_valid_o    (wr_rsp_valid[c]),
+        .rsp_o          (wr_rsp[c]),
+        .ready_percent_i(ready_percent),
+        .max_latency_i  (max_latency)
+    );
+  end
+
+  // command context, three read ports with one cycle of latency
+  hal_ctx_data_t ctx_mem[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (walk_ctx_rd_valid) walk_ctx <= #1 ctx_mem[walk_ctx_rd_tag];
+    if (h2d_ctx_rd_valid) h2d_ctx <= #1 ctx_mem[h2d_ctx_rd_tag];
+    if (d2h_ctx_rd_valid) d2h_ctx <= #1 ctx_mem[d2h_ctx_rd_tag];
+  end
+
+  // admin buffer rows
+  logic [HOST_DATA_W-1:0] buf_mem[64];
+
+  always @(posedge clk) begin
+    if (buf_rd_valid) buf_rd_data <= #1 buf_mem[buf_rd_row];
+    if (buf_wr_valid) buf_mem[buf_wr_row] <= #1 buf_wr_data;
+  end
+
+  // per-tag bookkeeping
+  tb_chunk_t chunks[NUM_TAGS][$];
+  tb_seg_t segs[NUM_TAGS][$];
+  int next_chunk[NUM_TAGS];
+  int packet_bytes[NUM_TAGS];
+  int disp_seen[NUM_TAGS];
+  int cpl_seen[NUM_TAGS];
+  hal_status_t cpl_status[NUM_TAGS];
+  int done_seen[NUM_TAGS];
+  int dec_seen[NUM_TAGS];
+  int issue_seen[NUM_TAGS];
+  int wr_done_seen[NUM_TAGS];
+  int err_seen[NUM_TAGS];
+  int packets_sent[NUM_TAGS];
+  int poisoned[NUM_TAGS];
+  bit tag_busy[NUM_TAGS];
+  int read_next[NUM_TAGS];
+  int read_packet_max[NUM_TAGS];
+  int read_active[$];
+  int commands_done;
+  int credits_returned;
+  longint unsigned next_page;
+
+  // walk results
+  always @(posedge clk) begin
+    disp_ready <= #1 $urandom_range(99) < 80;
+    walk_cpl_ready <= #1 $urandom_range(99) < 80;
+    if (disp_valid && disp_ready) disp_seen[disp.tag]++;
+    if (walk_cpl_valid && walk_cpl_ready) begin
+      cpl_seen[walk_cpl.tag]++;
+      cpl_status[walk_cpl.tag] = walk_cpl.status;
+    end
+    if (h2d_done_valid) done_seen[h2d_done_tag]++;
+    if (data_dec_valid) dec_seen[data_dec_tag]++;
+    if (wr_issue_valid) issue_seen[wr_issue_tag]++;
+    if (wr_done_valid) wr_done_seen[wr_done_tag]++;
+    if (data_err_valid) err_seen[data_err_tag]++;
+  end
+
+  // write packets against the reference chunks
+  int credit_due[$];
+
+  always @(posedge clk) begin
+    be_wr_ready <= #1 $urandom_range(99) < ready_percent;
+    if (be_wr_valid && be_wr_ready) begin
+      int t;
+      tb_chunk_t c;
+      t = int'(be_wr.tag);
+      if (!tag_busy[t] || next_chunk[t] >= chunks[t].size()) begin
+        fail($sformatf("unexpected packet beat of tag %0d", t));
+      end else begin
+        c = chunks[t][next_chunk[t]];
+        if (be_wr.offset != XFER_OFF_W'(c.offset)) begin
+          fail($sformatf("tag %0d packet offset %0d, expected %0d", t, be_wr.offset, c.offset));
+        end
+        for (int l = 0; l < 64; l++) begin
+          int x;
+          bit in_chunk;
+          x = (c.offset & ~63) + packet_bytes[t] + l;
+          in_chunk = x >= c.offset && x < c.offset + c.length;
+          if (be_wr.keep[l] != in_chunk) begin
+            fail($sformatf("tag %0d keep lane %0d at offset %0d", t, l, x));
+            break;
+          end
+          if (in_chunk && !be_wr.poison && be_wr.data[l*8+:8] != mem_byte(
+                  c.addr + longint'(x - int'(c.offset))
+              )) begin
+            fail($sformatf("tag %0d data at offset %0d", t, x));
+            break;
+          end
+        end
+        if (be_wr.poison != block_hit(read_error_block, c.addr, c.length)) begin
+          fail($sformatf("tag %0d poison %0d at offset %0d", t, be_wr.poison, c.offset));
+        end
+        packet_bytes[t] += 64;
+        if (be_wr.last) begin
+          if (packet_bytes[t] != ((c.offset % 64 + c.length + 63) / 64) * 64) begin
+            fail($sformatf("tag %0d packet at %0d has the wrong beat count", t, c.offset));
+          end
+          if (be_wr.poison) poisoned[t]++;
+          packet_bytes[t] = 0;
+          next_chunk[t]++;
+          credit_due.push_back(int'(cycle) + 1 + $urandom_range(20));
+        end
+      end
+    end
+  end
+
+  // credits come back one per packet, sometimes several in one event
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_valid <= #1 1'b0;
+      credit_count <= #1'0;
+    end else begin
+      int due;
+      due = 0;
+      while (credit_due.size() != 0 && credit_due[0] <= int'(cycle) && due < 3) begin
+        void'(credit_due.pop_front());
+        due++;
+      end
+      credit_valid <= #1 due != 0;
+      credit_count <= #1 BE_CREDIT_W'(due);
+      credits_returned += due;
+    end
+  end
+
+  // request queues toward the dut
+  hal_tag_msg_t walk_queue[$];
+  hal_tag_msg_t start_queue[$];
+  tag_t abort_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid <= #1 1'b0;
+      h2d_start_valid <= #1 1'b0;
+      h2d_abort_valid <= #1 1'b0;
+    end else begin
+      if (walk_valid && walk_ready) walk_valid <= 1'b0;
+      if (!walk_valid || walk_ready) begin
+        if (walk_queue.size() != 0 && $urandom_range(3) != 0) begin
+          walk_valid <= #1 1'b1;
+          walk <= #1 walk_queue.pop_front();
+        end
+      end
+      h2d_start_valid <= #1 1'b0;
+      if (start_queue.size() != 0 && $urandom_range(3) != 0) begin
+        h2d_start_valid <= #1 1'b1;
+        h2d_start <= #1 start_queue.pop_front();
+      end
+      h2d_abort_valid <= #1 1'b0;
+      if (abort_queue.size() != 0) begin
+        h2d_abort_valid <= #1 1'b1;
+        h2d_abort_tag   <= #1 abort_queue.pop_front();
+      end
+    end
+  end
+
+  // read packets, interleaved between tags
+  hal_be_beat_t read_beats[$];
+  int beats_left[NUM_TAGS];
+
+  function automatic void queue_packet(int tag, int offset, int length);
+    int beats;
+    beats = (offset % 64 + length + 63) / 64;
+    for (int j = 0; j < beats; j++) begin
+      hal_be_beat_t beat;
+      beat = '0;
+      beat.tag = tag_t'(tag);
+      beat.offset = XFER_OFF_W'(offset);
+      beat.last = j == beats - 1;
+      for (int l = 0; l < 64; l++) begin
+        int x;
+        x = (offset & ~63) + 64 * j + l;
+        beat.keep[l] = x >= offset && x < offset + length;
+        beat.data[l*8+:8] = beat.keep[l] ? pattern(tag, x) : 8'hEE;
+      end
+      read_beats.push_back(beat);
+      beats_left[tag]++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_rd_valid <= #1 1'b0;
+      be_rd <= #1'0;
+    end else begin
+      if (be_rd_valid && be_rd_ready) begin
+        beats_left[be_rd.tag]--;
+        void'(read_beats.pop_front());
+      end
+      if (read_beats.size() == 0 && read_active.size() != 0) begin
+        int pick;
+        int t;
+        int length;
+        int left;
+        pick = $urandom_range(read_active.size() - 1);
+        t = read_active[pick];
+        left = int'(ctx_mem[t].length) - read_next[t];
+        length = 512 * (1 + $urandom_range(read_packet_max[t] - 1));
+        if (length >= left) begin
+          length = left;
+          read_active.delete(pick);
+        end
+        packets_sent[t]++;
+        queue_packet(t, read_next[t], length);
+        read_next[t] += length;
+      end
+      if (be_rd_valid && !be_rd_ready) begin
+        be_rd_valid <= #1 1'b1;
+      end else if (read_beats.size() != 0 && $urandom_range(99) < ready_percent) begin
+        be_rd_valid <= #1 1'b1;
+        be_rd <= #1 read_beats[0];
+      end else begin
+        be_rd_valid <= #1 1'b0;
+      end
+    end
+  end
+
+  // buffers
+  function automatic longint unsigned alloc_pages(int count, int mps);
+    longint unsigned base;
+    base = (next_page + page_size(mps) - 1) & ~(page_size(mps) - 1);
+    next_page = base + page_size(mps) * (count + $urandom_range(2));
+    return base;
+  endfunction
+
+  function automatic void mark_data(int tag, bit write);
+    foreach (segs[tag][s]) begin
+      int offset;
+      offset = 0;
+      for (int i = 0; i < s; i++) offset += segs[tag][i].length;
+      for (int unsigned b = 0; b < segs[tag][s].length; b++) begin
+        longint unsigned a;
+        a = segs[tag][s].addr + b;
+        if (data_owner.exists(a)) fail($sformatf("test buffers overlap at %h", a));
+        data_owner[a] = (tag << 20) | (offset + b);
+        if (write) host_mem[a] = byte'($urandom);
+      end
+    end
+  endfunction
+
+  function automatic void release_data(int tag);
+    foreach (segs[tag][s]) begin
+      for (int unsigned b = 0; b < segs[tag][s].length; b++) begin
+        void'(data_owner.delete(segs[tag][s].addr + b));
+      end
+    end
+  endfunction
+
+  function automatic void mark_list(longint unsigned addr, int bytes);
+    for (int b = 0; b < bytes; b++) list_bytes[addr+b] = 1;
+  endfunction
+
+  // a PRP buffer with a list that starts at list_offset in its page
+  function automatic hal_ctx_data_t prp_buffer(int fn, bit write, int length, int mps,
+                                               int prp1_offset, int list_offset);
+    hal_ctx_data_t   c;
+    longint unsigned page;
+    longint unsigned first;
+    c = '0;
+    page = page_size(mps);
+    c.fn = fn_t'(fn);
+    c.dir = write ? DIR_H2D : DIR_D2H;
+    c.mps = 4'(mps);
+    c.length = XFER_LEN_W'(length);
+    c.dptr1 = alloc_pages(1, mps) + prp1_offset;
+    first = page - prp1_offset;
+    if (length <= first) begin
+      c.form = FORM_PRP1;
+    end else if (length - first <= page) begin
+      c.form  = FORM_PRP2_PAGE;
+      c.dptr2 = alloc_pages(1, mps);
+    end else begin
+      longint unsigned entry;
+      int needed;
+      c.form  = FORM_PRP_LIST;
+      needed  = int'((length - first + page - 1) / page);
+      entry   = alloc_pages(1, mps) + list_offset;
+      c.dptr2 = entry;
+      while (needed > 0) begin
+        mark_list(entry, 8);
+        if (entry % page == page - 8 && needed > 1) begin
+          longint unsigned next;
+          next = alloc_pages(1, mps) + 8 * $urandom_range(3);
+          put_qword(entry, next);
+          entry = next;
+        end else begin
+          put_qword(entry, alloc_pages(1, mps));
+          entry += 8;
+          needed--;
+        end
+      end
+    end
+    return c;
+  endfunction
+
+  // an SGL with blocks data blocks spread over segments of at most per_segment
+  function automatic hal_ctx_data_t sgl_buffer(int fn, bit write, int length, int blocks,
+                                               int per_segment);
+    hal_ctx_data_t c;
+    longint unsigned seg_addr;
+    int left;
+    int made;
+    c = '0;
+    c.fn = fn_t'(fn);
+    c.dir = write ? DIR_H2D : DIR_D2H;
+    c.length = XFER_LEN_W'(length);
+    c.form = FORM_SGL_WALK;
+    left = length;
+    made = 0;
+    seg_addr = alloc_pages(1, 0) + 16 * $urandom_range(8);
+    begin
+      int in_segment;
+      bit last;
+      in_segment = (blocks - made <= per_segment) ? blocks - made : per_segment - 1;
+      last = blocks - made <= per_segment;
+      c.dptr1 = seg_addr;
+      c.dptr2 = {4'(last ? 3 : 2), 28'd0, 32'((in_segment + (last ? 0 : 1)) * 16)};
+    end
+    while (made < blocks) begin
+      int in_segment;
+      bit last;
+      last = blocks - made <= per_segment;
+      in_segment = last ? blocks - made : per_segment - 1;
+      for (int i = 0; i < in_segment; i++) begin
+        int length_block;
+        longint unsigned data;
+        length_block = (made == blocks - 1) ? left : 1 + $urandom_range(left / (blocks - made));
+        if (length_block > left) length_block = left;
+        begin
+          int start;
+          start = $urandom_range(4000);
+          data  = alloc_pages((start + length_block + 4095) / 4096, 0) + start;
+        end
+        put_descriptor(seg_addr + 16 * i, data, length_block, 8'h00);
+        left -= length_block;
+        made++;
+      end
+      mark_list(seg_addr, 16 * (in_segment + (last ? 0 : 1)));
+      if (!last) begin
+        longint unsigned next;
+        int next_count;
+        bit next_last;
+        next = alloc_pages(1, 0) + 16 * $urandom_range(8);
+        next_last = blocks - made <= per_segment;
+        next_count = next_last ? blocks - made : per_segment;
+        put_descriptor(seg_addr + 16 * in_segment, next, 16 * next_count,
+                       next_last ? 8'h30 : 8'h20);
+        seg_addr = next;
+      end
+    end
+    return c;
+  endfunction
+
+  function automatic bit is_walk(hal_ctx_data_t c);
+    return c.form == FORM_PRP_LIST || c.form == FORM_SGL_WALK;
+  endfunction
+
+  // expected walk result from the reference rules
+  function automatic int expected_status(int tag);
+    int status;
+    bit list_error;
+    tb_seg_t found[$];
+    list_error = 0;
+    if (ctx_mem[tag].form == FORM_SGL_WALK) begin
+      status = build_sgl(ctx_mem[tag], found);
+    end else begin
+      status = build_prp(ctx_mem[tag], found, list_error);
+    end
+    if (list_error) status = SC_DATA_TRANSFER_ERROR;
+    segs[tag] = found;
+    return status;
+  endfunction
+
+  function automatic void check_read_data(int tag);
+    int offset;
+    bit write_error;
+    offset = 0;
+    write_error = 0;
+    foreach (segs[tag][s]) begin
+      write_error |= block_hit(write_error_block, segs[tag][s].addr, segs[tag][s].length);
+      for (int unsigned b = 0; b < segs[tag][s].length; b++) begin
+        longint unsigned a;
+        a = segs[tag][s].addr + b;
+        if (mem_byte(
+                a
+            ) != pattern(
+                tag, offset
+            ) || !write_count.exists(
+                a
+            ) || write_count[a] != 1) begin
+          fail($sformatf("tag %0d host byte at offset %0d (%h)", tag, offset, a));
+          break;
+        end
+        offset++;
+      end
+    end
+    if (write_error != (err_seen[tag] != 0)) begin
+      fail($sformatf("tag %0d write error %0d reported %0d", tag, write_error, err_seen[tag]));
+    end
+  endfunction
+
+  // one command through walk, data and completion; each worker has its own
+  // static copy of the task because forked automatic frames are not
+  // reliable in every simulator
+  typedef struct {
+    hal_ctx_data_t ctx;
+    int packet_max;
+    int abort_after;
+  } job_t;
+
+  localparam int Workers = 12;
+
+  job_t jobs[$];
+  int free_tags[$];
+  int running;
+
+  for (genvar w = 0; w < Workers; w++) begin : g_worker
+    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after);
+      int status;
+      bit write;
+      write = c.dir == DIR_H2D;
+      ctx_mem[tag] = c;
+      tag_busy[tag] = 1;
+      status = expected_status(tag);
+      build_chunks(segs[tag], chunks[tag]);
+      next_chunk[tag] = 0;
+      packet_bytes[tag] = 0;
+      disp_seen[tag] = 0;
+      cpl_seen[tag] = 0;
+      done_seen[tag] = 0;
+      dec_seen[tag] = 0;
+      issue_seen[tag] = 0;
+      wr_done_seen[tag] = 0;
+      err_seen[tag] = 0;
+      packets_sent[tag] = 0;
+      poisoned[tag] = 0;
+      read_next[tag] = 0;
+      read_packet_max[tag] = packet_max;
+      if (status == 0) mark_data(tag, write);
+
+      if (is_walk(c)) begin
+        walk_queue.push_back('{tag: tag_t'(tag), fn: c.fn});
+        wait (disp_seen[tag] + cpl_seen[tag] != 0);
+        if (status != 0) begin
+          if (cpl_seen[tag] != 1 || disp_seen[tag] != 0 || cpl_status[tag].sc != 8'(status) ||
+                cpl_status[tag].sct != SCT_GENERIC) begin
+            fail($sformatf(
+                 "tag %0d walk: status %h expected %h (disp %0d)",
+                 tag,
+                 cpl_status[tag].sc,
+                 status,
+                 disp_seen[tag]
+                 ));
+          end
+        end else if (disp_seen[tag] != 1 || cpl_seen[tag] != 0) begin
+          fail($sformatf("tag %0d walk should dispatch, got status %h", tag, cpl_status[tag].sc));
+          status = -1;
+        end
+      end
+
+      if (status == 0) begin
+        if (write) begin
+          start_queue.push_back('{tag: tag_t'(tag), fn: c.fn});
+          if (abort_after >= 0) begin
+            wait (next_chunk[tag] >= abort_after);
+            abort_queue.push_back(tag_t'(tag));
+          end
+          wait (done_seen[tag] != 0);
+          repeat (5) @(posedge clk);
+          if (done_seen[tag] != 1)
+            fail($sformatf("tag %0d h2d_done count %0d", tag, done_seen[tag]));
+          if (abort_after < 0 && next_chunk[tag] != chunks[tag].size()) begin
+            fail($sformatf(
+                 "tag %0d got %0d of %0d packets", tag, next_chunk[tag], chunks[tag].size()));
+          end
+          if (abort_after >= 0 && next_chunk[tag] > chunks[tag].size()) fail("abort packet count");
+          if ((poisoned[tag] != 0) != (err_seen[tag] != 0)) begin
+            fail($sformatf("tag %0d poisoned %0d data errors %0d", tag, poisoned[tag], err_seen[tag]
+                 ));
+          end
+        end else begin
+          read_active.push_back(tag);
+          wait (read_next[tag] == int'(c.length));
+          wait (dec_seen[tag] == packets_sent[tag] && issue_seen[tag] == wr_done_seen[tag] &&
+                  beats_left[tag] == 0);
+          repeat (5) @(posedge clk);
+          if (dec_seen[tag] != packets_sent[tag] || issue_seen[tag] != wr_done_seen[tag]) begin
+            fail($sformatf(
+                 "tag %0d events: dec %0d packets %0d issue %0d done %0d",
+                 tag,
+                 dec_seen[tag],
+                 packets_sent[tag],
+                 issue_seen[tag],
+                 wr_done_seen[tag]
+                 ));
+          end
+          check_read_data(tag);
+        end
+      end
+      release_data(tag);
+      tag_busy[tag] = 0;
+      commands_done++;
+    endtask
+
+    initial begin
+      int   tag;
+      job_t job;
+      forever begin
+        wait (jobs.size() != 0 && free_tags.size() != 0);
+        job = jobs.pop_front();
+        tag = free_tags.pop_front();
+        run_command(tag, job.ctx, job.packet_max, job.abort_after);
+        free_tags.push_back(tag);
+        running--;
+      end
+    end
+  end
+
+  task automatic launch(hal_ctx_data_t c, int packet_max = 8, int abort_after = -1);
+    wait (running < Workers);
+    running++;
+    jobs.push_back('{ctx: c, packet_max: packet_max, abort_after: abort_after});
+  endtask
+
+  task automatic drain();
+    wait (running == 0);
+    repeat (50) @(posedge clk);
+  endtask
+
+  // scenarios
+  task automatic prp_sweep(int mps, int step, int per_size);
+    longint unsigned page;
+    page = page_size(mps);
+    for (int length = 512; length <= MDTS_BYTES; length += step) begin
+      for (int k = 0; k < per_size; k++) begin
+        int prp1_offset;
+        int list_offset;
+        case ($urandom_range(
+            3
+        ))
+          0: prp1_offset = 0;
+          1: prp1_offset = 'h100;
+          2: prp1_offset = int'(page) - 4 * (1 + $urandom_range(3));
+          default: prp1_offset = 4 * $urandom_range(int'(page) / 4 - 1);
+        endcase
+        list_offset = ($urandom_range(1) == 0) ? int'(page) - 8 * (1 + $urandom_range(6)) :
+            8 * $urandom_range(int'(page) / 8 - 1);
+        launch(prp_buffer(
+               $urandom_range(NUM_FN - 1), $urandom_range(1), length, mps, prp1_offset, list_offset
+               ));
+      end
+    end
+    drain();
+  endtask
+
+  task automatic dr10();
+    for (int i = 0; i < 5; i++) begin
+      launch(prp_buffer(i, 0, 4096, 0, 'h100, 0), 1);
+    end
+    drain();
+  endtask
+
+  task automatic abort_test();
+    for (int i = 0; i < 6; i++) begin
+      launch(prp_buffer(i, 1, 65536, 0, 'h200 * i, 'h80), 8, 3 + 5 * i);
+      launch(prp_buffer(i + 6, 1, 16384, 0, 'h40, 0));
+    end
+    drain();
+    // the recovered credits must carry a full transfer again
+    launch(prp_buffer(1, 1, MDTS_BYTES, 0, 'h300, 'hFF8));
+    drain();
+  endtask
+
+  task automatic poison_test();
+    hal_ctx_data_t c;
+    for (int i = 0; i < 8; i++) begin
+      c = prp_buffer(i, 1, 8192 + 4096 * i, 0, 'h100, 0);
+      read_error_block[(c.dptr1+'h400)>>9] = 1;
+      launch(c);
+      c = prp_buffer(i, 0, 8192 + 4096 * i, 0, 'h100, 0);
+      write_error_block[(c.dptr1+'h600)>>9] = 1;
+      launch(c);
+    end
+    drain();
+  endtask
+
+  task automatic walk_error_test();
+    hal_ctx_data_t c;
+    // list entry with an offset
+    c = prp_buffer(2, 1, 32768, 0, 'h100, 'h10);
+    put_qword(c.dptr2 + 8, mem_qword(c.dptr2 + 8) + 'h200);
+    launch(c);
+    // misaligned chain pointer
+    c = prp_buffer(3, 0, 65536, 0, 0, 'hFF0);
+    put_qword(c.dptr2 + 8, mem_qword(c.dptr2 + 8) + 4);
+    launch(c);
+    // list read error
+    c = prp_buffer(4, 0, 65536, 0, 'h20, 'h100);
+    read_error_block[c.dptr2>>9] = 1;
+    launch(c);
+    // misaligned list pointer
+    c = prp_buffer(5, 1, 16384, 0, 0, 'h100);
+    c.dptr2 += 4;
+    mark_list(c.dptr2, 8 * 4);
+    launch(c);
+    drain();
+  endtask
+
+  task automatic sgl_test();
+    hal_ctx_data_t c;
+    for (int i = 0; i < 24; i++) begin
+      int blocks;
+      blocks = 1 + $urandom_range(31);
+      launch(sgl_buffer(
+             i % NUM_FN, i % 2, 512 * (1 + $urandom_range(255)), blocks, 2 + $urandom_range(8)));
+    end
+    // bit bucket
+    c = sgl_buffer(1, 0, 8192, 4, 8);
+    put_descriptor(c.dptr1 + 16, mem_qword(c.dptr1 + 16), 100, 8'h10);
+    launch(c);
+    // more than 32 data blocks
+    c = sgl_buffer(2, 1, 65536, 33, 40);
+    launch(c);
+    // blocks shorter than the transfer
+    c = sgl_buffer(3, 0, 8192, 3, 8);
+    c.length = 9216;
+    launch(c);
+    // segment length not a multiple of 16
+    c = sgl_buffer(4, 1, 8192, 6, 3);
+    put_descriptor(c.dptr1 + 32, mem_qword(c.dptr1 + 32), 40, 8'h30);
+    launch(c);
+    // first descriptor of an unknown type
+    c = sgl_buffer(5, 0, 4096, 2, 4);
+    c.dptr2[63:56] = 8'h70;
+    launch(c);
+    drain();
+  endtask
+
+  task automatic admin_move(int tag, bit to_host, int total, int cmd_offset, int length,
+                            int buf_row, int prp1_offset, int list_offset);
+    hal_ctx_data_t c;
+    tb_seg_t found[$];
+    bit list_error;
+    longint unsigned addr_of[int];
+    int offset;
+    logic [HOST_DATA_W-1:0] expected_rows[64];
+    c = prp_buffer(0, !to_host, total, 0, prp1_offset, list_offset);
+    ctx_mem[tag] = c;
+    void'(build_prp(c, found, list_error));
+    offset = 0;
+    foreach (found[s]) begin
+      for (int unsigned b = 0; b < found[s].length; b++) begin
+        addr_of[offset] = found[s].addr + b;
+        offset++;
+      end
+    end
+    for (int r = 0; r < 64; r++) begin
+      for (int l = 0; l < 64; l++) buf_mem[r][l*8+:8] = $urandom;
+      expected_rows[r] = buf_mem[r];
+    end
+    for (int i = 0; i < length; i++) begin
+      admin_bytes[addr_of[cmd_offset+i]] = 1;
+      if (!to_host) host_mem[addr_of[cmd_offset+i]] = byte'($urandom);
+    end
+    move_req.tag = tag_t'(tag);
+    move_req.dir = to_host ? MOVE_TO_HOST : MOVE_FROM_HOST;
+    move_req.buffer = MOVE_BUF_MAILBOX;
+    move_req.total = XFER_LEN_W'(total);
+    move_req.cmd_offset = XFER_OFF_W'(cmd_offset);
+    move_req.length = 13'(length);
+    move_req.buf_row = 6'(buf_row);
+    @(negedge clk);
+    move_req_valid = 1'b1;
+    while (!move_req_ready) @(negedge clk);
+    @(negedge clk);
+    move_req_valid = 1'b0;
+    while (!move_done_valid) @(negedge clk);
+    if (move_done_error) fail($sformatf("admin move %0d reported an error", tag));
+    for (int i = 0; i < length; i++) begin
+      int row;
+      row = (buf_row + i / 64) % 64;
+      if (to_host) begin
+        if (mem_byte(addr_of[cmd_offset+i]) != expected_rows[row][(i%64)*8+:8]) begin
+          fail($sformatf("admin move %0d host byte %0d", tag, i));
+          break;
+        end
+      end else if (buf_mem[row][(i%64)*8+:8] != mem_byte(addr_of[cmd_offset+i])) begin
+        fail($sformatf("admin move %0d buffer byte %0d", tag, i));
+        break;
+      end
+    end
+    for (int i = 0; i < length; i++) void'(admin_bytes.delete(addr_of[cmd_offset+i]));
+    @(posedge clk);
+  endtask
+
+  task automatic admin_test();
+    admin_move(900, 1, 4096, 0, 4096, 0, 0, 0);
+    admin_move(901, 1, 4096, 0, 4096, 5, 'h100, 0);
+    admin_move(902, 0, 4096, 0, 4096, 0, 'h100, 0);
+    admin_move(903, 0, 16384, 4096, 4096, 3, 'h340, 'h20);
+    admin_move(904, 1, 16384, 8000, 4096, 60, 'h340, 'hFF8);
+    admin_move(905, 0, 65536, 20000, 3000, 17, 'h8, 'hFF0);
+    admin_move(906, 1, 8192, 100, 777, 9, 'h1F0, 0);
+    admin_move(907, 0, 8192, 5000, 1, 63, 'h3, 0);
+    for (int i = 0; i < 12; i++) begin
+      int total;
+      int cmd_offset;
+      int length;
+      total  = 4096 * (1 + $urandom_range(15));
+      length = 1 + $urandom_range(4095);
+      if (length > total) length = total;
+      cmd_offset = $urandom_range(total - length);
+      admin_move(910 + i, $urandom_range(1), total, cmd_offset, length, $urandom_range(63),
+                 4 * $urandom_range(1023), 8 * $urandom_range(511));
+    end
+  endtask
+
+  task automatic quota_test();
+    // one slot for function 3: its walks take turns
+    quota[3].seg_max = 1;
+    quota[3].seg_min = 0;
+    quota[7].seg_min = 8;
+    for (int i = 0; i < 6; i++) begin
+      launch(prp_buffer(3, i % 2, 65536, 0, 'h100, 0));
+      launch(prp_buffer(7, i % 2, 32768, 0, 0, 'h800));
+    end
+    drain();
+  endtask
+
+  // end of test checks
+  task automatic final_checks();
+    if (u_dut.u_seg_store.busy_q != '0) fail("segment slots still held");
+    if (u_dut.u_h2d.credit_q != InitialCredits) begin
+      fail($sformatf("credit count %0d, expected %0d", u_dut.u_h2d.credit_q, InitialCredits));
+    end
+    if (fn_h2d_busy != '0) fail("h2d busy at the end");
+    foreach (write_count[a]) begin
+      if (write_count[a] > 1) begin
+        fail($sformatf("host byte %h written %0d times", a, write_count[a]));
+        break;
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed_value;
+    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("cycles=%d", watchdog_limit)) watchdog_limit = 4000000;
+    void'($urandom(seed_value));
+    seed = seed_value;
+    ready_percent = 85;
+    max_latency = 40;
+    next_page = 64'h0000_0012_3400_0000;
+    quota = '0;
+    for (int f = 0; f < NUM_FN; f++) quota[f].seg_max = 7'(NUM_SEG_SLOTS);
+    fn_quiesce = '0;
+    pcie_bme = '1;
+    move_req_valid = 1'b0;
+    move_req = '0;
+    for (int t = 0; t < 512; t++) free_tags.push_back(t * 2 + 1);
+    running = 0;
+    rst_n   = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= #1 1'b1;
+    @(posedge clk);
+    credit_due.push_back(0);
+    repeat (InitialCredits - 1) credit_due.push_back(0);
+    credits_returned = -InitialCredits;
+    repeat (10) @(posedge clk);
+
+    if (test_name == "all" || test_name == "prp_sweep") prp_sweep(0, 4096 + 512, 2);
+    if (test_name == "all" || test_name == "prp_small") prp_sweep(0, 512, 1);
+    if (test_name == "all" || test_name == "page16k") prp_sweep(2, 8192 + 1536, 2);
+    if (test_name == "all" || test_name == "dr10") dr10();
+    if (test_name == "all" || test_name == "abort") abort_test();
+    if (test_name == "all" || test_name == "poison") poison_test();
+    if (test_name == "all" || test_name == "walk_errors") walk_error_test();
+    if (test_name == "all" || test_name == "sgl") sgl_test();
+    if (test_name == "all" || test_name == "admin") admin_test();
+    if (test_name == "all" || test_name == "quota") quota_test();
+
+    final_checks();
+    if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin
+      $display("commands %0d, cycles %0d", commands_done, cycle);
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors, %0d commands", errors, commands_done);
+    end
+    $finish;
+  end
+
+  initial begin
+    wait (rst_n === 1'b1);
+    while (cycle < watchdog_limit) @(posedge clk);
+    $display("walks %p", u_dut.u_walk.walk_q);
+    $display("h2d fetch %0d d2h state %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.state_q);
+    $display(
+        "d2h open %0d next %0d base %0d end %0d xleft %0d sleft %0d busy %b drain %0d rdv %0d staged %0d",
+        u_dut.u_d2h.open_q, u_dut.u_d2h.next_q, u_dut.u_d2h.base_q, u_dut.u_d2h.chunk_end_q,
+        u_dut.u_d2h.xfer_left_q, u_dut.u_d2h.seg_left_q, u_dut.u_d2h.buffer_busy_q,
+        u_dut.u_d2h.drain_q, be_rd_valid, u_dut.u_d2h.staged_valid);
+    $fatal(1, "watchdog: %0d cycles, %0d commands done, %0d running", cycle, commands_done,
+           running);
+  end
+
+endmodule

@@ -1,0 +1,643 @@
+module hal_prp_walk
+  import hal_pkg::*;
+  import hal_prp_sgl_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [NUM_FN-1:0] fn_quiesce_i,
+
+    // walk requests
+    input  logic         walk_valid_i,
+    output logic         walk_ready_o,
+    input  hal_tag_msg_t walk_i,
+
+    // context read, shared with the admin mover
+    input  logic          ctx_blocked_i,
+    output logic          ctx_rd_valid_o,
+    output tag_t          ctx_rd_tag_o,
+    input  hal_ctx_data_t ctx_i,
+
+    // segment slots
+    input  logic [        NUM_FN-1:0] alloc_allowed_i,
+    output logic                      alloc_valid_o,
+    output fn_t                       alloc_fn_o,
+    output tag_t                      alloc_tag_o,
+    input  logic [    SEG_SLOT_W-1:0] alloc_slot_i,
+    output logic                      free_valid_o,
+    output logic [    SEG_SLOT_W-1:0] free_slot_o,
+    output logic                      reuse_valid_o,
+    output tag_t                      reuse_tag_o,
+    output logic                      seg_write_valid_o,
+    input  logic                      seg_write_ready_i,
+    output logic [SEG_RAM_ADDR_W-1:0] seg_write_row_o,
+    output seg_t                      seg_write_seg_o,
+
+    // list reads
+    output logic             rd_req_valid_o,
+    input  logic             rd_req_ready_i,
+    output hal_dma_rd_req_t  rd_req_o,
+    input  logic             rd_beat_valid_i,
+    output logic             rd_beat_ready_o,
+    input  hal_dma_rd_beat_t rd_beat_i,
+
+    // results
+    output logic         disp_valid_o,
+    input  logic         disp_ready_i,
+    output hal_tag_msg_t disp_o,
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output hal_cpl_req_t cpl_o
+);
+
+  `include "hal_assert.svh"
+
+  typedef logic [WALK_IDX_W-1:0] walk_idx_t;
+  typedef logic [NUM_WALKS-1:0] walk_mask_t;
+
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkInit,
+    WalkRead,
+    WalkWait,
+    WalkDone
+  } walk_state_e;
+
+  typedef struct packed {
+    walk_state_e state;
+    tag_t tag;
+    fn_t fn;
+    hal_form_e form;
+    logic [3:0] mps;
+    logic has_slot;
+    logic [SEG_SLOT_W-1:0] slot;
+    logic [7:0] error;
+    logic finished;
+    haddr_t read_addr;
+    logic [31:0] read_left;
+    seg_len_t remaining;
+    logic [SEG_NUM_W:0] entries_left;
+    logic [PAGE_W-1:0] page_entries_left;
+    logic [SEG_NUM_W:0] stored;
+    logic [31:0] segment_left;
+    logic last_segment;
+    logic [7:0] descriptors;
+  } walk_t;
+
+  typedef struct packed {
+    walk_idx_t walk;
+    logic [LANE_W-1:0] lane;
+    logic [CHUNK_LEN_W-1:0] length;
+  } list_read_t;
+
+  localparam int unsigned MaxDescriptors = 64;
+  localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
+
+  walk_t walk_q[NUM_WALKS];
+  walk_t walk_d[NUM_WALKS];
+
+  // walk-pending lists
+  logic [NUM_FN-1:0] pending_valid;
+  tag_t [NUM_FN-1:0] pending_tag;
+  logic start;
+  fn_t start_fn;
+  logic [NUM_FN-1:0] start_request;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the arbiters' index outputs are used instead of their one-hot grants
+  logic [NUM_FN-1:0] start_grant;
+  walk_mask_t read_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic start_any;
+  logic cooldown_q;
+  walk_mask_t idle_walks;
+  walk_idx_t free_walk;
+  logic init_valid_q;
+  walk_idx_t init_walk_q;
+
+  assign walk_ready_o  = 1'b1;
+  assign reuse_valid_o = walk_valid_i;
+  assign reuse_tag_o   = walk_i.tag;
+
+  hal_tag_list u_pending (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(walk_valid_i),
+      .append_tag_i  (walk_i.tag),
+      .append_fn_i   (walk_i.fn),
+      .pop_valid_i   (start),
+      .pop_fn_i      (start_fn),
+      .head_valid_o  (pending_valid),
+      .head_tag_o    (pending_tag)
+  );
+
+  always_comb begin
+    free_walk = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      idle_walks[w] = walk_q[w].state == WalkIdle;
+      if (walk_q[w].state == WalkIdle) begin
+        free_walk = walk_idx_t'(w);
+      end
+    end
+  end
+
+  // start round robin over functions with a pending walk and slot share
+  assign start_request = pending_valid & (alloc_allowed_i | fn_quiesce_i);
+
+  hal_rr_arb #(
+      .N(NUM_FN)
+  ) u_start_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (start_request),
+      .advance_i    (start),
+      .grant_o      (start_grant),
+      .grant_index_o(start_fn),
+      .grant_valid_o(start_any)
+  );
+
+  assign start = start_any && idle_walks != '0 && !cooldown_q && !ctx_blocked_i;
+  assign ctx_rd_valid_o = start;
+  assign ctx_rd_tag_o = pending_tag[start_fn];
+  assign alloc_valid_o = start && !fn_quiesce_i[start_fn];
+  assign alloc_fn_o = start_fn;
+  assign alloc_tag_o = pending_tag[start_fn];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cooldown_q   <= 1'b0;
+      init_valid_q <= 1'b0;
+      init_walk_q  <= '0;
+    end else begin
+      cooldown_q   <= start;
+      init_valid_q <= start;
+      init_walk_q  <= free_walk;
+    end
+  end
+
+  // list read issue
+  walk_mask_t read_request;
+  walk_idx_t read_walk;
+  logic read_any;
+  logic issue;
+  logic [CHUNK_LEN_W-1:0] issue_length;
+  logic req_valid_q;
+  hal_dma_rd_req_t req_q;
+  logic reads_ready;
+  list_read_t reads_head;
+  logic reads_valid;
+  logic reads_pop;
+  logic [$clog2(NUM_WALKS+1)-1:0] reads_count;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WALKS; w++) begin
+      read_request[w] = walk_q[w].state == WalkRead && !fn_quiesce_i[walk_q[w].fn];
+    end
+  end
+
+  hal_rr_arb #(
+      .N(NUM_WALKS)
+  ) u_read_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (read_request),
+      .advance_i    (issue),
+      .grant_o      (read_grant),
+      .grant_index_o(read_walk),
+      .grant_valid_o(read_any)
+  );
+
+  always_comb begin
+    logic [CHUNK_LEN_W:0] to_boundary;
+    to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
+        (CHUNK_LEN_W + 1)'(walk_q[read_walk].read_addr[8:0]);
+    if (walk_q[read_walk].read_left < 32'(to_boundary)) begin
+      issue_length = CHUNK_LEN_W'(walk_q[read_walk].read_left);
+    end else begin
+      issue_length = CHUNK_LEN_W'(to_boundary);
+    end
+  end
+
+  assign issue = read_any && (!req_valid_q || rd_req_ready_i) && reads_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (issue) begin
+      req_valid_q <= 1'b1;
+    end else if (rd_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      req_q.addr <= walk_q[read_walk].read_addr;
+      req_q.length <= issue_length;
+      req_q.fn <= walk_q[read_walk].fn;
+    end
+  end
+
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o = req_q;
+
+  hal_fifo #(
+      .data_t(list_read_t),
+      .DEPTH (NUM_WALKS)
+  ) u_reads (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(issue),
+      .in_ready_o(reads_ready),
+      .in_data_i(
+      '{walk: read_walk, lane: walk_q[read_walk].read_addr[LANE_W-1:0], length: issue_length}
+      ),
+      .out_valid_o(reads_valid),
+      .out_ready_i(reads_pop),
+      .out_data_o(reads_head),
+      .count_o(reads_count)
+  );
+
+  // list data, one entry or descriptor per cycle
+  logic entry_valid_q;
+  walk_idx_t entry_walk_q;
+  logic [LANE_W-1:0] entry_lane_q;
+  logic [CHUNK_LEN_W-1:0] entry_left_q;
+  walk_t current;
+  logic sgl;
+  logic [4:0] entry_bytes;
+  logic skip_beat;
+  logic [CHUNK_LEN_W-1:0] consumed;
+  logic [LANE_W:0] lane_end;
+  logic beat_error;
+  logic [63:0] prp_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved descriptor bits
+  hal_sgl_desc_t descriptor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic store;
+  seg_t store_seg;
+  walk_t updated;
+  logic advance;
+  logic read_end;
+  logic beat_end;
+
+  assign current = walk_q[entry_walk_q];
+  assign sgl = current.form == FORM_SGL_WALK;
+  assign entry_bytes = sgl ? 5'd16 : 5'd8;
+  assign beat_error = rd_beat_i.resp != DMA_OK;
+  assign skip_beat = beat_error || current.error != '0 || current.finished ||
+      fn_quiesce_i[current.fn];
+  assign prp_entry = rd_beat_i.data[32'(entry_lane_q[LANE_W-1:3])*64+:64];
+  assign descriptor = rd_beat_i.data[32'(entry_lane_q[LANE_W-1:4])*128+:128];
+  assign lane_end = (LANE_W + 1)'(HOST_STRB_W);
+
+  always_comb begin
+    logic [LANE_W:0] to_end;
+    to_end = lane_end - (LANE_W + 1)'(entry_lane_q);
+    if (skip_beat) begin
+      consumed = (32'(entry_left_q) < 32'(to_end)) ? entry_left_q : CHUNK_LEN_W'(to_end);
+    end else begin
+      consumed = CHUNK_LEN_W'(entry_bytes);
+    end
+  end
+
+  // entry rules
+  always_comb begin
+    logic [PAGE_W-1:0] page;
+    logic [PAGE_W-1:0] entry_page_offset;
+    logic [PAGE_W-1:0] new_page_entries;
+    logic [SEG_NUM_W:0] region_entries;
+    seg_len_t block_length;
+    logic last_in_segment;
+    logic [3:0] kind;
+
+    updated = current;
+    store = 1'b0;
+    store_seg = '0;
+    page = page_bytes(current.mps);
+    entry_page_offset = PAGE_W'(prp_entry) & (page - PAGE_W'(1));
+    new_page_entries = (page - entry_page_offset) >> 3;
+    region_entries = '0;
+    block_length = '0;
+    last_in_segment = current.segment_left == 32'd16;
+    kind = descriptor.sgl_id[7:4];
+
+    if (beat_error) begin
+      if (updated.error == '0) begin
+        updated.error = SC_DATA_TRANSFER_ERROR;
+      end
+    end else if (skip_beat) begin
+      store = 1'b0;
+    end else if (!sgl) begin
+      if (current.entries_left > (SEG_NUM_W + 1)'(1) && current.page_entries_left == PAGE_W'(1)) begin
+        // chain to the next list page
+        if (prp_entry[2:0] != '0) begin
+          updated.error = SC_PRP_OFFSET_INVALID;
+        end else begin
+          region_entries = (PAGE_W'(current.entries_left) < new_page_entries) ?
+              current.entries_left : (SEG_NUM_W + 1)'(new_page_entries);
+          updated.read_addr = prp_entry;
+          updated.read_left = 32'(region_entries) << 3;
+          updated.page_entries_left = new_page_entries;
+        end
+      end else if (entry_page_offset != '0) begin
+        updated.error = SC_PRP_OFFSET_INVALID;
+      end else begin
+        store = 1'b1;
+        store_seg.addr = prp_entry;
+        store_seg.length = min_len(current.remaining, seg_len_t'(page));
+        updated.remaining = current.remaining - store_seg.length;
+        updated.entries_left = current.entries_left - (SEG_NUM_W + 1)'(1);
+        updated.page_entries_left = current.page_entries_left - PAGE_W'(1);
+        updated.stored = current.stored + (SEG_NUM_W + 1)'(1);
+        updated.finished = updated.entries_left == '0;
+      end
+    end else begin
+      updated.segment_left = current.segment_left - 32'd16;
+      updated.descriptors  = current.descriptors + 8'd1;
+      if (32'(current.descriptors) >= MaxDescriptors) begin
+        updated.error = SC_INVALID_SGL_COUNT;
+      end else if (kind == SGL_TYPE_DATA_BLOCK && descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
+        block_length = (descriptor.length < 32'(current.remaining)) ?
+            seg_len_t'(descriptor.length) : current.remaining;
+        if (block_length != '0) begin
+          if (current.stored == MaxEntries) begin
+            updated.error = SC_INVALID_SGL_COUNT;
+          end else begin
+            store = 1'b1;
+            store_seg.addr = descriptor.address;
+            store_seg.length = block_length;
+            updated.stored = current.stored + (SEG_NUM_W + 1)'(1);
+            updated.remaining = current.remaining - block_length;
+          end
+        end
+        updated.finished = updated.remaining == '0 && updated.error == '0;
+        if (last_in_segment && !updated.finished && updated.error == '0) begin
+          updated.error = current.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
+        end
+      end else if (kind == SGL_TYPE_SEGMENT || kind == SGL_TYPE_LAST_SEGMENT) begin
+        if (!last_in_segment || current.last_segment || descriptor.length == '0 ||
+            descriptor.length[3:0] != '0 || descriptor.address[3:0] != '0) begin
+          updated.error = SC_INVALID_SGL_SEGMENT;
+        end else begin
+          updated.read_addr = descriptor.address;
+          updated.read_left = descriptor.length;
+          updated.segment_left = descriptor.length;
+          updated.last_segment = kind == SGL_TYPE_LAST_SEGMENT;
+        end
+      end else begin
+        updated.error = SC_SGL_TYPE_INVALID;
+      end
+    end
+  end
+
+  assign seg_write_valid_o = entry_valid_q && rd_beat_valid_i && store;
+  assign seg_write_row_o = {current.slot, current.stored[SEG_IDX_W-1:0]};
+  assign seg_write_seg_o = store_seg;
+
+  assign advance = entry_valid_q && rd_beat_valid_i && (!store || seg_write_ready_i);
+  assign read_end = advance && consumed == entry_left_q;
+  assign beat_end = advance &&
+      (read_end || (LANE_W + 1)'(entry_lane_q) + (LANE_W + 1)'(consumed) == lane_end);
+  assign rd_beat_ready_o = beat_end;
+  assign reads_pop = !entry_valid_q && reads_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+      entry_walk_q  <= '0;
+      entry_lane_q  <= '0;
+      entry_left_q  <= '0;
+    end else if (reads_pop) begin
+      entry_valid_q <= 1'b1;
+      entry_walk_q  <= reads_head.walk;
+      entry_lane_q  <= reads_head.lane;
+      entry_left_q  <= reads_head.length;
+    end else if (advance) begin
+      entry_valid_q <= !read_end;
+      entry_lane_q  <= entry_lane_q + LANE_W'(consumed);
+      entry_left_q  <= entry_left_q - consumed;
+    end
+  end
+
+  // walk setup from the context
+  walk_t initial_walk;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    hal_sgl_desc_t first;
+    /* verilator lint_on UNUSEDSIGNAL */
+    seg_len_t rest;
+    logic [PAGE_W-1:0] page;
+    logic [PAGE_W-1:0] list_entries;
+    logic [SEG_LEN_W:0] rounded;
+    logic [SEG_LEN_W:0] entries;
+
+    first = {ctx_i.dptr2, ctx_i.dptr1};
+    page = page_bytes(ctx_i.mps);
+    rest = ctx_i.length - first_segment(ctx_i).length;
+    rounded = (SEG_LEN_W + 1)'(rest) + (SEG_LEN_W + 1)'(page) - (SEG_LEN_W + 1)'(1);
+    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_i.mps));
+    list_entries = (page - page_offset(ctx_i.dptr2[PAGE_W-1:0], ctx_i.mps)) >> 3;
+
+    initial_walk = walk_q[init_walk_q];
+    initial_walk.form = ctx_i.form;
+    initial_walk.mps = ctx_i.mps;
+    initial_walk.error = '0;
+    initial_walk.finished = 1'b0;
+    initial_walk.remaining = ctx_i.length;
+    initial_walk.stored = '0;
+    initial_walk.descriptors = '0;
+    initial_walk.read_addr = '0;
+    initial_walk.read_left = '0;
+    initial_walk.entries_left = '0;
+    initial_walk.page_entries_left = list_entries;
+    initial_walk.segment_left = '0;
+    initial_walk.last_segment = 1'b0;
+    initial_walk.state = WalkRead;
+
+    if (fn_quiesce_i[initial_walk.fn]) begin
+      initial_walk.error = SC_INTERNAL_ERROR;
+      initial_walk.state = WalkDone;
+    end else if (ctx_i.form == FORM_PRP_LIST) begin
+      initial_walk.read_addr = ctx_i.dptr2;
+      initial_walk.entries_left = (SEG_NUM_W + 1)'(entries);
+      initial_walk.read_left = (32'(entries) < 32'(list_entries)) ? 32'(entries) << 3 :
+          32'(list_entries) << 3;
+      if (ctx_i.dptr2[2:0] != '0) begin
+        initial_walk.error = SC_PRP_OFFSET_INVALID;
+        initial_walk.state = WalkDone;
+      end else if (entries > (SEG_LEN_W + 1)'(SEGS_PER_SLOT)) begin
+        initial_walk.error = SC_INVALID_FIELD;
+        initial_walk.state = WalkDone;
+      end else if (entries == '0) begin
+        initial_walk.state = WalkDone;
+      end
+    end else if (ctx_i.form == FORM_SGL_WALK) begin
+      initial_walk.read_addr = first.address;
+      initial_walk.read_left = first.length;
+      initial_walk.segment_left = first.length;
+      initial_walk.last_segment = first.sgl_id[7:4] == SGL_TYPE_LAST_SEGMENT;
+      if (first.sgl_id[7:4] != SGL_TYPE_SEGMENT && first.sgl_id[7:4] != SGL_TYPE_LAST_SEGMENT) begin
+        initial_walk.error = SC_SGL_TYPE_INVALID;
+        initial_walk.state = WalkDone;
+      end else if (first.length == '0 || first.length[3:0] != '0 || first.address[3:0] != '0) begin
+        initial_walk.error = SC_INVALID_SGL_SEGMENT;
+        initial_walk.state = WalkDone;
+      end else if (ctx_i.length == '0) begin
+        initial_walk.state = WalkDone;
+      end
+    end else begin
+      initial_walk.state = WalkDone;
+    end
+  end
+
+  // retire finished walks
+  walk_mask_t done_walks;
+  walk_idx_t retire_walk;
+  logic retire_any;
+  logic retire_error;
+  logic retire;
+  logic disp_ready;
+  logic cpl_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the identity and result fields of a finished walk are read
+  walk_t retiring;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [7:0] retire_code;
+  logic [1:0] disp_count;
+  logic [1:0] cpl_count;
+
+  always_comb begin
+    retire_walk = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      done_walks[w] = walk_q[w].state == WalkDone;
+      if (walk_q[w].state == WalkDone) begin
+        retire_walk = walk_idx_t'(w);
+      end
+    end
+  end
+
+  assign retiring = walk_q[retire_walk];
+  assign retire_any = done_walks != '0;
+  assign retire_code = (retiring.error == '0 && fn_quiesce_i[retiring.fn]) ? SC_INTERNAL_ERROR :
+      retiring.error;
+  assign retire_error = retire_code != '0;
+  assign retire = retire_any && (retire_error ? cpl_ready : disp_ready);
+  assign free_valid_o = retire && retiring.has_slot && (retire_error || !slot_form(retiring.form));
+  assign free_slot_o = retiring.slot;
+
+  hal_fifo #(
+      .data_t(hal_tag_msg_t),
+      .DEPTH (2)
+  ) u_disp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (retire && !retire_error),
+      .in_ready_o (disp_ready),
+      .in_data_i  ('{tag: retiring.tag, fn: retiring.fn}),
+      .out_valid_o(disp_valid_o),
+      .out_ready_i(disp_ready_i),
+      .out_data_o (disp_o),
+      .count_o    (disp_count)
+  );
+
+  hal_fifo #(
+      .data_t(hal_cpl_req_t),
+      .DEPTH (2)
+  ) u_cpl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (retire && retire_error),
+      .in_ready_o (cpl_ready),
+      .in_data_i  ('{tag: retiring.tag, status: status_generic(retire_code), dw0: '0}),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (cpl_count)
+  );
+
+  // walk table updates
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WALKS; w++) begin
+      walk_d[w] = walk_q[w];
+    end
+
+    if (start) begin
+      walk_d[free_walk].state = WalkInit;
+      walk_d[free_walk].tag = pending_tag[start_fn];
+      walk_d[free_walk].fn = start_fn;
+      walk_d[free_walk].has_slot = !fn_quiesce_i[start_fn];
+      walk_d[free_walk].slot = alloc_slot_i;
+    end
+
+    if (init_valid_q) begin
+      walk_d[init_walk_q] = initial_walk;
+    end
+
+    if (issue) begin
+      walk_d[read_walk].state = WalkWait;
+      walk_d[read_walk].read_addr = walk_q[read_walk].read_addr + haddr_t'(issue_length);
+      walk_d[read_walk].read_left = walk_q[read_walk].read_left - 32'(issue_length);
+    end
+
+    // a quiesced walk that waits for no data ends at once
+    for (int unsigned w = 0; w < NUM_WALKS; w++) begin
+      if (walk_q[w].state == WalkRead && fn_quiesce_i[walk_q[w].fn]) begin
+        walk_d[w].state = WalkDone;
+        walk_d[w].error = SC_INTERNAL_ERROR;
+      end
+    end
+
+    if (advance) begin
+      walk_d[entry_walk_q] = updated;
+      if (read_end) begin
+        if (fn_quiesce_i[current.fn] && updated.error == '0) begin
+          walk_d[entry_walk_q].error = SC_INTERNAL_ERROR;
+          walk_d[entry_walk_q].state = WalkDone;
+        end else if (updated.error != '0 || updated.finished) begin
+          walk_d[entry_walk_q].state = WalkDone;
+        end else if (updated.read_left != '0) begin
+          walk_d[entry_walk_q].state = WalkRead;
+        end else begin
+          walk_d[entry_walk_q].state = WalkDone;
+          walk_d[entry_walk_q].error = sgl ? SC_DATA_SGL_LENGTH_INVALID : SC_INTERNAL_ERROR;
+        end
+      end
+    end
+
+    if (retire) begin
+      walk_d[retire_walk].state = WalkIdle;
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walks
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walk_q[w] <= '0;
+      end else begin
+        walk_q[w] <= walk_d[w];
+      end
+    end
+  end
+
+  // checks
+  `HAL_ASSERT(req_stable_a, rd_req_valid_o && !rd_req_ready_i |=> $stable(rd_req_o))
+  `HAL_ASSERT(req_hold_a, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o)
+  `HAL_ASSERT_KNOWN(req_valid_known_a, rd_req_valid_o)
+  `HAL_ASSERT_KNOWN(disp_valid_known_a, disp_valid_o)
+  `HAL_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
+  `HAL_ASSERT(
+      req_boundary_a,
+      rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
+  `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(beat_last_a, rd_beat_ready_o |-> rd_beat_i.last == read_end)
+  `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current.stored < MaxEntries)
+  `HAL_ASSERT(start_slot_a, alloc_valid_o |-> alloc_allowed_i[alloc_fn_o])
+  `HAL_ASSERT(reads_bound_a, 32'(reads_count) <= NUM_WALKS)
+  `HAL_ASSERT(results_bound_a, disp_count <= 2'd2 && cpl_count <= 2'd2)
+  `HAL_COVER(all_walks_busy_c, idle_walks == '0)
+
+endmodule
