@@ -645,15 +645,26 @@ module hal_sq_fetch
   assign deliver_index = (deliver_sum > (QPTR_W + 1)'(deliver_info_q.size)) ?
       qptr_t'(deliver_sum - (QPTR_W + 1)'(deliver_info_q.size) - 1'b1) : qptr_t'(deliver_sum);
 
+  fn_t shadow_fn_q[NUM_QUEUES];
+
+  // a deleted or reset queue starts again from entry 0, so its shadow is dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_valid_q <= '0;
-    end else if (deliver_read) begin
-      shadow_valid_q[deliver_info_q.route.sq] <= 1'b1;
-      shadow_next_q[deliver_info_q.route.sq] <= (deliver_index == deliver_info_q.size) ?
-          '0 : deliver_index + 1'b1;
-    end else if (drop_any) begin
-      shadow_valid_q[info_q[drop_select].sq] <= 1'b0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (sq_stopped_i[q] || fn_quiesce_i[shadow_fn_q[q]]) begin
+          shadow_valid_q[q] <= 1'b0;
+        end
+      end
+      if (deliver_read) begin
+        shadow_valid_q[deliver_info_q.route.sq] <= 1'b1;
+        shadow_next_q[deliver_info_q.route.sq] <= (deliver_index == deliver_info_q.size) ?
+            '0 : deliver_index + 1'b1;
+        shadow_fn_q[deliver_info_q.route.sq] <= deliver_info_q.route.fn;
+      end else if (drop_any) begin
+        shadow_valid_q[info_q[drop_select].sq] <= 1'b0;
+      end
     end
   end
 
