@@ -16,15 +16,24 @@ every 4 cycles while ``pick_ready_i`` is high.
 ===== ==============================================================
 stage work
 ===== ==============================================================
-1     function and class selection from registered credits and ready
-      summaries, gated by ``pick_allow_i``
+1     function and class selection from registered credits, ready
+      summaries and registered copies of the admin ready bits,
+      ``fn_running_i`` and the arbitration mechanism, gated by
+      ``pick_allow_i``
 2     SQ selection inside the function (rotating priority over the
       function's pool slice and its admin SQ)
-3     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``)
+3     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
+      other than the available entries and headroom, credits after each
+      possible count, forwarding match
 4     count computation, credit and turn update, pick formed
 5     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
       driven in the transfer cycle
 ===== ==============================================================
+
+The copies read in stage 1 are one cycle old, so a function whose admin SQ
+went idle or that stopped running in the previous cycle can still be
+selected. Stage 2 reads the live ready bits and stage 4 the live running
+bits, so such a selection is abandoned.
 
 Credits, turns and bursts are updated when the pick is formed. A formed pick
 is never withdrawn, so the commit applies exactly that update. A selection
@@ -38,7 +47,8 @@ fetch pointer and the tail across the wrap, 8, and the slot headroom. The
 burst is 2\ :sup:`AB`, and AB values of 3 and above give 8. A pick that is cut
 short by credit or headroom leaves the SQ with its turn and the rest of its
 burst. The turn moves on when the burst is used or the pick takes every
-available entry.
+available entry. The count stage expects the tail and the fetch pointer to be
+at most the 0's based size, which the queue state keeps, and asserts it.
 
 Function and SQ order
 ---------------------
@@ -71,8 +81,9 @@ Per-function ready summaries per class are refreshed by a scanner that visits
 one function per cycle, and stage 2 writes back what it saw for its own
 function. A summary can therefore be up to 16 cycles old. A stale ready bit
 costs an abandoned selection. A newly ready SQ can wait up to 16 cycles for
-its first pick. ``fn_has_ready_o`` is built from the same summaries and the
-admin ready bits.
+its first pick. The scanner takes the grant of the function it visits from a
+register loaded in the cycle before. ``fn_has_ready_o`` is built from the
+same summaries and the live admin ready bits.
 
 Fetch
 -----

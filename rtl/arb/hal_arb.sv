@@ -33,6 +33,7 @@ module hal_arb
   localparam int unsigned ClassCreditW = 9;
   localparam int unsigned PendingW = PICK_CNT_W + 1;
   localparam int unsigned AvailW = QPTR_W + 1;
+  localparam int unsigned PickIndexW = $clog2(MAX_PICK);
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned ForwardCycles = 4;
 
@@ -101,6 +102,9 @@ module hal_arb
   end
 
   // pipeline registers
+  logic [$clog2(ForwardCycles+1)-1:0] forward_hold_q;
+  qidx_t forward_sq_q;
+  qptr_t forward_fptr_q;
   logic select_valid_q;
   logic onehot_valid_q;
   logic read_valid_q;
@@ -119,7 +123,7 @@ module hal_arb
   logic sel_class_reload_q;
   class_credit_t sel_class_credit_q;
   logic [POOL_IDX_W-1:0] sel_base_q;
-  logic [POOL_CNT_W-1:0] sel_count_q;
+  logic [POOL_CNT_W:0] sel_limit_q;
   slot_t sel_ptr_q;
   count_t sel_burst_left_q;
   count_t sel_burst_full_q;
@@ -155,6 +159,27 @@ module hal_arb
     end
   end
 
+  // registered selection inputs
+  // stage 1 starts from these flops so that the port delay stays out of the function pick, and a
+  // bit that changed in the last cycle costs an abandoned selection, as a stale summary does
+  logic [NUM_FN-1:0] admin_ready_q;
+  logic [NUM_FN-1:0] fn_running_q;
+  logic [NUM_FN-1:0] fn_wrr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admin_ready_q <= '0;
+      fn_running_q  <= '0;
+      fn_wrr_q      <= '0;
+    end else begin
+      admin_ready_q <= admin_ready;
+      fn_running_q  <= fn_running_i;
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        fn_wrr_q[f] <= cc_ams_i[f] == AMS_WRR_URGENT;
+      end
+    end
+  end
+
   // stage 1: function and class
   logic [NUM_FN-1:0] fn_eligible;
   logic [NUM_FN-1:0] fn_credited;
@@ -169,7 +194,8 @@ module hal_arb
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       fn_ready[f] = (|class_ready[f]) | admin_ready[f];
-      fn_eligible[f] = fn_running_i[f] && fn_ready[f] && headroom_cap_q[f] != '0;
+      fn_eligible[f] = fn_running_q[f] && ((|class_ready[f]) || admin_ready_q[f]) &&
+          headroom_cap_q[f] != '0;
       fn_credited[f] = fn_credit_q[f] != '0;
     end
   end
@@ -190,7 +216,6 @@ module hal_arb
   assign fn_keep   = fn_candidates[fn_turn_q] && !fn_reload;
   assign fn_select = fn_keep ? fn_turn_q : fn_next;
 
-  logic [NUM_FN-1:0] fn_wrr;
   logic [NUM_FN-1:0] fn_admin;
   logic [NUM_FN-1:0] fn_limited;
   logic [NUM_FN-1:0] fn_class_reload;
@@ -210,9 +235,8 @@ module hal_arb
       candidates = ((ready & credited) == '0) ? ready : (ready & credited);
       unused_low_candidate[f] = candidates[2];
       urgent = class_ready[f][PRIO_URGENT];
-      fn_wrr[f] = cc_ams_i[f] == AMS_WRR_URGENT;
-      fn_admin[f] = fn_wrr[f] && admin_ready[f];
-      fn_limited[f] = fn_wrr[f] && !admin_ready[f] && !urgent;
+      fn_admin[f] = fn_wrr_q[f] && admin_ready_q[f];
+      fn_limited[f] = fn_wrr_q[f] && !admin_ready_q[f] && !urgent;
       fn_class_reload[f] = fn_limited[f] && (ready & credited) == '0;
       if (!fn_limited[f]) begin
         fn_class[f] = PRIO_URGENT;
@@ -233,7 +257,7 @@ module hal_arb
 
   assign pipe_busy = select_valid_q || onehot_valid_q || read_valid_q;
   assign start = pick_allow_i && !pipe_busy && (!pick_valid_q || pick_fresh_q) && fn_any;
-  assign start_lane = fn_wrr[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
+  assign start_lane = fn_wrr_q[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
   class_credit_t start_class_credit;
 
   // three weighted classes, so the index is decoded rather than used as an address
@@ -258,7 +282,7 @@ module hal_arb
   always_ff @(posedge clk_i) begin
     if (start) begin
       sel_fn_q <= fn_select;
-      sel_wrr_q <= fn_wrr[fn_select];
+      sel_wrr_q <= fn_wrr_q[fn_select];
       sel_admin_q <= fn_admin[fn_select];
       sel_limited_q <= fn_limited[fn_select];
       sel_class_q <= fn_class[fn_select];
@@ -273,7 +297,8 @@ module hal_arb
           start_weighted
       ) : start_class_credit;
       sel_base_q <= grant_i[fn_select].sq_base;
-      sel_count_q <= grant_i[fn_select].sq_count;
+      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[fn_select].sq_base) +
+          (POOL_CNT_W + 1)'(grant_i[fn_select].sq_count);
       sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
       sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
       sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
@@ -291,11 +316,9 @@ module hal_arb
   logic [Classes-1:0] select_class_ready;
 
   always_comb begin
-    logic [POOL_CNT_W:0] limit;
-    limit = (POOL_CNT_W + 1)'(sel_base_q) + (POOL_CNT_W + 1)'(sel_count_q);
     for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
       pool_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(sel_base_q) &&
-                      (POOL_CNT_W + 1)'(i) < limit;
+                      (POOL_CNT_W + 1)'(i) < sel_limit_q;
     end
   end
 
@@ -348,7 +371,15 @@ module hal_arb
 
   // stage 3: queue state read
   slot_t read_slot;
-  logic  read_continues;
+  logic read_continues;
+  count_t read_burst;
+  count_t read_class_cap;
+  count_t read_limit_q;
+  logic forward_next_valid;
+  qidx_t forward_next_sq;
+  logic forward_hit_q;
+  credit_t [MAX_PICK-1:0] fn_credit_after_q;
+  class_credit_t [MAX_PICK-1:0] class_credit_after_q;
 
   always_comb begin
     read_slot = '0;
@@ -361,6 +392,12 @@ module hal_arb
   assign sq_rd_sq_o = (read_slot == AdminSlot) ?
       qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(sel_fn_q) : qidx_t'(read_slot);
   assign read_continues = !sel_admin_q && read_slot == sel_ptr_q && sel_burst_left_q != '0;
+  assign read_burst = read_continues ? sel_burst_left_q : sel_burst_full_q;
+  assign read_class_cap = sel_limited_q ? cap_of(sel_class_credit_q) : MaxPick;
+
+  // forward state as stage 4 will see it, no pick can be formed while stage 3 is busy
+  assign forward_next_valid = pick_valid_q || forward_hold_q > ($clog2(ForwardCycles + 1))'(1);
+  assign forward_next_sq = pick_fresh_q ? pick_q.sq : forward_sq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -374,46 +411,65 @@ module hal_arb
     if (onehot_valid_q) begin
       read_slot_q <= read_slot;
       read_sq_q <= sq_rd_sq_o;
-      read_burst_q <= read_continues ? sel_burst_left_q : sel_burst_full_q;
+      read_burst_q <= read_burst;
+      read_limit_q <= min_count(
+          min_count(read_burst, cap_of(class_credit_t'(sel_fn_credit_q))), read_class_cap
+      );
+      forward_hit_q <= forward_next_valid && forward_next_sq == sq_rd_sq_o;
+
+      // credits after each possible count, indexed by the count modulo 8 (8 is entry 0), are
+      // registered to keep synthesis from moving the subtraction behind the late count
+      for (int unsigned k = 0; k < MAX_PICK; k++) begin
+        fn_credit_after_q[k] <= sel_fn_credit_q - credit_t'((k == 0) ? MAX_PICK : k);
+        class_credit_after_q[k] <= sel_class_credit_q - class_credit_t'((k == 0) ? MAX_PICK : k);
+      end
     end
   end
 
   // stage 4: count and commit state
-  logic forward_valid;
-  logic [$clog2(ForwardCycles+1)-1:0] forward_hold_q;
-  qidx_t forward_sq_q;
-  qptr_t forward_fptr_q;
+  count_t limit;
   qptr_t fptr;
-  avail_t entries;
+  logic wraps;
   avail_t distance;
+  avail_t wrapped;
   avail_t avail;
   count_t avail_cap;
-  count_t class_cap;
   count_t count;
   logic pick_space;
   logic form;
   logic drained;
-  logic burst_done;
+  logic drained_straight;
+  logic drained_wrapped;
+  logic [PickIndexW-1:0] count_index;
+  credit_t fn_credit_next;
+  class_credit_t class_credit_next;
+  count_t burst_next;
 
-  assign forward_valid = pick_valid_q || forward_hold_q != '0;
-  assign fptr = (forward_valid && forward_sq_q == read_sq_q) ? forward_fptr_q : sq_rd_state_i.fptr;
-  assign entries = avail_t'(sq_rd_state_i.size) + avail_t'(1);
+  assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
+  assign fptr = forward_hit_q ? forward_fptr_q : sq_rd_state_i.fptr;
+
+  // both sides of the wrap in parallel, the sign of the distance selects
   assign distance = avail_t'(sq_rd_state_i.tail) - avail_t'(fptr);
-  assign avail = distance[AvailW-1] ? distance + entries : distance;
+  assign wrapped = avail_t'(sq_rd_state_i.tail) + avail_t'(sq_rd_state_i.size) + avail_t'(1) -
+      avail_t'(fptr);
+  assign wraps = distance[AvailW-1];
+  assign avail = wraps ? wrapped : distance;
   assign avail_cap = (avail >= avail_t'(MAX_PICK)) ? MaxPick : count_t'(avail);
-  assign class_cap = sel_limited_q ? cap_of(sel_class_credit_q) : MaxPick;
-  assign count = min_count(
-      min_count(
-          avail_cap, read_burst_q
-      ),
-      min_count(
-          min_count(cap_of(class_credit_t'(sel_fn_credit_q)), class_cap), headroom_cap_q[sel_fn_q])
-  );
   assign pick_space = !pick_valid_q || pick_ready_i;
-  assign form = read_valid_q && count != '0 && sq_rd_state_i.valid &&
+
+  // a pick that takes every available entry has count avail and any other pick has count limit,
+  // so the late avail only steers muxes of values known early
+  assign drained_straight = distance[AvailW-1:PICK_CNT_W] == '0 && count_t'(distance) <= limit;
+  assign drained_wrapped = wrapped[AvailW-1:PICK_CNT_W] == '0 && count_t'(wrapped) <= limit;
+  assign drained = drained_straight || (wraps && drained_wrapped);
+  assign count = drained ? count_t'(avail) : limit;
+  assign form = read_valid_q && limit != '0 && sq_rd_state_i.tail != fptr && sq_rd_state_i.valid &&
                 fn_running_i[sel_fn_q] && pick_space;
-  assign drained = avail_t'(count) == avail;
-  assign burst_done = count == read_burst_q;
+
+  assign count_index = drained ? avail[PickIndexW-1:0] : limit[PickIndexW-1:0];
+  assign fn_credit_next = fn_credit_after_q[count_index];
+  assign class_credit_next = class_credit_after_q[count_index];
+  assign burst_next = (drained || limit == read_burst_q) ? '0 : read_burst_q - limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,7 +481,7 @@ module hal_arb
     end else if (form) begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         if (fn_t'(f) == sel_fn_q) begin
-          fn_credit_q[f] <= sel_fn_credit_q - credit_t'(count);
+          fn_credit_q[f] <= fn_credit_next;
         end else if (sel_fn_reload_q) begin
           fn_credit_q[f] <= weight_of(fn_weight_i[f]);
         end
@@ -434,7 +490,7 @@ module hal_arb
       if (sel_limited_q) begin
         for (int unsigned k = 0; k < WeightedClasses; k++) begin
           if (hal_prio_e'(k + 1) == sel_class_q) begin
-            class_credit_q[sel_fn_q][k] <= sel_class_credit_q - class_credit_t'(count);
+            class_credit_q[sel_fn_q][k] <= class_credit_next;
           end else if (sel_class_reload_q) begin
             class_credit_q[sel_fn_q][k] <= class_weight_of(
                 arb_feat_i[sel_fn_q].hpw, arb_feat_i[sel_fn_q].mpw, arb_feat_i[sel_fn_q].lpw, k);
@@ -443,7 +499,7 @@ module hal_arb
       end
       if (!sel_admin_q) begin
         lane_ptr_q[sel_fn_q][sel_lane_q]   <= read_slot_q;
-        lane_burst_q[sel_fn_q][sel_lane_q] <= (drained || burst_done) ? '0 : read_burst_q - count;
+        lane_burst_q[sel_fn_q][sel_lane_q] <= burst_next;
       end
     end
   end
@@ -533,12 +589,15 @@ module hal_arb
               commit_valid_o |-> commit_o.count >= count_t'(1) && commit_o.count <= MaxPick)
   `HAL_ASSERT(commit_within_avail_a, commit_valid_o |-> commit_o.count <= pick_avail_q)
   `HAL_ASSERT(commit_within_headroom_a, commit_valid_o |-> commit_o.count <= pick_headroom_q)
-  `HAL_ASSERT(select_running_a, start |-> fn_running_i[fn_select])
+  `HAL_ASSERT(select_running_a, start |-> fn_running_q[fn_select])
   `HAL_ASSERT(read_function_a, read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.fn == sel_fn_q)
   `HAL_ASSERT(fn_credit_covers_a, form |-> credit_t'(count) <= sel_fn_credit_q)
   `HAL_ASSERT(class_credit_covers_a,
               form && sel_limited_q |-> class_credit_t'(count) <= sel_class_credit_q)
   `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
+  `HAL_ASSERT(read_tail_range_a,
+              read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
+  `HAL_ASSERT(read_fptr_range_a, read_valid_q && sq_rd_state_i.valid |-> fptr <= sq_rd_state_i.size)
   `HAL_ASSERT(onehot_grant_a, onehot_valid_q |-> $onehot(onehot_q))
 
 endmodule

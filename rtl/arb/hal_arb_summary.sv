@@ -15,24 +15,33 @@ module hal_arb_summary
   `include "hal_assert.svh"
 
 fn_t scan_fn_q;
+  fn_t scan_next_fn;
+  logic [POOL_CNT_W:0] scan_base_q;
+  logic [POOL_CNT_W:0] scan_limit_q;
   logic [NUM_POOL_QUEUES-1:0] scan_range;
   logic [3:0] scan_ready;
   logic [NUM_FN-1:0][3:0] class_ready_q;
 
   // one function per cycle, every function within NUM_FN cycles
+  assign scan_next_fn = scan_fn_q + fn_t'(1);
+
+  // the range of the next function is registered a cycle ahead to keep the grant ports short
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_fn_q <= '0;
+      scan_base_q <= '0;
+      scan_limit_q <= '0;
     end else begin
-      scan_fn_q <= scan_fn_q + fn_t'(1);
+      scan_fn_q <= scan_next_fn;
+      scan_base_q <= (POOL_CNT_W + 1)'(grant_i[scan_next_fn].sq_base);
+      scan_limit_q <= (POOL_CNT_W + 1)'(grant_i[scan_next_fn].sq_base) +
+          (POOL_CNT_W + 1)'(grant_i[scan_next_fn].sq_count);
     end
   end
 
   always_comb begin
-    logic [9:0] limit;
-    limit = 10'(grant_i[scan_fn_q].sq_base) + 10'(grant_i[scan_fn_q].sq_count);
     for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
-      scan_range[i] = 10'(i) >= 10'(grant_i[scan_fn_q].sq_base) && 10'(i) < limit;
+      scan_range[i] = (POOL_CNT_W + 1)'(i) >= scan_base_q && (POOL_CNT_W + 1)'(i) < scan_limit_q;
     end
   end
 
