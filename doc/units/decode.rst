@@ -106,10 +106,11 @@ It is computed in two registered stages and shows a commit, an unreserve or
 a quota change 2 cycles later, and a free 3 cycles later, because the free
 first reads the tag's record. A late free only makes the headroom smaller.
 The headroom is zero until the free list is loaded. The first stage forms
-claim = max(held, min), the deficit and max - held from the next held counts,
-and the second stage adds the 16 claims, so the comparison with the room is
-prepared in the first stage. ``sq_busy_o[q]`` is set while SQ q has reserved
-or allocated slots.
+min - held and max - held from the current held counts and the changes of the
+cycle, summed side by side, and registers min and max - min. The second stage
+takes the sign of min - held to form each claim = max(held, min) and deficit,
+adds the 16 claims and compares the spare count with the room.
+``sq_busy_o[q]`` is set while SQ q has reserved or allocated slots.
 
 Context copies
 --------------

@@ -37,22 +37,16 @@ module hal_tag_quota
   count_t [NUM_FN-1:0] held_q;
   count_t [NUM_FN-1:0] held_d;
   count_t [NUM_FN-1:0] held_add;
-  count_t [NUM_FN-1:0] held_sub;
+  count_t [NUM_FN-1:0] held_unreserve;
+  logic   [NUM_FN-1:0] held_release;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
-      held_add[f] = '0;
-      held_sub[f] = '0;
-      if (reserve_valid_i && reserve_i.fn == fn_t'(f)) begin
-        held_add[f] = count_t'(reserve_i.count);
-      end
-      if (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) begin
-        held_sub[f] = count_t'(unreserve_i.count);
-      end
-      if (release_valid_i && release_fn_i == fn_t'(f)) begin
-        held_sub[f] = held_sub[f] + count_t'(1);
-      end
-      held_d[f] = held_q[f] + held_add[f] - held_sub[f];
+      held_add[f] = (reserve_valid_i && reserve_i.fn == fn_t'(f)) ? count_t'(reserve_i.count) : '0;
+      held_unreserve[f] = (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+          count_t'(unreserve_i.count) : '0;
+      held_release[f] = release_valid_i && release_fn_i == fn_t'(f);
+      held_d[f] = held_q[f] + held_add[f] - held_unreserve[f] - count_t'(held_release[f]);
     end
   end
 
@@ -67,43 +61,53 @@ module hal_tag_quota
   assign fn_tags_held_o = held_q;
 
   // headroom, first stage from the next held counts:
-  // claim = max(held, min), deficit = max(0, min - held), room = max - held
-  count_t  [NUM_FN-1:0] claim_q;
-  count_t  [NUM_FN-1:0] deficit_q;
+  // below = min - held, room = max - held, spread = max - min
+  margin_t [NUM_FN-1:0] below_q;
   margin_t [NUM_FN-1:0] room_q;
-  margin_t [NUM_FN-1:0] margin_q;
+  margin_t [NUM_FN-1:0] spread_q;
+  count_t  [NUM_FN-1:0] min_q;
 
+  // Both differences are summed from held_q and the separate changes rather
+  // than from held_d, and the sign of below is only used in the second stage,
+  // so that this stage ends at the adders.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      claim_q <= '0;
-      deficit_q <= '0;
+      below_q <= '0;
       room_q <= '0;
-      margin_q <= '0;
+      spread_q <= '0;
+      min_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        count_t  deficit;
-        margin_t room;
-        deficit = (quota_i[f].tag_min > held_d[f]) ? quota_i[f].tag_min - held_d[f] : '0;
-        room = margin_t'(quota_i[f].tag_max) - margin_t'(held_d[f]);
-        claim_q[f] <= held_d[f] + deficit;
-        deficit_q[f] <= deficit;
-        room_q[f] <= room;
-        margin_q[f] <= room - margin_t'(deficit);
+        below_q[f] <= margin_t'(quota_i[f].tag_min) - margin_t'(held_q[f]) -
+            margin_t'(held_add[f]) + margin_t'(held_unreserve[f]) + margin_t'(held_release[f]);
+        room_q[f] <= margin_t'(quota_i[f].tag_max) - margin_t'(held_q[f]) -
+            margin_t'(held_add[f]) + margin_t'(held_unreserve[f]) + margin_t'(held_release[f]);
+        spread_q[f] <= margin_t'(quota_i[f].tag_max) - margin_t'(quota_i[f].tag_min);
+        min_q[f] <= quota_i[f].tag_min;
       end
     end
   end
 
-  // second stage: spare = slots left after every claim, and
-  // headroom = max(0, min(room, spare + own deficit)); the comparison
-  // spare < room - deficit was prepared in the first stage to keep this short
-  logic [ClaimSumWidth-1:0] claim_total;
-  spare_t spare;
-  count_t [NUM_FN-1:0] headroom_q;
+  // second stage, where held_q has caught up with the first:
+  // claim = max(held, min), deficit = max(0, below), and
+  // headroom = max(0, min(room, spare + own deficit)) with spare the slots
+  // left after every claim
+  logic    [       NUM_FN-1:0] under_min;
+  count_t  [       NUM_FN-1:0] claim;
+  count_t  [       NUM_FN-1:0] deficit;
+  margin_t [       NUM_FN-1:0] margin;
+  logic    [ClaimSumWidth-1:0] claim_total;
+  spare_t                      spare;
+  count_t  [       NUM_FN-1:0] headroom_q;
 
   always_comb begin
     claim_total = '0;
     for (int unsigned f = 0; f < NUM_FN; f++) begin
-      claim_total = claim_total + ClaimSumWidth'(claim_q[f]);
+      under_min[f] = !below_q[f][MarginWidth-1];
+      claim[f] = under_min[f] ? min_q[f] : held_q[f];
+      deficit[f] = under_min[f] ? count_t'(below_q[f]) : '0;
+      margin[f] = under_min[f] ? spread_q[f] : room_q[f];
+      claim_total = claim_total + ClaimSumWidth'(claim[f]);
     end
   end
 
@@ -115,8 +119,7 @@ module hal_tag_quota
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         spare_t limit;
-        limit = (spare < spare_t'(margin_q[f])) ? spare + spare_t'(deficit_q[f]) :
-            spare_t'(room_q[f]);
+        limit = (spare < spare_t'(margin[f])) ? spare + spare_t'(deficit[f]) : spare_t'(room_q[f]);
         headroom_q[f] <= (!tags_ready_i || limit < 0) ? '0 : count_t'(limit);
       end
     end
@@ -158,6 +161,7 @@ module hal_tag_quota
   logic [NUM_FN-1:0] held_overflow;
   logic [NUM_FN-1:0] reserved_underflow;
   logic [NUM_QUEUES-1:0] sq_underflow;
+  count_t [NUM_FN-1:0] held_sub;
   logic [TAG_CNT_W+FN_W-1:0] held_total;
 
   always_comb begin
@@ -166,6 +170,7 @@ module hal_tag_quota
       count_t allocated;
       count_t unreserved;
       held_total = held_total + (TAG_CNT_W + FN_W)'(held_q[f]);
+      held_sub[f] = held_unreserve[f] + count_t'(held_release[f]);
       held_underflow[f] = held_q[f] + held_add[f] < held_sub[f];
       held_overflow[f] = 32'(held_q[f]) + 32'(held_add[f]) > NUM_TAGS;
       allocated = (allocate_valid_i && allocate_fn_i == fn_t'(f)) ? count_t'(1) : '0;
@@ -205,6 +210,10 @@ module hal_tag_quota
   `HAL_ASSERT(reserved_no_underflow_a, reserved_underflow == '0)
   `HAL_ASSERT(sq_no_underflow_a, sq_underflow == '0)
   `HAL_ASSERT(held_total_a, 32'(held_total) <= NUM_TAGS)
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_stage_checks
+    `HAL_ASSERT(below_matches_held_a, below_q[f] == margin_t'(min_q[f]) - margin_t'(held_q[f]))
+    `HAL_ASSERT(room_matches_below_a, room_q[f] - below_q[f] == spread_q[f])
+  end
   `HAL_ASSERT_KNOWN(headroom_known_a, slot_headroom_o)
   `HAL_COVER(headroom_zero_c, tags_ready_i && slot_headroom_o[0] == '0 && held_q[0] == '0)
 `endif

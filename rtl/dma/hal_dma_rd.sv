@@ -118,6 +118,7 @@ module hal_dma_rd
   // request arbitration
   logic [DMA_RD_CLIENTS-1:0] req_request;
   logic [DMA_RD_CLIENTS-1:0] req_grant;
+  logic [DMA_RD_CLIENTS-1:0] client_retire;
   client_t req_client;
   logic req_any;
   logic req_accept;
@@ -142,13 +143,18 @@ module hal_dma_rd
       .grant_valid_o(req_any)
   );
 
+  // the function lookup runs beside the arbiter to keep accept short
+  for (genvar c = 0; c < DMA_RD_CLIENTS; c++) begin : g_retire
+    assign client_retire[c] = !pcie_bme_i[rd_req_i[c].fn] || fn_quiesce_i[rd_req_i[c].fn];
+  end
+
   assign req = rd_req_i[req_client];
-  assign req_retire = !pcie_bme_i[req.fn] || fn_quiesce_i[req.fn];
+  assign req_retire = |(req_grant & client_retire);
   assign req_end_beat = beat_t'((req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1))) >> 6);
   assign req_last_beat = req_end_beat - req.addr[8:6];
 
-  assign req_accept = req_any && slot_available && order_push_ready[req_client] &&
-      (req_retire || ar_push_ready);
+  // An order FIFO holds every slot, so it has room whenever a slot is free.
+  assign req_accept = req_any && slot_available && (req_retire || ar_push_ready);
   assign rd_req_ready_o = req_accept ? req_grant : '0;
   assign free_pop = req_accept && !fresh_left;
 
@@ -269,10 +275,26 @@ module hal_dma_rd
   end
 
   // drain
+  typedef struct packed {
+    slot_t slot;
+    beat_t last_beat;
+    logic  done;
+    logic  retired;
+  } head_t;
+
+  typedef logic [1:0] head_count_t;
+
   logic [DMA_RD_CLIENTS-1:0] order_valid;
   logic [DMA_RD_CLIENTS-1:0] order_pop;
   slot_t [DMA_RD_CLIENTS-1:0] order_slot;
   slot_count_t [DMA_RD_CLIENTS-1:0] order_count;
+  head_t [DMA_RD_CLIENTS-1:0][1:0] head_q;
+  head_t [DMA_RD_CLIENTS-1:0][1:0] head_d;
+  head_count_t [DMA_RD_CLIENTS-1:0] head_count_q;
+  head_count_t [DMA_RD_CLIENTS-1:0] head_count_d;
+  head_t [DMA_RD_CLIENTS-1:0] head_load;
+  logic [DMA_RD_CLIENTS-1:0] head_pop;
+  logic [DMA_RD_CLIENTS-1:0] head_at_last;
   beat_t [DMA_RD_CLIENTS-1:0] cursor_q;
   out_count_t [DMA_RD_CLIENTS-1:0] out_count;
   logic [DMA_RD_CLIENTS-1:0] out_space;
@@ -280,9 +302,11 @@ module hal_dma_rd
   logic [DMA_RD_CLIENTS-1:0] drain_grant;
   client_t drain_client;
   logic drain_fire;
+  logic drain_retired;
   slot_t drain_slot;
   beat_t drain_beat;
   logic drain_last;
+  logic land_done;
   hal_dma_resp_e drain_resp;
 
   logic drain_valid_q;
@@ -293,6 +317,10 @@ module hal_dma_rd
   fn_t drain_fn_q;
   logic [HOST_DATA_W-1:0] landing_data;
 
+  assign land_done = land_valid_q && land_last_q;
+
+  // The two oldest slots of each client sit in registers with their own
+  // completion flag, so the drain pick reads no FIFO or slot array.
   for (genvar c = 0; c < DMA_RD_CLIENTS; c++) begin : g_order
     hal_fifo #(
         .data_t(slot_t),
@@ -301,7 +329,7 @@ module hal_dma_rd
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (req_accept && req_client == client_t'(c)),
+        .in_valid_i (req_accept && req_grant[c]),
         .in_ready_o (order_push_ready[c]),
         .in_data_i  (alloc_slot),
         .out_valid_o(order_valid[c]),
@@ -310,11 +338,53 @@ module hal_dma_rd
         .count_o    (order_count[c])
     );
 
+    assign head_load[c] = '{
+            slot: order_slot[c],
+            last_beat: slot_last_q[order_slot[c]],
+            done: slot_done_q[order_slot[c]] || (land_done && land_slot_q == order_slot[c]),
+            retired: slot_retired_q[order_slot[c]]
+        };
+
+    assign head_pop[c] = drain_fire && drain_grant[c] && head_at_last[c];
+    assign order_pop[c] = order_valid[c] && (head_count_q[c] != 2'd2 || head_pop[c]);
+
+    always_comb begin
+      head_d[c] = head_q[c];
+      head_count_d[c] = head_count_q[c];
+
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (land_done && head_q[c][i].slot == land_slot_q) begin
+          head_d[c][i].done = 1'b1;
+        end
+      end
+
+      if (head_pop[c]) begin
+        head_d[c][0] = head_d[c][1];
+        head_count_d[c] = head_count_d[c] - head_count_t'(1);
+      end
+
+      if (order_pop[c]) begin
+        head_d[c][head_count_d[c][0]] = head_load[c];
+        head_count_d[c] = head_count_d[c] + head_count_t'(1);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q[c] <= '0;
+        head_count_q[c] <= '0;
+      end else begin
+        head_q[c] <= head_d[c];
+        head_count_q[c] <= head_count_d[c];
+      end
+    end
+
+    assign head_at_last[c] = cursor_q[c] == head_q[c][0].last_beat;
+
     // one read may still be on its way into the buffer
     assign out_space[c] = 32'(out_count[c]) + 32'(drain_valid_q && drain_client_q == client_t'(c))
         < OutDepth;
-    assign drain_request[c] = order_valid[c] && slot_done_q[order_slot[c]] && out_space[c];
-    assign order_pop[c] = drain_fire && drain_grant[c] && drain_last;
+    assign drain_request[c] = head_count_q[c] != '0 && head_q[c][0].done && out_space[c];
   end
 
   hal_rr_arb #(
@@ -329,13 +399,14 @@ module hal_dma_rd
       .grant_valid_o(drain_fire)
   );
 
-  assign drain_slot = order_slot[drain_client];
+  assign drain_slot = head_q[drain_client][0].slot;
+  assign drain_retired = head_q[drain_client][0].retired;
   assign drain_beat = cursor_q[drain_client];
-  assign drain_last = drain_beat == slot_last_q[drain_slot];
+  assign drain_last = |(drain_grant & head_at_last);
 
   always_comb begin
     drain_resp = DMA_OK;
-    if (slot_retired_q[drain_slot]) begin
+    if (drain_retired) begin
       drain_resp = DMA_RETIRED;
     end else if (slot_error_q[drain_slot]) begin
       drain_resp = DMA_ERROR;
@@ -365,7 +436,7 @@ module hal_dma_rd
     if (drain_fire) begin
       drain_client_q <= drain_client;
       drain_last_q <= drain_last;
-      drain_zero_q <= slot_retired_q[drain_slot];
+      drain_zero_q <= drain_retired;
       drain_resp_q <= drain_resp;
       drain_fn_q <= slot_fn_q[drain_slot];
     end
@@ -376,7 +447,7 @@ module hal_dma_rd
       .DEPTH(READ_SLOTS * BEATS_PER_CHUNK)
   ) u_landing (
       .clk_i          (clk_i),
-      .read_enable_i  (drain_fire && !slot_retired_q[drain_slot]),
+      .read_enable_i  (drain_fire && !drain_retired),
       .read_address_i ({drain_slot, drain_beat}),
       .read_data_o    (landing_data),
       .write_enable_i (land_valid_q),
@@ -476,8 +547,12 @@ module hal_dma_rd
         rd_beat_valid_o[c] && !rd_beat_ready_i[c] |=> rd_beat_valid_o[c] && $stable(rd_beat_o[c]))
     `HAL_ASSERT(out_no_overflow_a,
                 drain_valid_q && drain_client_q == client_t'(c) |-> out_push_ready[c])
-    `HAL_ASSERT(order_no_overflow_a,
-                req_accept && req_client == client_t'(c) |-> order_push_ready[c])
+    `HAL_ASSERT(order_no_overflow_a, req_accept && req_grant[c] |-> order_push_ready[c])
+    `HAL_ASSERT(head_range_a, head_count_q[c] <= 2'd2)
+    `HAL_ASSERT(head_done_a,
+                head_count_q[c] != '0 && head_q[c][0].done |-> slot_done_q[head_q[c][0].slot])
+    `HAL_ASSERT(head_open_a,
+                head_count_q[c] != '0 && !head_q[c][0].done |-> !slot_done_q[head_q[c][0].slot])
     `HAL_ASSERT(order_range_a, 32'(order_count[c]) <= READ_SLOTS)
     `HAL_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_o[c])
     `HAL_ASSERT_KNOWN(req_ready_known_a, rd_req_ready_o[c])
@@ -500,7 +575,7 @@ module hal_dma_rd
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
   `HAL_ASSERT(
       slots_conserved_a,
-      32'(free_count) + 32'(order_count[0]) + 32'(order_count[1]) + 32'(order_count[2]) + 32'(order_count[3]) + READ_SLOTS - 32'(fresh_q) == READ_SLOTS)
+      32'(free_count) + 32'(order_count[0]) + 32'(order_count[1]) + 32'(order_count[2]) + 32'(order_count[3]) + 32'(head_count_q[0]) + 32'(head_count_q[1]) + 32'(head_count_q[2]) + 32'(head_count_q[3]) == 32'(fresh_q))
   `HAL_ASSERT(ar_range_a, ar_count <= 2'd2)
   `HAL_ASSERT(alloc_unique_a, req_accept |-> !on_bus_q[alloc_slot])
   `HAL_ASSERT_KNOWN(arvalid_known_a, m_host_arvalid_o)
