@@ -148,10 +148,17 @@ and the owed messages and aggregation of every vector whose last event came
 from that function are dropped. A message of the function that is checked
 or waiting for the DMA is dropped too, except one whose request the DMA has
 already seen, which stays until it is taken. The DMA retires that request,
-and the retire response drops it. ``fn_clear`` drops the owed messages and
-coalescing state of the function's vectors by its grant and, with
-``fn_flr``, sets their mask bits. Functions cleared in the same cycle are
-handled one per cycle by their vector grant.
+and the retire response drops it. The arbiter sees a quiesce one cycle after
+it is raised, and a message it picks in that cycle is dropped at the check.
+
+``fn_clear`` drops the owed messages and coalescing state of the function's
+vectors by its grant and, with ``fn_flr``, sets their mask bits. The grant is
+read in the cycle of the pulse, the vector range is registered and then
+decoded into a registered vector set, so the state is dropped at the end of
+the second cycle after the pulse. This is one cycle before ``hal_ctrl``
+reports the reset, while ``fn_quiesce`` is still high. Functions cleared in
+the same cycle are handled one per cycle by their vector grant, each one cycle
+after the previous one.
 
 Limits
 ------
@@ -161,3 +168,9 @@ ends, because a retire answered after it makes the message owed again. The
 DMA counts these requests among the function's outstanding writes, which the
 quiesce waits for. A request already shown to the DMA when the quiesce
 starts is sent if the DMA takes it after the quiesce has ended.
+
+Only the first two of the functions cleared in the same cycle are dropped by
+the time ``hal_ctrl`` reports their reset. A third or later one is dropped up to
+n + 1 cycles after the pulse for n such functions. The function is idle by
+then, so only its mask bits after an FLR and the messages owed by vectors of
+its grant whose last event came from another function are late.

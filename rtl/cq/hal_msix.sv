@@ -116,11 +116,11 @@ module hal_msix
   vec_t seen_vector;
   fn_t seen_fn;
   logic [NUM_VECTORS-1:0] fire;
-  logic [NUM_VECTORS-1:0] clear_vectors;
+  logic [NUM_VECTORS-1:0] clear_vectors_q;
   logic [NUM_VECTORS-1:0] drop_vectors;
 
   assign coalesce_valid = irq_valid_i && !fn_quiesce_i[irq_i.fn];
-  assign drop_vectors   = clear_vectors | quiesced;
+  assign drop_vectors   = clear_vectors_q | quiesced;
 
   hal_msix_coalesce u_coalesce (
       .clk_i        (clk_i),
@@ -138,20 +138,25 @@ module hal_msix
       .fire_o       (fire)
   );
 
-  // function resets, one function per cycle by its vector grant
+  // function resets, one function per cycle by its vector grant. the picked
+  // range and then its vectors are registered, so the state drops two cycles
+  // after fn_clear, before the reset is reported.
   logic [NUM_FN-1:0] clear_pending_q;
   logic [NUM_FN-1:0] flr_pending_q;
   logic [NUM_FN-1:0] clear_request;
+  logic [NUM_FN-1:0] flr_request;
   logic [NUM_FN-1:0] clear_select;
   fn_t clear_fn;
-  logic clear_any;
-  logic clear_flr;
-  vec_t clear_low;
-  logic [VEC_W:0] clear_high;
+  logic clear_valid_q;
+  logic clear_flr_q;
+  vec_t clear_low_q;
+  logic [VEC_W:0] clear_high_q;
+  logic [NUM_VECTORS-1:0] clear_range;
+  logic flr_vectors_q;
 
   assign clear_request = clear_pending_q | fn_clear_i;
-  assign clear_select = clear_request & ~(clear_request - NUM_FN'(1));
-  assign clear_any = |clear_request;
+  assign flr_request   = flr_pending_q | (fn_clear_i & fn_flr_i);
+  assign clear_select  = clear_request & ~(clear_request - NUM_FN'(1));
 
   always_comb begin
     clear_fn = '0;
@@ -160,23 +165,37 @@ module hal_msix
     end
   end
 
-  assign clear_flr = fn_clear_i[clear_fn] ? fn_flr_i[clear_fn] : flr_pending_q[clear_fn];
-  assign clear_low = grant_i[clear_fn].vec_base;
-  assign clear_high = (VEC_W + 1)'(grant_i[clear_fn].vec_base) +
-      (VEC_W + 1)'(grant_i[clear_fn].vec_count);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_pending_q <= '0;
       flr_pending_q   <= '0;
+      clear_valid_q   <= 1'b0;
+      clear_flr_q     <= 1'b0;
+      clear_low_q     <= '0;
+      clear_high_q    <= '0;
     end else begin
       clear_pending_q <= clear_request & ~clear_select;
-      flr_pending_q   <= (flr_pending_q & ~clear_select) | (fn_clear_i & fn_flr_i & ~clear_select);
+      flr_pending_q <= flr_request & ~clear_select;
+      clear_valid_q <= |clear_request;
+      clear_flr_q <= |(flr_request & clear_select);
+      clear_low_q <= grant_i[clear_fn].vec_base;
+      clear_high_q    <= (VEC_W + 1)'(grant_i[clear_fn].vec_base) +
+          (VEC_W + 1)'(grant_i[clear_fn].vec_count);
     end
   end
 
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_clear
-    assign clear_vectors[v] = clear_any && vec_t'(v) >= clear_low && (VEC_W + 1)'(v) < clear_high;
+    assign clear_range[v] = vec_t'(v) >= clear_low_q && (VEC_W + 1)'(v) < clear_high_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_vectors_q <= '0;
+      flr_vectors_q   <= 1'b0;
+    end else begin
+      clear_vectors_q <= clear_valid_q ? clear_range : '0;
+      flr_vectors_q   <= clear_flr_q;
+    end
   end
 
   // bar request decode
@@ -292,6 +311,7 @@ module hal_msix
   vec_t pick_vector;
   logic check_return;
   vec_t check_vector_q;
+  logic retire_valid;
   logic retire_owed;
   vec_t response_vector;
 
@@ -306,7 +326,7 @@ module hal_msix
     logic owe;
 
     assign owe = fire[v] || (check_return && check_vector_q == vec_t'(v)) ||
-        (retire_owed && response_vector == vec_t'(v));
+        (retire_valid && response_vector == vec_t'(v) && !quiesced[v]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -315,7 +335,7 @@ module hal_msix
         open_q[v] <= 1'b0;
         vector_fn_q[v] <= '0;
       end else begin
-        if (clear_vectors[v] && clear_flr) begin
+        if (clear_vectors_q[v] && flr_vectors_q) begin
           mask_q[v] <= 1'b1;
         end else if (mask_write && bar_vector_q == vec_t'(v)) begin
           mask_q[v] <= bar_wdata_q[0];
@@ -333,6 +353,20 @@ module hal_msix
         end
       end
     end
+  end
+
+  // reads by vector index see the flops padded to 512 entries, so that an
+  // index past the table reads 0 rather than an undefined value
+  localparam int unsigned VectorSpan = 2 ** VEC_W;
+
+  logic [VectorSpan-1:0] mask_span;
+  fn_t  [VectorSpan-1:0] vector_fn_span;
+
+  assign mask_span = VectorSpan'(mask_q);
+
+  always_comb begin
+    vector_fn_span = '0;
+    vector_fn_span[NUM_VECTORS-1:0] = vector_fn_q;
   end
 
   // pending bits of the function's window, 32 vectors from base + 32k
@@ -391,7 +425,7 @@ module hal_msix
   always_comb begin
     unique case (bar_target_q)
       TargetEntry: read_value = entry_dword;
-      TargetControl: read_value = {31'b0, mask_q[bar_vector_q]};
+      TargetControl: read_value = {31'b0, mask_span[bar_vector_q]};
       TargetPba: read_value = pba_value;
       default: read_value = '0;
     endcase
@@ -426,7 +460,19 @@ module hal_msix
   logic [$clog2(EventDepth+1)-1:0] event_count;
   logic message_room;
 
-  assign candidate = owed_q & open_q & ~mask_q & ~drop_vectors;
+  // the pick sees a quiesce one cycle late for timing, and a message it takes
+  // in that cycle is dropped at the check
+  logic [NUM_VECTORS-1:0] quiesced_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiesced_q <= '0;
+    end else begin
+      quiesced_q <= quiesced;
+    end
+  end
+
+  assign candidate = owed_q & open_q & ~mask_q & ~clear_vectors_q & ~quiesced_q;
 
   hal_rr_arb #(
       .N(NUM_VECTORS)
@@ -478,8 +524,8 @@ module hal_msix
     end
   end
 
-  assign check_fn = vector_fn_q[check_vector_q];
-  assign check_blocked = mask_q[check_vector_q] || !fn_open[check_fn];
+  assign check_fn = vector_fn_span[check_vector_q];
+  assign check_blocked = mask_span[check_vector_q] || !fn_open[check_fn];
   assign check_drop = check_valid_q && fn_quiesce_i[check_fn];
   assign check_return = check_valid_q && check_blocked && !check_drop;
   assign out_push = check_valid_q && !check_blocked && !check_drop;
@@ -570,8 +616,9 @@ module hal_msix
   error_t error_out;
 
   assign response_vector = vec_t'(wr_rsp_i.cookie[VEC_W-1:0]);
-  assign response_fn = vector_fn_q[response_vector];
-  assign retire_owed = wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !fn_quiesce_i[response_fn];
+  assign response_fn = vector_fn_span[response_vector];
+  assign retire_valid = wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED;
+  assign retire_owed = retire_valid && !fn_quiesce_i[response_fn];
   assign error_push = wr_rsp_valid_i && wr_rsp_i.resp == DMA_ERROR;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -628,6 +675,7 @@ module hal_msix
   `HAL_ASSERT(no_masked_message_a, req_fire |-> !mask_q[request_vector])
   `HAL_ASSERT(no_quiesced_request_a, wr_req_valid_o && !request_shown_q |-> !request_quiesced)
   `HAL_ASSERT(no_quiesced_owed_a, (owed_q & quiesced & $past(quiesced)) == '0)
+  `HAL_ASSERT(clear_in_table_a, clear_valid_q |-> clear_high_q <= (VEC_W + 1)'(NUM_VECTORS))
   `HAL_ASSERT(no_table_write_in_flight_a, table_write && !init_q |-> !message_busy)
   `HAL_ASSERT(
       vector_range_a,
@@ -635,7 +683,8 @@ module hal_msix
   `HAL_COVER(pending_sent_c, pick_load && !fire[pick_vector])
   `HAL_COVER(blocked_at_check_c, check_return)
   `HAL_COVER(retire_owed_c, retire_owed)
-  `HAL_COVER(flr_clear_c, clear_any && clear_flr)
+  `HAL_COVER(flr_clear_c, clear_vectors_q != '0 && flr_vectors_q)
+  `HAL_COVER(clear_queued_c, $countones(clear_request) > 1)
   `HAL_COVER(quiesce_drop_request_c, request_drop)
   `HAL_COVER(quiesce_drop_check_c, check_drop)
   `HAL_COVER(quiesce_retire_c, wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !retire_owed)

@@ -101,15 +101,31 @@ module hal_msix_coalesce
   logic event_start;
   logic event_count;
 
+  // reads by vector index see the state padded to 512 entries, so that an
+  // index past the table reads 0 rather than an undefined value
+  localparam int unsigned VectorSpan = 2 ** VEC_W;
+
+  count_t [VectorSpan-1:0] count_span;
+  logic   [VectorSpan-1:0] active_span;
+  logic   [VectorSpan-1:0] cd_span;
+
+  always_comb begin
+    count_span = '0;
+    count_span[NUM_VECTORS-1:0] = count_q;
+  end
+
+  assign active_span = VectorSpan'(active_q);
+  assign cd_span = VectorSpan'(vector_cd_i);
+
   assign setting = coalesce_i[event_q.fn];
-  assign count = count_q[event_q.vector];
+  assign count = count_span[event_q.vector];
 
   // either field zero turns coalescing off, and the admin cq never coalesces
-  assign immediate = event_q.admin || vector_cd_i[event_q.vector] || setting.threshold == '0 ||
+  assign immediate = event_q.admin || cd_span[event_q.vector] || setting.threshold == '0 ||
       setting.time_100us == '0;
   assign event_fire = event_valid_q && (immediate || count >= setting.threshold);
   assign event_count = event_valid_q && !event_fire;
-  assign event_start = event_count && !active_q[event_q.vector];
+  assign event_start = event_count && !active_span[event_q.vector];
 
   assign seen_valid_o = event_valid_q;
   assign seen_vector_o = event_q.vector;
@@ -150,7 +166,7 @@ module hal_msix_coalesce
     end else if (running_q) begin
       sweep_q <= (sweep_q == sweep_t'(NUM_VECTORS - 1)) ? '0 : sweep_q + sweep_t'(1);
       check_valid_q <= 1'b1;
-      check_active_q <= active_q[sweep_q];
+      check_active_q <= active_span[sweep_q];
       check_vector_q <= vec_t'(sweep_q);
     end
   end
@@ -158,7 +174,7 @@ module hal_msix_coalesce
   // a vector that became active after its read carries a stale deadline,
   // so it must have been active when the deadline was read
   assign overdue = now_q - deadline_read;
-  assign sweep_fire = check_valid_q && check_active_q && active_q[check_vector_q] &&
+  assign sweep_fire = check_valid_q && check_active_q && active_span[check_vector_q] &&
       !overdue[TimeWidth-1];
 
   // per-vector state
@@ -189,7 +205,7 @@ module hal_msix_coalesce
   `HAL_ASSERT_KNOWN(fire_known_a, fire_o)
   `HAL_ASSERT(event_vector_range_a, event_valid_q |-> 32'(event_q.vector) < NUM_VECTORS)
   `HAL_ASSERT(count_below_threshold_a, event_count |-> count < setting.threshold)
-  `HAL_ASSERT(active_counts_a, event_valid_q && active_q[event_q.vector] |-> count != '0)
+  `HAL_ASSERT(active_counts_a, event_valid_q && active_span[event_q.vector] |-> count != '0)
   `HAL_ASSERT(sweep_range_a, 32'(sweep_q) < NUM_VECTORS)
   `HAL_COVER(threshold_fire_c, event_fire && !immediate)
   `HAL_COVER(sweep_fire_c, sweep_fire)

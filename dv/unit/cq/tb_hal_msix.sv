@@ -494,6 +494,34 @@ module tb_hal_msix;
     expect_messages(0, 1, 1, 100, "other function after flr");
   endtask
 
+  // functions reset in the same cycle are cleared one after the other
+  task automatic test_flr_pair();
+    set_entry(0, 1, 1'b0);
+    set_entry(2, 2, 1'b0);
+    set_entry(3, 5, 1'b1);
+    set_entry(1, 0, 1'b0);
+    event_on(3, 5, 1'b1);
+    wait_cycles(20);
+    check_pending(3, 5, 1'b1, "pending before flr");
+    @(negedge clk);
+    fn_clear[0] = 1'b1;
+    fn_clear[2] = 1'b1;
+    fn_clear[3] = 1'b1;
+    fn_flr[0]   = 1'b1;
+    fn_flr[2]   = 1'b1;
+    @(negedge clk);
+    fn_clear = '0;
+    fn_flr   = '0;
+    wait_cycles(4);
+    check_read(0, 'h2000 + 16 * 1 + 12, 32'h1, "mask of function 0 after flr");
+    check_read(2, 'h2000 + 16 * 2 + 12, 32'h1, "mask of function 2 after flr");
+    check_read(3, 'h2000 + 16 * 5 + 12, 32'h1, "mask kept by controller reset");
+    check_pending(3, 5, 1'b0, "pending after controller reset");
+    check_read(1, 'h2000 + 16 * 0 + 12, 32'h0, "mask of function 1 untouched");
+    event_on(1, 0, 1'b1);
+    expect_messages(1, 0, 1, 100, "other function after the resets");
+  endtask
+
   task automatic test_quiesce();
     int sent;
     set_entry(1, 2, 1'b0);
@@ -601,6 +629,7 @@ module tb_hal_msix;
           "retire": test_retire();
           "write_error": test_write_error();
           "flr": test_flr();
+          "flr_pair": test_flr_pair();
           "quiesce": test_quiesce();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
