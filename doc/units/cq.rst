@@ -117,11 +117,12 @@ the host holds for every later message.
 An interrupt event with IEN clear is ignored. It fires its vector at once
 when the CQ is an admin CQ, the vector's CD bit is set, or THR or TIME of the
 function's Interrupt Coalescing value is 0. Otherwise the vector's count
-rises and, on its first entry, a deadline of now + 100 x TIME + 1 us is
-stored. The vector fires when the count reaches THR + 1. A sweep reads one
-deadline per cycle and fires a vector whose deadline has passed, so a vector
-fires between TIME x 100 us and that time plus 1.8 us after its first entry
-with 360 cycles per microsecond.
+rises and, on its first entry, a deadline of now + 100 x TIME us is stored,
+where now is the microsecond count. The vector fires when the count reaches
+THR + 1. A sweep reads one deadline per cycle and fires a vector whose
+deadline has passed, so a vector fires between 1 us before and 0.8 us after
+TIME x 100 us from its first entry, with 360 cycles per microsecond. Firing
+early is allowed because the aggregation time is a maximum delay.
 Any fire clears the count.
 
 A fired vector owes a message. A message is picked by a round-robin arbiter

@@ -45,8 +45,9 @@ module hal_msix_coalesce
 
   assign irq_ready_o = running_q;
 
-  // microsecond time and each function's delay. the delay carries one extra
-  // microsecond so that a deadline never passes before its full time.
+  // microsecond time and each function's delay. the time limit is a maximum
+  // delay, so the deadline counts from the start of the current microsecond and
+  // may fire up to one microsecond early but never more than a sweep late.
   time_t now_q;
   time_t [NUM_FN-1:0] delay_q;
 
@@ -65,7 +66,7 @@ module hal_msix_coalesce
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         delay_q[f] <= (time_t'(coalesce_i[f].time_100us) << 6) +
             (time_t'(coalesce_i[f].time_100us) << 5) +
-            (time_t'(coalesce_i[f].time_100us) << 2) + time_t'(1);
+            (time_t'(coalesce_i[f].time_100us) << 2);
       end
     end
   end

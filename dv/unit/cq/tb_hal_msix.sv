@@ -398,7 +398,8 @@ module tb_hal_msix;
       end
       fired = messages.size() != 0 ? messages[0].cycle : -1;
       expect_messages(1, 7, 1, 10, $sformatf("time round %0d", round));
-      if (fired < start + longint'(period) * TickCycles ||
+      // within 2 us of the programmed time
+      if (fired < start + longint'(period - 2) * TickCycles ||
           fired > start + longint'(period + 2) * TickCycles)
         fail($sformatf(
              "round %0d: fired %0d cycles after the first entry, programmed %0d us",
