@@ -132,7 +132,8 @@ aq_cfg        SQ 256 + f (urgent, host ID 0, CQ 256 + f) and CQ 256 + f
 CREATE_SQ     pointers 0, valid, attached count of its CQ + 1
 CREATE_CQ     pointers 0, phase 1, valid
 STOP_SQ       stopped, so not ready
-DELETE_SQ     valid and stopped cleared, attached count of its CQ - 1
+DELETE_SQ     valid and stopped cleared, attached count of its CQ - 1 one
+              cycle later
 DELETE_CQ     valid cleared
 fn_clear      every queue of the function invalid, its attached counts 0
 commit        fetch pointer + count, with wrap
@@ -140,11 +141,24 @@ land          head + count, with wrap
 cq_wr         CQ tail and phase written
 ============= ==============================================================
 
-``sq_ready``, ``cq_space`` and the valid, stopped and attached outputs are
-registered from the next-state values. The read ports return, one cycle
-later, the state of the request cycle including that cycle's commit, land,
-doorbell and CQ write. ``fn_has_ioq`` comes from a count of valid pool
-queues per function.
+A commit or land is registered in its cycle, together with the SQ's pointer
+and size, and the sum is written into the pointer in the next cycle. A
+second commit or land of the same SQ in that cycle starts from the sum.
+
+``cq_space`` and the valid, stopped and attached outputs are registered from
+the next-state values. ``sq_ready`` takes valid, stopped and create from the
+next-state values and compares the fetch pointer being written with the
+registered tail, so it follows a commit or a tail doorbell one cycle later
+than those outputs. A stale ready can only cost the arbiter an abandoned
+selection.
+
+The read ports return, one cycle later, the state of the request cycle
+including that cycle's commit, land, doorbell and CQ write. The sum of a
+commit or land of the request cycle is selected at the port output, and
+``arb_rd`` keeps it after that cycle. An SQ or CQ that is not valid in the
+request cycle reads base, host queue ID, vector and interrupt enable as 0,
+because the memories are not reset. ``fn_has_ioq`` comes from a count of
+valid pool queues per function.
 
 Doorbells
 ---------
@@ -170,11 +184,11 @@ reason                  condition, checked in this order
 
 The modulo compares are made as ring interval tests on the raw pointers. A
 bad doorbell is dropped and pushes ``EVT_BAD_DOORBELL`` with the reason,
-function, arg0 = index and arg1 = value into an 8-entry FIFO. ``db_ready``
-is low while that FIFO has no room for the doorbell in the check stage and a
-new one. A good head doorbell writes the head, and ``cq_head_db`` is high in
-the next cycle, the first in which ``cq_rd`` and ``cq_space`` show the new
-head.
+function, arg0 = index and arg1 = value through a register into an 8-entry
+FIFO. ``db_ready`` is low while that FIFO has no room for the doorbells in
+the check stage and the register and a new one. A good head doorbell writes
+the head, and ``cq_head_db`` is high in the next cycle, the first in which
+``cq_rd`` and ``cq_space`` show the new head.
 
 Assertions
 ----------
@@ -184,4 +198,5 @@ stable payload until accepted, that no FIFO overflows, that one enable is
 checked at a time, that ``fn_clear`` lasts one cycle inside ``fn_quiesce``
 and that no event bit is lost. ``hal_qstate`` also asserts that a commit
 never passes the tail, a land never passes the fetch pointer, a CQ write
-never fills its ring, and ``fn_has_ioq`` matches the valid queues.
+never fills its ring, a detach never takes an attached count below 0, and
+``fn_has_ioq`` matches the valid queues.

@@ -69,13 +69,14 @@ module hal_qstate
 
   // modulo arithmetic on a ring of size + 1 entries
 
+  // The wrapped sum is formed beside the plain one and chosen by its sign, which keeps the
+  // add, compare and subtract off one chain. Adding ~size subtracts size + 1.
   function automatic qptr_t ring_advance(qptr_t pointer, logic [PICK_CNT_W-1:0] count, qptr_t size);
-    logic [QPTR_W:0] sum;
-    sum = {1'b0, pointer} + (QPTR_W + 1)'(count);
-    if (sum > {1'b0, size}) begin
-      sum = sum - ({1'b0, size} + (QPTR_W + 1)'(1));
-    end
-    return qptr_t'(sum);
+    qptr_t sum;
+    logic [QPTR_W+1:0] wrapped;
+    sum = pointer + qptr_t'(count);
+    wrapped = {2'b00, pointer} + (QPTR_W + 2)'(count) + {2'b11, ~size};
+    return wrapped[QPTR_W+1] ? sum : qptr_t'(wrapped);
   endfunction
 
   function automatic logic [QPTR_W:0] ring_distance(qptr_t from, qptr_t to, qptr_t size);
@@ -237,16 +238,52 @@ module hal_qstate
   assign cq_delete = qop_fire && qop_i.op == QOP_DELETE_CQ && read_bit(cq_valid_q, qop_i.qidx);
   assign sq_delete_cqidx = read_index(sq_cqidx_q, qop_i.qidx);
 
-  // fetch pointer and head updates
+  // Commits and lands are taken in one cycle and written in the next, so that the sum starts
+  // from registers. A second update of the same SQ starts from the one being written.
+  logic commit_valid_q;
+  qidx_t commit_sq_q;
+  logic [PICK_CNT_W-1:0] commit_count_q;
+  qptr_t commit_base_q;
+  qptr_t commit_size_q;
   qptr_t commit_fptr;
+  logic land_valid_q;
+  qidx_t land_sq_q;
+  logic [PICK_CNT_W-1:0] land_count_q;
+  qptr_t land_base_q;
+  qptr_t land_size_q;
   qptr_t land_head;
 
-  assign commit_fptr = ring_advance(
-      read_pointer(sq_fptr_q, commit_i.sq), commit_i.count, read_pointer(sq_size_q, commit_i.sq)
-  );
-  assign land_head = ring_advance(
-      read_pointer(sq_head_q, land_sq_i), land_count_i, read_pointer(sq_size_q, land_sq_i)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      land_valid_q   <= 1'b0;
+    end else begin
+      commit_valid_q <= commit_valid_i;
+      land_valid_q   <= land_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_valid_i) begin
+      commit_sq_q <= commit_i.sq;
+      commit_count_q <= commit_i.count;
+      commit_base_q <= (commit_valid_q && commit_sq_q == commit_i.sq) ? commit_fptr : read_pointer(
+          sq_fptr_q, commit_i.sq
+      );
+      commit_size_q <= read_pointer(sq_size_q, commit_i.sq);
+    end
+    if (land_valid_i) begin
+      land_sq_q <= land_sq_i;
+      land_count_q <= land_count_i;
+      land_base_q <= (land_valid_q && land_sq_q == land_sq_i) ? land_head : read_pointer(
+          sq_head_q, land_sq_i
+      );
+      land_size_q <= read_pointer(sq_size_q, land_sq_i);
+    end
+  end
+
+  assign commit_fptr = ring_advance(commit_base_q, commit_count_q, commit_size_q);
+  assign land_head   = ring_advance(land_base_q, land_count_q, land_size_q);
 
   // doorbell mapping, in the cycle the doorbell is taken
   logic db_fire;
@@ -303,63 +340,70 @@ module hal_qstate
 
   qptr_t check_value;
   logic check_range;
+  hal_db_reason_e sq_reason;
+  hal_db_reason_e cq_reason;
   hal_db_reason_e check_reason;
   logic sq_tail_write;
   logic cq_head_write;
 
+  qptr_t check_sq_head;
+
   assign check_value = qptr_t'(check_db_q.value);
+  assign check_sq_head = (land_valid_q && land_sq_q == check_qidx_q) ? land_head : read_pointer(
+      sq_head_q, check_qidx_q
+  );
   assign check_range = check_db_q.value[15:QPTR_W] == '0;
 
+  // the two checks are kept apart, so that the forwarded land stays off the cq head write
   always_comb begin
-    check_reason = DB_OK;
-    if (!check_is_cq_q) begin
-      if (!check_exists_q || !read_bit(
-              sq_valid_q, check_qidx_q
-          ) || read_fn(
-              sq_fn_q, check_qidx_q
-          ) != check_db_q.fn) begin
-        check_reason = DB_NO_QUEUE;
-      end else if (!check_range || check_value > read_pointer(sq_size_q, check_qidx_q)) begin
-        check_reason = DB_TAIL_RANGE;
-      end else if (!in_ring_open(
-              check_value,
-              read_pointer(
-                  sq_tail_q, check_qidx_q
-              ),
-              read_pointer(
-                  sq_head_q, check_qidx_q)
-          )) begin
-        check_reason = DB_TAIL_LAPS;
-      end
-    end else begin
-      if (!check_exists_q || !read_bit(
-              cq_valid_q, check_qidx_q
-          ) || read_fn(
-              cq_fn_q, check_qidx_q
-          ) != check_db_q.fn) begin
-        check_reason = DB_NO_QUEUE;
-      end else if (!check_range || check_value > read_pointer(cq_size_q, check_qidx_q)) begin
-        check_reason = DB_HEAD_RANGE;
-      end else if (!in_ring_closed(
-              check_value,
-              read_pointer(
-                  cq_head_q, check_qidx_q
-              ),
-              read_pointer(
-                  cq_tail_q, check_qidx_q)
-          )) begin
-        check_reason = DB_HEAD_BEYOND_TAIL;
-      end
+    sq_reason = DB_OK;
+    if (!check_exists_q || !read_bit(
+            sq_valid_q, check_qidx_q
+        ) || read_fn(
+            sq_fn_q, check_qidx_q
+        ) != check_db_q.fn) begin
+      sq_reason = DB_NO_QUEUE;
+    end else if (!check_range || check_value > read_pointer(sq_size_q, check_qidx_q)) begin
+      sq_reason = DB_TAIL_RANGE;
+    end else if (!in_ring_open(
+            check_value, read_pointer(sq_tail_q, check_qidx_q), check_sq_head
+        )) begin
+      sq_reason = DB_TAIL_LAPS;
     end
   end
 
-  assign sq_tail_write = check_valid_q && !check_is_cq_q && check_reason == DB_OK;
-  assign cq_head_write = check_valid_q && check_is_cq_q && check_reason == DB_OK;
+  always_comb begin
+    cq_reason = DB_OK;
+    if (!check_exists_q || !read_bit(
+            cq_valid_q, check_qidx_q
+        ) || read_fn(
+            cq_fn_q, check_qidx_q
+        ) != check_db_q.fn) begin
+      cq_reason = DB_NO_QUEUE;
+    end else if (!check_range || check_value > read_pointer(cq_size_q, check_qidx_q)) begin
+      cq_reason = DB_HEAD_RANGE;
+    end else if (!in_ring_closed(
+            check_value,
+            read_pointer(
+                cq_head_q, check_qidx_q
+            ),
+            read_pointer(
+                cq_tail_q, check_qidx_q)
+        )) begin
+      cq_reason = DB_HEAD_BEYOND_TAIL;
+    end
+  end
 
-  // bad doorbell events
+  assign check_reason  = check_is_cq_q ? cq_reason : sq_reason;
+  assign sq_tail_write = check_valid_q && !check_is_cq_q && sq_reason == DB_OK;
+  assign cq_head_write = check_valid_q && check_is_cq_q && cq_reason == DB_OK;
+
+  // bad doorbell events, registered once because the reason comes late in the check cycle
   logic event_push;
   logic event_ready;
   hal_event_t event_data;
+  logic event_valid_q;
+  hal_event_t event_q;
   logic [EventCountWidth-1:0] event_count;
 
   assign event_push = check_valid_q && check_reason != DB_OK;
@@ -373,6 +417,20 @@ module hal_qstate
     event_data.arg1 = 32'(check_db_q.value);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+    end else begin
+      event_valid_q <= event_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_push) begin
+      event_q <= event_data;
+    end
+  end
+
   hal_fifo #(
       .data_t(hal_event_t),
       .DEPTH (EventDepth)
@@ -380,19 +438,19 @@ module hal_qstate
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (event_push),
+      .in_valid_i (event_valid_q),
       .in_ready_o (event_ready),
-      .in_data_i  (event_data),
+      .in_data_i  (event_q),
       .out_valid_o(evt_valid_o),
       .out_ready_i(evt_ready_i),
       .out_data_o (evt_o),
       .count_o    (event_count)
   );
 
-  // room for the doorbell in the check stage and for this one
+  // room for the doorbells in the check stage and the event register and for this one
   assign db_ready_o = active_q &&
-      ({1'b0, event_count} + (EventCountWidth + 1)'(check_valid_q)) <
-      (EventCountWidth + 1)'(EventDepth);
+      ({1'b0, event_count} + (EventCountWidth + 1)'(check_valid_q) +
+       (EventCountWidth + 1)'(event_valid_q)) < (EventCountWidth + 1)'(EventDepth);
 
   // submission queues
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sq
@@ -404,25 +462,25 @@ module hal_qstate
     qptr_t tail_d;
     qptr_t fptr_d;
     qptr_t head_d;
+    qptr_t fptr_kept;
+
+    assign fptr_kept = (commit_valid_q && commit_sq_q == qidx_t'(q)) ? commit_fptr : sq_fptr_q[q];
 
     assign create = sq_create && sq_create_idx == qidx_t'(q) && !fn_clear_i[sq_create_fn];
-    assign clear  = fn_clear_i[sq_fn_q[q]];
-    assign drop   = clear || (sq_delete && qop_i.qidx == qidx_t'(q));
+    assign clear = fn_clear_i[sq_fn_q[q]];
+    assign drop = clear || (sq_delete && qop_i.qidx == qidx_t'(q));
 
     always_comb begin
       valid_d = sq_valid_q[q];
       stopped_d = sq_stopped_q[q];
       tail_d = sq_tail_q[q];
-      fptr_d = sq_fptr_q[q];
+      fptr_d = fptr_kept;
       head_d = sq_head_q[q];
 
       if (sq_tail_write && check_qidx_q == qidx_t'(q)) begin
         tail_d = check_value;
       end
-      if (commit_valid_i && commit_i.sq == qidx_t'(q)) begin
-        fptr_d = commit_fptr;
-      end
-      if (land_valid_i && land_sq_i == qidx_t'(q)) begin
+      if (land_valid_q && land_sq_q == qidx_t'(q)) begin
         head_d = land_head;
       end
       if (sq_stop && qop_i.qidx == qidx_t'(q)) begin
@@ -457,7 +515,9 @@ module hal_qstate
       end else begin
         sq_valid_q[q] <= valid_d;
         sq_stopped_q[q] <= stopped_d;
-        sq_ready_q[q] <= valid_d && !stopped_d && fptr_d != tail_d;
+        // The tail is compared as registered, so ready follows a tail write one cycle late. A
+        // create clears both pointers.
+        sq_ready_q[q] <= valid_d && !stopped_d && !create && fptr_kept != sq_tail_q[q];
         sq_tail_q[q] <= tail_d;
         sq_fptr_q[q] <= fptr_d;
         sq_head_q[q] <= head_d;
@@ -471,7 +531,32 @@ module hal_qstate
     end
   end
 
+  // The attach count of a deleted SQ's CQ drops one cycle later, once the CQ index has been
+  // looked up. A delete in the cycle that clears its function is dropped, because the clear
+  // zeroes the counts.
+  logic  detach_valid_q;
+  qidx_t detach_cq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detach_valid_q <= 1'b0;
+    end else begin
+      detach_valid_q <= sq_delete && !fn_clear_i[qop_i.fn];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sq_delete) begin
+      detach_cq_q <= sq_delete_cqidx;
+    end
+  end
+
   // completion queues
+  logic cq_create_space;
+
+  // a new ring has tail and head 0, so it has room unless it holds a single entry
+  assign cq_create_space = cq_create_size != '0;
+
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cq
     logic create;
     logic clear;
@@ -481,32 +566,39 @@ module hal_qstate
     qptr_t head_d;
     logic phase_d;
     attach_t attach_d;
-    qptr_t size_d;
+    logic attach_add;
+    logic attach_remove;
+    logic tail_hit;
+    logic head_hit;
+    qptr_t tail_kept;
+    qptr_t head_kept;
     qptr_t tail_next;
+    logic space_d;
 
     assign create = cq_create && cq_create_idx == qidx_t'(q) && !fn_clear_i[cq_create_fn];
-    assign clear  = fn_clear_i[cq_fn_q[q]];
-    assign drop   = clear || (cq_delete && qop_i.qidx == qidx_t'(q));
+    assign clear = fn_clear_i[cq_fn_q[q]];
+    assign drop = clear || (cq_delete && qop_i.qidx == qidx_t'(q));
+
+    assign attach_add = sq_create && !aq_pending_q && sq_create_cqidx == qidx_t'(q) &&
+        !fn_clear_i[sq_create_fn];
+    assign attach_remove = detach_valid_q && detach_cq_q == qidx_t'(q);
+
+    assign tail_hit = cq_wr_valid_i && cq_wr_idx_i == qidx_t'(q);
+    assign head_hit = cq_head_write && check_qidx_q == qidx_t'(q);
+    assign tail_kept = tail_hit ? cq_wr_tail_i : cq_tail_q[q];
+    assign head_kept = head_hit ? check_value : cq_head_q[q];
 
     always_comb begin
       valid_d  = cq_valid_q[q];
-      tail_d   = cq_tail_q[q];
-      head_d   = cq_head_q[q];
-      phase_d  = cq_phase_q[q];
+      tail_d   = tail_kept;
+      head_d   = head_kept;
+      phase_d  = tail_hit ? cq_wr_phase_i : cq_phase_q[q];
       attach_d = cq_attach_q[q];
 
-      if (cq_wr_valid_i && cq_wr_idx_i == qidx_t'(q)) begin
-        tail_d  = cq_wr_tail_i;
-        phase_d = cq_wr_phase_i;
-      end
-      if (cq_head_write && check_qidx_q == qidx_t'(q)) begin
-        head_d = check_value;
-      end
-      if (sq_create && !aq_pending_q && sq_create_cqidx == qidx_t'(q) &&
-          !fn_clear_i[sq_create_fn]) begin
+      if (attach_add && !attach_remove) begin
         attach_d = attach_d + attach_t'(1);
       end
-      if (sq_delete && sq_delete_cqidx == qidx_t'(q)) begin
+      if (attach_remove && !attach_add) begin
         attach_d = attach_d - attach_t'(1);
       end
 
@@ -526,8 +618,9 @@ module hal_qstate
       end
     end
 
-    assign size_d = create ? cq_create_size : cq_size_q[q];
-    assign tail_next = (tail_d == size_d) ? '0 : tail_d + qptr_t'(1);
+    // space is formed apart from the create, which would otherwise sit ahead of the compares
+    assign tail_next = (tail_kept == cq_size_q[q]) ? '0 : tail_kept + qptr_t'(1);
+    assign space_d   = create ? cq_create_space : cq_valid_q[q] && !drop && tail_next != head_kept;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -549,38 +642,36 @@ module hal_qstate
           cq_fn_q[q]   <= cq_create_fn;
           cq_size_q[q] <= cq_create_size;
         end
-        cq_space_q[q] <= valid_d && tail_next != head_d;
+        cq_space_q[q] <= space_d;
       end
     end
   end
 
   // pool queues owned by each function
+  logic pool_create;
+  logic pool_delete;
+  fn_t  pool_delete_fn;
+
+  assign pool_create = !aq_pending_q && qop_fire && 32'(qop_i.qidx) < NUM_POOL_QUEUES &&
+      ((qop_i.op == QOP_CREATE_SQ && !read_bit(
+      sq_valid_q, qop_i.qidx
+  )) || (qop_i.op == QOP_CREATE_CQ && !read_bit(
+      cq_valid_q, qop_i.qidx
+  )));
+  assign pool_delete = !aq_pending_q && 32'(qop_i.qidx) < NUM_POOL_QUEUES &&
+      (sq_delete || cq_delete);
+  assign pool_delete_fn = sq_delete ? read_fn(sq_fn_q, qop_i.qidx) : read_fn(cq_fn_q, qop_i.qidx);
+
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pool_count
     logic increment;
     logic decrement;
+    pool_count_t pool_up;
+    pool_count_t pool_down;
 
-    always_comb begin
-      increment = 1'b0;
-      decrement = 1'b0;
-      if (!aq_pending_q && qop_fire && qop_i.qidx < qidx_t'(NUM_POOL_QUEUES)) begin
-        if (qop_i.op == QOP_CREATE_SQ && qop_i.fn == fn_t'(f) && !read_bit(
-                sq_valid_q, qop_i.qidx
-            )) begin
-          increment = 1'b1;
-        end
-        if (qop_i.op == QOP_CREATE_CQ && qop_i.fn == fn_t'(f) && !read_bit(
-                cq_valid_q, qop_i.qidx
-            )) begin
-          increment = 1'b1;
-        end
-        if (sq_delete && read_fn(sq_fn_q, qop_i.qidx) == fn_t'(f)) begin
-          decrement = 1'b1;
-        end
-        if (cq_delete && read_fn(cq_fn_q, qop_i.qidx) == fn_t'(f)) begin
-          decrement = 1'b1;
-        end
-      end
-    end
+    assign increment = pool_create && qop_i.fn == fn_t'(f);
+    assign decrement = pool_delete && pool_delete_fn == fn_t'(f);
+    assign pool_up   = pool_count_q[f] + pool_count_t'(1);
+    assign pool_down = pool_count_q[f] - pool_count_t'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -588,9 +679,9 @@ module hal_qstate
       end else if (fn_clear_i[f]) begin
         pool_count_q[f] <= '0;
       end else if (increment) begin
-        pool_count_q[f] <= pool_count_q[f] + pool_count_t'(1);
+        pool_count_q[f] <= pool_up;
       end else if (decrement) begin
-        pool_count_q[f] <= pool_count_q[f] - pool_count_t'(1);
+        pool_count_q[f] <= pool_down;
       end
     end
 
@@ -657,17 +748,43 @@ module hal_qstate
       .write_data_i   (cq_create_config)
   );
 
-  // read ports, updates of the request cycle included
+  // Read ports, updates of the request cycle included. A commit or land of the request cycle is
+  // written one cycle later, so its sum is selected at the output in the cycle it is formed.
   hal_sq_state_t arb_state_q;
   hal_cq_state_t cq_state_q;
   qptr_t sqhd_q;
+  logic arb_commit_hit_q;
+  logic arb_land_hit_q;
+  logic sqhd_land_hit_q;
 
-  always_ff @(posedge clk_i) begin
-    if (arb_rd_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_commit_hit_q <= 1'b0;
+      arb_land_hit_q   <= 1'b0;
+      sqhd_land_hit_q  <= 1'b0;
+    end else begin
+      arb_commit_hit_q <= arb_rd_valid_i && commit_valid_i && commit_i.sq == arb_rd_sq_i;
+      arb_land_hit_q   <= arb_rd_valid_i && land_valid_i && land_sq_i == arb_rd_sq_i;
+      sqhd_land_hit_q  <= land_valid_i && land_sq_i == sqhd_rd_sq_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arb_state_q <= '0;
+    end else if (!arb_rd_valid_i) begin
+      // keep the shown value once the sum is gone
+      if (arb_commit_hit_q) begin
+        arb_state_q.fptr <= commit_fptr;
+      end
+      if (arb_land_hit_q) begin
+        arb_state_q.head <= land_head;
+      end
+    end else begin
       arb_state_q.base <= '0;
       arb_state_q.host_qid <= '0;
       arb_state_q.size <= read_pointer(sq_size_q, arb_rd_sq_i);
-      arb_state_q.fptr <= (commit_valid_i && commit_i.sq == arb_rd_sq_i) ? commit_fptr :
+      arb_state_q.fptr <= (commit_valid_q && commit_sq_q == arb_rd_sq_i) ? commit_fptr :
           read_pointer(
           sq_fptr_q, arb_rd_sq_i
       );
@@ -675,7 +792,7 @@ module hal_qstate
           read_pointer(
           sq_tail_q, arb_rd_sq_i
       );
-      arb_state_q.head <= (land_valid_i && land_sq_i == arb_rd_sq_i) ? land_head : read_pointer(
+      arb_state_q.head <= (land_valid_q && land_sq_q == arb_rd_sq_i) ? land_head : read_pointer(
           sq_head_q, arb_rd_sq_i
       );
       arb_state_q.cqidx <= read_index(sq_cqidx_q, arb_rd_sq_i);
@@ -685,8 +802,10 @@ module hal_qstate
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cq_rd_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_state_q <= '0;
+    end else if (cq_rd_valid_i) begin
       cq_state_q.base <= '0;
       cq_state_q.size <= read_pointer(cq_size_q, cq_rd_idx_i);
       cq_state_q.tail <= (cq_wr_valid_i && cq_wr_idx_i == cq_rd_idx_i) ? cq_wr_tail_i :
@@ -711,22 +830,31 @@ module hal_qstate
     if (!rst_ni) begin
       sqhd_q <= '0;
     end else begin
-      sqhd_q <= (land_valid_i && land_sq_i == sqhd_rd_sq_i) ? land_head :
+      sqhd_q <= (land_valid_q && land_sq_q == sqhd_rd_sq_i) ? land_head :
           read_pointer(sq_head_q, sqhd_rd_sq_i);
     end
   end
 
+  // the memories are not reset, so a queue that was never created reads zero
+  sq_config_t sq_config_shown;
+  cq_config_t cq_config_shown;
+
+  assign sq_config_shown = arb_state_q.valid ? sq_config_read : '0;
+  assign cq_config_shown = cq_state_q.valid ? cq_config_read : '0;
+
   always_comb begin
     arb_rd_state_o = arb_state_q;
-    arb_rd_state_o.base = sq_config_read.base;
-    arb_rd_state_o.host_qid = sq_config_read.host_qid;
+    arb_rd_state_o.fptr = arb_commit_hit_q ? commit_fptr : arb_state_q.fptr;
+    arb_rd_state_o.head = arb_land_hit_q ? land_head : arb_state_q.head;
+    arb_rd_state_o.base = sq_config_shown.base;
+    arb_rd_state_o.host_qid = sq_config_shown.host_qid;
     cq_rd_state_o = cq_state_q;
-    cq_rd_state_o.base = cq_config_read.base;
-    cq_rd_state_o.vector = cq_config_read.vector;
-    cq_rd_state_o.ien = cq_config_read.ien;
+    cq_rd_state_o.base = cq_config_shown.base;
+    cq_rd_state_o.vector = cq_config_shown.vector;
+    cq_rd_state_o.ien = cq_config_shown.ien;
   end
 
-  assign sqhd_rd_head_o = sqhd_q;
+  assign sqhd_rd_head_o = sqhd_land_hit_q ? land_head : sqhd_q;
 
   // assertions
 
@@ -734,7 +862,7 @@ module hal_qstate
   `HAL_ASSERT_KNOWN(qop_ready_known_a, qop_ready_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
   `HAL_ASSERT_KNOWN(head_db_valid_known_a, cq_head_db_valid_o)
-  `HAL_ASSERT(event_no_overflow_a, event_push |-> event_ready)
+  `HAL_ASSERT(event_no_overflow_a, event_valid_q |-> event_ready)
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
   `HAL_ASSERT(qop_index_a, qop_fire |-> 32'(qop_i.qidx) < NUM_POOL_QUEUES)
   `HAL_ASSERT(create_sq_cq_valid_a,
@@ -745,11 +873,13 @@ module hal_qstate
   `HAL_ASSERT(cq_wr_valid_queue_a, cq_wr_valid_i |-> cq_valid_q[cq_wr_idx_i])
 
   // fetch pointer never passes the tail, head never passes the fetch pointer
-  `HAL_ASSERT(fptr_within_tail_a,
-              commit_valid_i |-> (QPTR_W + 1)'(commit_i.count) <= ring_distance(
-              sq_fptr_q[commit_i.sq], sq_tail_q[commit_i.sq], sq_size_q[commit_i.sq]))
-  `HAL_ASSERT(head_within_fptr_a, land_valid_i |-> (QPTR_W + 1)'(land_count_i) <= ring_distance(
-                                  sq_head_q[land_sq_i], sq_fptr_q[land_sq_i], sq_size_q[land_sq_i]))
+  `HAL_ASSERT(fptr_within_tail_a, commit_valid_q |-> (QPTR_W + 1)'(commit_count_q) <= ring_distance(
+                                  commit_base_q, sq_tail_q[commit_sq_q], commit_size_q))
+  `HAL_ASSERT(head_within_fptr_a, land_valid_q |-> (QPTR_W + 1)'(land_count_q) <= ring_distance(
+                                  land_base_q, sq_fptr_q[land_sq_q], land_size_q))
+
+  // a delayed detach never takes an attach count below zero
+  `HAL_ASSERT(detach_attached_a, detach_valid_q |-> cq_attach_q[detach_cq_q] != '0)
 
   // a cq write never fills the ring
   `HAL_ASSERT(cq_never_full_a,
