@@ -7,7 +7,7 @@ JOBS     ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: lint lint-verilator lint-slang test elab model clean
+.PHONY: lint lint-verilator lint-slang test elab mutants formal model clean
 
 lint: lint-verilator lint-slang
 
@@ -23,6 +23,14 @@ test:
 # synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
 	$(ELAB)
+
+# deliberate one-line faults in copies of the units whose own tests pass
+mutants:
+	python3 dv/mutants/run.py --enabled
+
+# bounded and unbounded proofs of the small blocks
+formal:
+	python3 formal/run_formal.py
 
 # protocol models and their fault variants, outside CI
 model:
