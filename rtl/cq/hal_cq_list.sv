@@ -35,16 +35,22 @@ module hal_cq_list
   logic append_same;
   logic append_linked;
 
-  assign pop_head = head_q[pop_list_i];
-  assign pop_tail = tail_q[pop_list_i];
-  assign append_tail = tail_q[append_list_i];
+  // a list index past the last list reads as an empty list
+  logic pop_in_range;
+  logic append_in_range;
+
+  assign pop_in_range = 32'(pop_list_i) < LISTS;
+  assign append_in_range = 32'(append_list_i) < LISTS;
+  assign pop_head = pop_in_range ? head_q[pop_list_i] : '0;
+  assign pop_tail = pop_in_range ? tail_q[pop_list_i] : '0;
+  assign append_tail = append_in_range ? tail_q[append_list_i] : '0;
   assign pop_tag_o = pop_head;
 
   assign append_same = append_valid_i && pop_valid_i && append_list_i == pop_list_i;
   assign pop_last = pop_valid_i && pop_head == pop_tail;
 
   // an append links behind the old tail unless the list is empty
-  assign append_linked = append_valid_i && nonempty_q[append_list_i];
+  assign append_linked = append_valid_i && append_in_range && nonempty_q[append_list_i];
 
   // next pointers
   tag_t next_read;
@@ -78,7 +84,8 @@ module hal_cq_list
       forward_q <= 1'b0;
       forward_tag_q <= '0;
     end else begin
-      pending_q <= pop_valid_i && (!pop_last || append_same) && !clear_i[pop_list_i];
+      pending_q <= pop_valid_i && (!pop_last || append_same) &&
+          !(pop_in_range && clear_i[pop_list_i]);
       pending_list_q <= pop_list_i;
       forward_q <= pop_last && append_same;
       forward_tag_q <= append_tag_i;

@@ -351,7 +351,7 @@ module hal_cq_post
   assign full = next_tail == state.head;
 
   // parked entries of this cq go first, including one being popped behind
-  assign list_busy = pl_nonempty[s2_cq_q] || (s3_valid_q && s3_action_q == ActPark &&
+  assign list_busy = (32'(s2_cq_q) < NUM_QUEUES && pl_nonempty[s2_cq_q]) || (s3_valid_q && s3_action_q == ActPark &&
       s3_cq_q == s2_cq_q) || (s1_valid_q && s1_kind_q == JobDrain && s1_cq_q == s2_cq_q);
 
   always_comb begin
