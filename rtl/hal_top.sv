@@ -952,7 +952,9 @@ module hal_top
     .buf_wr_row_o        (buf_wr_row),
     .buf_wr_data_o       (buf_wr_data),
     .fn_quiesce_i        (fn_quiesce),
-    .pcie_bme_i          (pcie_bme_i)
+    .pcie_bme_i          (pcie_bme_i),
+    .free_valid_i        (free_valid),
+    .free_tag_i          (free_tag)
   );
 
   hal_be_port u_be_port (

@@ -32,6 +32,7 @@ segment memory               2,048 x 128 bits, one ``hal_ram_1p``; chunker
                              reads, then mover reads, then walker writes
 slot state                   64 busy bits, owner function and tag per slot (flops)
 tag to slot                  parallel compare of the tag against the 64 owners
+held counts                  a counter per function and a free-slot counter
 allocation                   lowest free slot, at most one every two cycles
 ============================ ===================================================
 
@@ -39,13 +40,30 @@ A function below ``seg_min`` may allocate while any slot is free. At or above
 it, a function may allocate while it holds fewer than ``seg_max`` slots and
 the free count exceeds the unused minimums of all functions. The rule is
 evaluated from registered counts and is forced false in the cycle after an
-allocation.
+allocation. The counters are updated by increments and decrements. A release
+reaches them one cycle after it clears the busy bit, and the sum of unused
+minimums is registered together with the free count less any allocation of
+that cycle. The rule can therefore only be stricter than one evaluated from
+the busy bits.
 
 A slot is freed when its walk fails, when its host-to-device command reports
 ``h2d_done``, when the device-to-host chunk that reaches the transfer end is
-issued, when a new walk arrives for a tag that still owns a slot (a stale slot
-of a command that ended early), and for every slot of function f when
-``fn_quiesce_i[f]`` falls.
+issued, when ``free_valid_i`` reports its tag, and when a new walk arrives for
+a tag that still owns a slot. Every release is registered first, so the busy
+bit clears two cycles after the event. The tag-free event is the only end of
+a device-to-host command that stopped early (back-end error, or read data
+dropped by be_port), and it also returns the slots of a quiesced function,
+because every tag of that function is freed before ``fn_quiesce_i`` falls.
+The slot is the only per-tag state that can outlive its command. The
+chunker's segment cursor is not read for a packet at offset 0, and the
+host-to-device tables are cleared at ``h2d_done``.
+
+============== ========= =====================================================
+port           direction meaning
+============== ========= =====================================================
+free_valid_i   in        a tag returns to the free list (from the CQ engine)
+free_tag_i     in        the tag, ``tag_t``
+============== ========= =====================================================
 
 Walker
 ------
@@ -53,8 +71,10 @@ Walker
 Walk requests are appended to their function's pending list, so
 ``walk_ready_o`` is always high. A walk starts, round robin over the
 functions with a pending walk that may allocate a slot (or are quiesced),
-whenever one of the 8 walk entries is free. The context is read in the start
-cycle. Each walk has at most one list read outstanding, and reads of all
+whenever one of the 8 walk entries is free. The walker uses a registered copy
+of ``fn_quiesce_i``. A walk that starts in the first cycle of a quiesce ends
+with Internal Error at its setup and frees its slot. The context is read in
+the start cycle. Each walk has at most one list read outstanding, and reads of all
 walks return in issue order through one FIFO. One PRP entry or SGL
 descriptor is processed per cycle.
 
@@ -143,9 +163,8 @@ Limits
 * The chunker takes one cycle to open each chunk and two cycles for a beat
   that crosses a chunk end, and each packet start adds three to four cycles.
   It therefore falls short of one beat per cycle for packets of 512 bytes.
-* A device-to-host command that ends before its last chunk (back-end error,
-  dropped data) keeps its slot until its tag is walked again or its function
-  is reset, because no port reports the end of such a command.
+  With every port ready, the ``d2h_rate`` test measures 0.62 beats per cycle
+  of offered data at host offset 0 and 0.57 at offset 100h.
 * Every write request is followed by its beats, and the next request waits
   for the last beat.
 
@@ -156,7 +175,9 @@ Testbench
 per-client in-order read data, random latency and gaps, error blocks, a
 back-end model and reference models of the PRP, SGL and chunk rules. Every
 host access is checked against the bytes of the live lists and buffers, and
-every packet against the reference chunk sequence.
+every packet against the reference chunk sequence. The testbench sends the
+tag-free event at the end of every command and then checks that the tag owns
+no slot.
 
 =============== =================================================================
 test            content
@@ -172,4 +193,10 @@ walk_errors     PRP offset, chain alignment, list read error, PRP2 alignment
 sgl             24 random multi-segment SGLs and five SGL error cases
 admin           moves to and from the host across PRP1, PRP2 pages and lists
 quota           one slot for one function and a minimum for another
+slot_release    walked reads that the back end ends after some packets or whose
+                data is dropped whole, first with one slot for their function
+                so that each walk needs the slot of the one before, then mixed
+                with complete reads
+d2h_rate        reads in 512-byte packets with every port ready, at host offsets
+                0 and 100h, reporting beats taken per cycle of offered data
 =============== =================================================================

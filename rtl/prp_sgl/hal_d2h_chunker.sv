@@ -94,7 +94,7 @@ module hal_d2h_chunker
   logic [CHUNK_BUF_W-1:0] buffer_q;
   haddr_t chunk_addr_q;
   seg_len_t chunk_start_q;
-  seg_len_t chunk_end_q;
+  logic [CHUNK_LEN_W:0] chunk_span_q;
   logic [CHUNK_BUFFERS-1:0] buffer_busy_q;
   position_t saved_position;
   logic staged_ready;
@@ -125,9 +125,19 @@ module hal_d2h_chunker
   );
 
   // current beat
+  typedef logic [CHUNK_LEN_W:0] span_t;
+
   logic [LANE_W-1:0] top_lane;
-  seg_len_t beat_end;
+  logic [LANE_W-1:0] beat_top;
+  span_t base_from_start;
+  span_t beat_span;
+  span_t chunk_span;
+  span_t piece_span;
+  logic [LANE_W-1:0] chunk_top;
   seg_len_t piece_end;
+  seg_len_t base_next;
+  seg_len_t beat_end;
+  seg_len_t chunk_end;
   logic beat_done;
   logic chunk_done;
   logic packet_end;
@@ -146,6 +156,8 @@ module hal_d2h_chunker
   seg_len_t seg_left_after;
   seg_len_t xfer_left_after;
   logic segment_exhausted;
+  logic segment_end;
+  logic transfer_end;
 
   always_comb begin
     top_lane = '0;
@@ -166,11 +178,23 @@ module hal_d2h_chunker
     end
   end
 
-  assign beat_end = rd_beat_i.last ? base_q + seg_len_t'(top_lane) + seg_len_t'(1) :
-      base_q + seg_len_t'(HOST_STRB_W);
-  assign piece_end = (beat_end < chunk_end_q) ? beat_end : chunk_end_q;
+  // Piece bounds are taken relative to the chunk start in a few bits, so the
+  // beat's keep and last reach the segment counters through one short add.
+  assign beat_top = rd_beat_i.last ? top_lane : LANE_W'(HOST_STRB_W - 1);
+  assign base_from_start = span_t'(base_q) - span_t'(chunk_start_q);
+  assign chunk_span = chunk_span_q;
+  assign chunk_top = LANE_W'(chunk_start_q) + LANE_W'(chunk_span_q) - LANE_W'(base_q) - LANE_W'(1);
+  assign beat_span = base_from_start + span_t'(beat_top) + span_t'(1);
+  assign beat_done = beat_span <= chunk_span;
+  assign chunk_done = chunk_span <= beat_span;
+  assign piece_span = beat_done ? beat_span : chunk_span;
+  assign base_next = base_q + seg_len_t'(HOST_STRB_W);
+  assign beat_end = (beat_top == LANE_W'(HOST_STRB_W - 1)) ? base_next :
+      {base_q[SEG_LEN_W-1:LANE_W], beat_top + LANE_W'(1)};
+  assign chunk_end = chunk_start_q + seg_len_t'(chunk_span_q);
+  assign piece_end = beat_done ? beat_end : chunk_end;
   assign first_lane = (LANE_W + 1)'(next_q - base_q);
-  assign last_lane = (LANE_W + 1)'(piece_end - base_q - seg_len_t'(1));
+  assign last_lane = {1'b0, beat_done ? beat_top : chunk_top};
   assign source_mask = lane_range(first_lane, last_lane);
   assign lane0_host = chunk_addr_q[8:0] + 9'(base_q) - 9'(chunk_start_q);
 
@@ -180,17 +204,17 @@ module hal_d2h_chunker
       !open_q && buffer_free != '0;
   assign write = state_q == PacketStream && rd_beat_valid_i && open_q && staged_ready;
 
-  assign beat_done = piece_end == beat_end;
-  assign chunk_done = piece_end == chunk_end_q;
   assign packet_end = (write && beat_done && rd_beat_i.last) || (drop_beat && rd_beat_i.last);
   assign close = write && (chunk_done || (beat_done && rd_beat_i.last));
   assign push_marker = drop_beat && rd_beat_i.last;
   assign rd_beat_ready_o = drop_beat || (write && beat_done);
 
-  assign chunk_length = piece_end - chunk_start_q;
+  assign chunk_length = seg_len_t'(piece_span);
   assign seg_left_after = seg_left_q - chunk_length;
   assign xfer_left_after = xfer_left_q - chunk_length;
-  assign segment_exhausted = close && seg_left_after == '0 && xfer_left_after != '0;
+  assign segment_end = seg_left_q == chunk_length;
+  assign transfer_end = xfer_left_q == chunk_length;
+  assign segment_exhausted = close && segment_end && !transfer_end;
 
   // staging buffers
   logic [ROW_W-1:0] drain_row;
@@ -256,7 +280,7 @@ module hal_d2h_chunker
       buffer_q <= '0;
       chunk_addr_q <= '0;
       chunk_start_q <= '0;
-      chunk_end_q <= '0;
+      chunk_span_q <= '0;
     end else begin
       case (state_q)
         PacketIdle: begin
@@ -303,18 +327,18 @@ module hal_d2h_chunker
             buffer_q <= free_buffer;
             chunk_addr_q <= seg_addr_q;
             chunk_start_q <= next_q;
-            chunk_end_q <= next_q + min_len(
+            chunk_span_q <= (CHUNK_LEN_W + 1)'(min_len(
                 min_len(
                     seg_left_q, xfer_left_q
                 ),
                 seg_len_t'(CHUNK_BYTES) - seg_len_t'(seg_addr_q[8:0])
-            );
+            ));
           end
           if (write) begin
             next_q <= piece_end;
           end
           if (rd_beat_ready_o) begin
-            base_q <= base_q + seg_len_t'(HOST_STRB_W);
+            base_q <= base_next;
           end
           if (close) begin
             open_q <= 1'b0;
@@ -348,7 +372,7 @@ module hal_d2h_chunker
           tag: tag_q,
           fn: ctx_q.fn,
           decrement: packet_end,
-          release_slot: !push_marker && xfer_left_after == '0 && has_slot_q,
+          release_slot: !push_marker && transfer_end && has_slot_q,
           slot: slot_q
       };
 

@@ -106,7 +106,9 @@ module hal_prp_sgl
 
     // function state
     input logic [NUM_FN-1:0] fn_quiesce_i,
-    input logic [NUM_FN-1:0] pcie_bme_i
+    input logic [NUM_FN-1:0] pcie_bme_i,
+    input logic              free_valid_i,
+    input tag_t              free_tag_i
 );
 
   `include "hal_assert.svh"
@@ -151,7 +153,6 @@ module hal_prp_sgl
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .quota_i              (quota_i),
-      .fn_quiesce_i         (fn_quiesce_i),
       .alloc_allowed_o      (alloc_allowed),
       .alloc_valid_i        (alloc_valid),
       .alloc_fn_i           (alloc_fn),
@@ -165,6 +166,8 @@ module hal_prp_sgl
       .d2h_free_slot_i      (d2h_free_slot),
       .reuse_valid_i        (reuse_valid),
       .reuse_tag_i          (reuse_tag),
+      .tag_free_valid_i     (free_valid_i),
+      .tag_free_tag_i       (free_tag_i),
       .h2d_lookup_tag_i     (h2d_lookup_tag),
       .h2d_lookup_hit_o     (h2d_lookup_hit),
       .h2d_lookup_slot_o    (h2d_lookup_slot),

@@ -95,6 +95,19 @@ module hal_prp_walk
   walk_t walk_q[NUM_WALKS];
   walk_t walk_d[NUM_WALKS];
 
+  // A registered copy of the quiesce bits keeps the port off the start and
+  // free paths. A walk that starts in the first cycle of a quiesce ends with
+  // Internal Error at its setup.
+  logic [NUM_FN-1:0] quiesce_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiesce_q <= '0;
+    end else begin
+      quiesce_q <= fn_quiesce_i;
+    end
+  end
+
   // walk-pending lists
   logic [NUM_FN-1:0] pending_valid;
   tag_t [NUM_FN-1:0] pending_tag;
@@ -140,7 +153,7 @@ module hal_prp_walk
   end
 
   // start round robin over functions with a pending walk and slot share
-  assign start_request = pending_valid & (alloc_allowed_i | fn_quiesce_i);
+  assign start_request = pending_valid & (alloc_allowed_i | quiesce_q);
 
   hal_rr_arb #(
       .N(NUM_FN)
@@ -157,7 +170,7 @@ module hal_prp_walk
   assign start = start_any && idle_walks != '0 && !cooldown_q && !ctx_blocked_i;
   assign ctx_rd_valid_o = start;
   assign ctx_rd_tag_o = pending_tag[start_fn];
-  assign alloc_valid_o = start && !fn_quiesce_i[start_fn];
+  assign alloc_valid_o = start && !quiesce_q[start_fn];
   assign alloc_fn_o = start_fn;
   assign alloc_tag_o = pending_tag[start_fn];
 
@@ -189,7 +202,7 @@ module hal_prp_walk
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WALKS; w++) begin
-      read_request[w] = walk_q[w].state == WalkRead && !fn_quiesce_i[walk_q[w].fn];
+      read_request[w] = walk_q[w].state == WalkRead && !quiesce_q[walk_q[w].fn];
     end
   end
 
@@ -269,6 +282,8 @@ module hal_prp_walk
   logic [CHUNK_LEN_W-1:0] consumed;
   logic [LANE_W:0] lane_end;
   logic beat_error;
+  logic [HOST_DATA_W/64-1:0][63:0] beat_qwords;
+  logic [HOST_DATA_W/128-1:0][127:0] beat_descriptors;
   logic [63:0] prp_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved descriptor bits
@@ -285,10 +300,11 @@ module hal_prp_walk
   assign sgl = current.form == FORM_SGL_WALK;
   assign entry_bytes = sgl ? 5'd16 : 5'd8;
   assign beat_error = rd_beat_i.resp != DMA_OK;
-  assign skip_beat = beat_error || current.error != '0 || current.finished ||
-      fn_quiesce_i[current.fn];
-  assign prp_entry = rd_beat_i.data[32'(entry_lane_q[LANE_W-1:3])*64+:64];
-  assign descriptor = rd_beat_i.data[32'(entry_lane_q[LANE_W-1:4])*128+:128];
+  assign skip_beat = beat_error || current.error != '0 || current.finished || quiesce_q[current.fn];
+  assign beat_qwords = rd_beat_i.data;
+  assign beat_descriptors = rd_beat_i.data;
+  assign prp_entry = beat_qwords[entry_lane_q[LANE_W-1:3]];
+  assign descriptor = beat_descriptors[entry_lane_q[LANE_W-1:4]];
   assign lane_end = (LANE_W + 1)'(HOST_STRB_W);
 
   always_comb begin
@@ -456,7 +472,7 @@ module hal_prp_walk
     initial_walk.last_segment = 1'b0;
     initial_walk.state = WalkRead;
 
-    if (fn_quiesce_i[initial_walk.fn]) begin
+    if (quiesce_q[initial_walk.fn]) begin
       initial_walk.error = SC_INTERNAL_ERROR;
       initial_walk.state = WalkDone;
     end else if (ctx_i.form == FORM_PRP_LIST) begin
@@ -520,7 +536,7 @@ module hal_prp_walk
 
   assign retiring = walk_q[retire_walk];
   assign retire_any = done_walks != '0;
-  assign retire_code = (retiring.error == '0 && fn_quiesce_i[retiring.fn]) ? SC_INTERNAL_ERROR :
+  assign retire_code = (retiring.error == '0 && quiesce_q[retiring.fn]) ? SC_INTERNAL_ERROR :
       retiring.error;
   assign retire_error = retire_code != '0;
   assign retire = retire_any && (retire_error ? cpl_ready : disp_ready);
@@ -569,7 +585,7 @@ module hal_prp_walk
       walk_d[free_walk].state = WalkInit;
       walk_d[free_walk].tag = pending_tag[start_fn];
       walk_d[free_walk].fn = start_fn;
-      walk_d[free_walk].has_slot = !fn_quiesce_i[start_fn];
+      walk_d[free_walk].has_slot = !quiesce_q[start_fn];
       walk_d[free_walk].slot = alloc_slot_i;
     end
 
@@ -585,7 +601,7 @@ module hal_prp_walk
 
     // a quiesced walk that waits for no data ends at once
     for (int unsigned w = 0; w < NUM_WALKS; w++) begin
-      if (walk_q[w].state == WalkRead && fn_quiesce_i[walk_q[w].fn]) begin
+      if (walk_q[w].state == WalkRead && quiesce_q[walk_q[w].fn]) begin
         walk_d[w].state = WalkDone;
         walk_d[w].error = SC_INTERNAL_ERROR;
       end
@@ -594,7 +610,7 @@ module hal_prp_walk
     if (advance) begin
       walk_d[entry_walk_q] = updated;
       if (read_end) begin
-        if (fn_quiesce_i[current.fn] && updated.error == '0) begin
+        if (quiesce_q[current.fn] && updated.error == '0) begin
           walk_d[entry_walk_q].error = SC_INTERNAL_ERROR;
           walk_d[entry_walk_q].state = WalkDone;
         end else if (updated.error != '0 || updated.finished) begin

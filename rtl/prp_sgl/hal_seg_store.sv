@@ -5,7 +5,6 @@ module hal_seg_store
     input logic                    clk_i,
     input logic                    rst_ni,
     input hal_quota_t [NUM_FN-1:0] quota_i,
-    input logic       [NUM_FN-1:0] fn_quiesce_i,
 
     // allocation
     output logic [    NUM_FN-1:0] alloc_allowed_o,
@@ -23,6 +22,8 @@ module hal_seg_store
     input logic [SEG_SLOT_W-1:0] d2h_free_slot_i,
     input logic                  reuse_valid_i,
     input tag_t                  reuse_tag_i,
+    input logic                  tag_free_valid_i,
+    input tag_t                  tag_free_tag_i,
 
     // tag lookups
     input  tag_t                  h2d_lookup_tag_i,
@@ -50,16 +51,19 @@ module hal_seg_store
 
   `include "hal_assert.svh"
 
+  localparam int unsigned FreeSources = 5;
+  localparam int unsigned ReserveW = SEG_SLOT_CNT_W + $clog2(NUM_FN);
+
   typedef logic [SEG_SLOT_W-1:0] slot_t;
   typedef logic [SEG_SLOT_CNT_W-1:0] slot_count_t;
   typedef logic [NUM_SEG_SLOTS-1:0] slot_mask_t;
+  typedef logic [ReserveW-1:0] reserve_t;
 
   slot_mask_t busy_q;
   fn_t [NUM_SEG_SLOTS-1:0] owner_q;
   tag_t [NUM_SEG_SLOTS-1:0] slot_tag_q;
   slot_count_t [NUM_FN-1:0] held_q;
-  logic [NUM_FN-1:0] quiesce_q;
-  logic [NUM_FN-1:0] reclaim;
+  slot_count_t free_count_q;
   logic [NUM_FN-1:0] allowed_q;
 
   // tag lookups over the slot owners
@@ -82,15 +86,51 @@ module hal_seg_store
     return slot;
   endfunction
 
-  logic  reuse_hit;
-  slot_t reuse_slot;
-
-  assign h2d_lookup_hit_o = lookup_hit(busy_q, slot_tag_q, h2d_lookup_tag_i);
+  assign h2d_lookup_hit_o  = lookup_hit(busy_q, slot_tag_q, h2d_lookup_tag_i);
   assign h2d_lookup_slot_o = lookup_slot(busy_q, slot_tag_q, h2d_lookup_tag_i);
-  assign d2h_lookup_hit_o = lookup_hit(busy_q, slot_tag_q, d2h_lookup_tag_i);
+  assign d2h_lookup_hit_o  = lookup_hit(busy_q, slot_tag_q, d2h_lookup_tag_i);
   assign d2h_lookup_slot_o = lookup_slot(busy_q, slot_tag_q, d2h_lookup_tag_i);
-  assign reuse_hit = reuse_valid_i && lookup_hit(busy_q, slot_tag_q, reuse_tag_i);
-  assign reuse_slot = lookup_slot(busy_q, slot_tag_q, reuse_tag_i);
+
+  // Every release is registered before it acts, so a slot stays busy one
+  // cycle after its free. A tag is freed before it can be walked again and a
+  // walk starts at least a cycle after it arrives, so the registered lookup
+  // still finds only the stale slot.
+  logic  reuse_valid_q;
+  tag_t  reuse_tag_q;
+  logic  tag_free_valid_q;
+  tag_t  tag_free_tag_q;
+  logic  walk_free_valid_q;
+  slot_t walk_free_slot_q;
+  logic  h2d_free_valid_q;
+  slot_t h2d_free_slot_q;
+  logic  d2h_free_valid_q;
+  slot_t d2h_free_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reuse_valid_q <= 1'b0;
+      reuse_tag_q <= '0;
+      tag_free_valid_q <= 1'b0;
+      tag_free_tag_q <= '0;
+      walk_free_valid_q <= 1'b0;
+      walk_free_slot_q <= '0;
+      h2d_free_valid_q <= 1'b0;
+      h2d_free_slot_q <= '0;
+      d2h_free_valid_q <= 1'b0;
+      d2h_free_slot_q <= '0;
+    end else begin
+      reuse_valid_q <= reuse_valid_i;
+      reuse_tag_q <= reuse_tag_i;
+      tag_free_valid_q <= tag_free_valid_i;
+      tag_free_tag_q <= tag_free_tag_i;
+      walk_free_valid_q <= walk_free_valid_i;
+      walk_free_slot_q <= walk_free_slot_i;
+      h2d_free_valid_q <= h2d_free_valid_i;
+      h2d_free_slot_q <= h2d_free_slot_i;
+      d2h_free_valid_q <= d2h_free_valid_i;
+      d2h_free_slot_q <= d2h_free_slot_i;
+    end
+  end
 
   // first free slot
   always_comb begin
@@ -102,34 +142,56 @@ module hal_seg_store
     end
   end
 
-  // a quiesce that ends returns every slot its function still holds
-  assign reclaim = quiesce_q & ~fn_quiesce_i;
-
+  // release sources, the counts see each slot once
+  logic [FreeSources-1:0] source_valid;
+  slot_t [FreeSources-1:0] source_slot;
+  logic [FreeSources-1:0] release_valid;
   slot_mask_t free_mask;
-  slot_mask_t reclaim_mask;
   slot_mask_t alloc_mask;
 
+  assign source_valid = {
+    tag_free_valid_q && lookup_hit(busy_q, slot_tag_q, tag_free_tag_q),
+    reuse_valid_q && lookup_hit(busy_q, slot_tag_q, reuse_tag_q),
+    d2h_free_valid_q,
+    h2d_free_valid_q,
+    walk_free_valid_q
+  };
+  assign source_slot = {
+    lookup_slot(busy_q, slot_tag_q, tag_free_tag_q),
+    lookup_slot(busy_q, slot_tag_q, reuse_tag_q),
+    d2h_free_slot_q,
+    h2d_free_slot_q,
+    walk_free_slot_q
+  };
+
   always_comb begin
-    free_mask = '0;
-    free_mask[walk_free_slot_i] |= walk_free_valid_i;
-    free_mask[h2d_free_slot_i] |= h2d_free_valid_i;
-    free_mask[d2h_free_slot_i] |= d2h_free_valid_i;
-    free_mask[reuse_slot] |= reuse_hit;
-    free_mask &= busy_q;
-    for (int unsigned s = 0; s < NUM_SEG_SLOTS; s++) begin
-      reclaim_mask[s] = busy_q[s] && reclaim[owner_q[s]];
+    for (int unsigned k = 0; k < FreeSources; k++) begin
+      release_valid[k] = source_valid[k] && busy_q[source_slot[k]];
+      for (int unsigned j = 0; j < k; j++) begin
+        if (source_valid[j] && source_slot[j] == source_slot[k]) begin
+          release_valid[k] = 1'b0;
+        end
+      end
     end
-    alloc_mask = '0;
-    alloc_mask[alloc_slot_o] = alloc_valid_i;
+  end
+
+  // flat decodes, one compare per slot and source
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SEG_SLOTS; s++) begin
+      free_mask[s] = 1'b0;
+      for (int unsigned k = 0; k < FreeSources; k++) begin
+        free_mask[s] |= source_valid[k] && source_slot[k] == slot_t'(s);
+      end
+      free_mask[s] &= busy_q[s];
+      alloc_mask[s] = alloc_valid_i && alloc_slot_o == slot_t'(s);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
-      quiesce_q <= '0;
     end else begin
-      busy_q <= (busy_q & ~free_mask & ~reclaim_mask) | alloc_mask;
-      quiesce_q <= fn_quiesce_i;
+      busy_q <= (busy_q & ~free_mask) | alloc_mask;
     end
   end
 
@@ -140,14 +202,30 @@ module hal_seg_store
     end
   end
 
-  // held counts per function
+  // Counts follow the slot bits one cycle late, with the owner of each
+  // release registered, so a count is never below the slots really held.
+  logic [FreeSources-1:0] released_q;
+  fn_t  [FreeSources-1:0] released_fn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+      released_fn_q <= '0;
+    end else begin
+      released_q <= release_valid;
+      for (int unsigned k = 0; k < FreeSources; k++) begin
+        released_fn_q[k] <= owner_q[source_slot[k]];
+      end
+    end
+  end
+
   for (genvar f = 0; f < NUM_FN; f++) begin : g_held
-    slot_count_t released;
+    logic [2:0] returned;
 
     always_comb begin
-      released = '0;
-      for (int unsigned s = 0; s < NUM_SEG_SLOTS; s++) begin
-        released += slot_count_t'(free_mask[s] && owner_q[s] == fn_t'(f));
+      returned = '0;
+      for (int unsigned k = 0; k < FreeSources; k++) begin
+        returned += 3'(released_q[k] && released_fn_q[k] == fn_t'(f));
       end
     end
 
@@ -155,37 +233,49 @@ module hal_seg_store
       if (!rst_ni) begin
         held_q[f] <= '0;
       end else begin
-        held_q[f] <= (reclaim[f] ? '0 : held_q[f] - released) +
+        held_q[f] <= held_q[f] - slot_count_t'(returned) +
             slot_count_t'(alloc_valid_i && alloc_fn_i == fn_t'(f));
-      end
-    end
-  end
-
-  // allocation rule, registered from the held counts
-  slot_count_t free_count;
-  slot_count_t unused_reserved;
-
-  always_comb begin
-    free_count = '0;
-    for (int unsigned s = 0; s < NUM_SEG_SLOTS; s++) begin
-      free_count += slot_count_t'(!busy_q[s]);
-    end
-    unused_reserved = '0;
-    for (int unsigned f = 0; f < NUM_FN; f++) begin
-      if (held_q[f] < quota_i[f].seg_min) begin
-        unused_reserved += quota_i[f].seg_min - held_q[f];
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      free_count_q <= slot_count_t'(NUM_SEG_SLOTS);
+    end else begin
+      free_count_q <= free_count_q + slot_count_t'($countones(released_q)) -
+          slot_count_t'(alloc_valid_i);
+    end
+  end
+
+  // Allocation rule. The unused minimums and the free count are registered
+  // together, and the free count drops by an allocation in the same cycle, so
+  // the margin between them is never above the true one.
+  reserve_t unused_reserved;
+  reserve_t unused_reserved_q;
+  slot_count_t available_q;
+
+  always_comb begin
+    unused_reserved = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      if (held_q[f] < quota_i[f].seg_min) begin
+        unused_reserved += reserve_t'(quota_i[f].seg_min) - reserve_t'(held_q[f]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unused_reserved_q <= '0;
+      available_q <= '0;
       allowed_q <= '0;
     end else begin
+      unused_reserved_q <= unused_reserved;
+      available_q <= free_count_q - slot_count_t'(alloc_valid_i);
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        allowed_q[f] <= free_count != '0 && !alloc_valid_i &&
+        allowed_q[f] <= free_count_q != '0 && !alloc_valid_i &&
             (held_q[f] < quota_i[f].seg_min ||
-             (held_q[f] < quota_i[f].seg_max && free_count > unused_reserved));
+             (held_q[f] < quota_i[f].seg_max && reserve_t'(available_q) > unused_reserved_q));
       end
     end
   end
@@ -244,6 +334,15 @@ module hal_seg_store
   assign read_seg_o = read_row.seg;
 
   // invariants
+  logic [31:0] held_total;
+
+  always_comb begin
+    held_total = 32'(free_count_q);
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      held_total += 32'(held_q[f]);
+    end
+  end
+
   for (genvar f = 0; f < NUM_FN; f++) begin : g_checks
     `HAL_ASSERT(held_range_a, held_q[f] <= slot_count_t'(NUM_SEG_SLOTS))
   end
@@ -252,15 +351,18 @@ module hal_seg_store
   `HAL_ASSERT(walk_free_busy_a, walk_free_valid_i |-> busy_q[walk_free_slot_i])
   `HAL_ASSERT(h2d_free_busy_a, h2d_free_valid_i |-> busy_q[h2d_free_slot_i])
   `HAL_ASSERT(d2h_free_busy_a, d2h_free_valid_i |-> busy_q[d2h_free_slot_i])
-  `HAL_ASSERT(alloc_unique_tag_a, alloc_valid_i |-> !lookup_hit(busy_q, slot_tag_q, alloc_tag_i))
-  `HAL_ASSERT(
-      free_distinct_a,
-      32'(walk_free_valid_i) + 32'(h2d_free_valid_i) + 32'(d2h_free_valid_i) + 32'(reuse_hit) == 32'($countones
-      (free_mask)) || reclaim != '0)
-  `HAL_ASSERT(
-      held_matches_a,
-      32'(free_count) + 32'(held_q[0]) + 32'(held_q[1]) + 32'(held_q[2]) + 32'(held_q[3]) + 32'(held_q[4]) + 32'(held_q[5]) + 32'(held_q[6]) + 32'(held_q[7]) + 32'(held_q[8]) + 32'(held_q[9]) + 32'(held_q[10]) + 32'(held_q[11]) + 32'(held_q[12]) + 32'(held_q[13]) + 32'(held_q[14]) + 32'(held_q[15]) == NUM_SEG_SLOTS)
+  `HAL_ASSERT(alloc_unique_tag_a, alloc_valid_i |-> !lookup_hit(busy_q & ~free_mask, slot_tag_q,
+                                                                alloc_tag_i))
+  `HAL_ASSERT(walk_h2d_distinct_a,
+              walk_free_valid_i && h2d_free_valid_i |-> walk_free_slot_i != h2d_free_slot_i)
+  `HAL_ASSERT(walk_d2h_distinct_a,
+              walk_free_valid_i && d2h_free_valid_i |-> walk_free_slot_i != d2h_free_slot_i)
+  `HAL_ASSERT(h2d_d2h_distinct_a,
+              h2d_free_valid_i && d2h_free_valid_i |-> h2d_free_slot_i != d2h_free_slot_i)
+  `HAL_ASSERT(held_matches_a, held_total == NUM_SEG_SLOTS)
+  `HAL_ASSERT(free_count_a, 32'(free_count_q) <= 32'($countones(~busy_q)))
   `HAL_ASSERT_KNOWN(alloc_known_a, alloc_valid_i)
+  `HAL_ASSERT_KNOWN(release_known_a, {tag_free_valid_i, reuse_valid_i})
   `HAL_ASSERT_KNOWN(read_known_a, {h2d_read_valid_i, d2h_read_valid_i, walk_write_valid_i})
 
 endmodule

@@ -90,6 +90,8 @@ module tb_hal_prp_sgl;
   logic [HOST_DATA_W-1:0] buf_wr_data;
   logic [NUM_FN-1:0] fn_quiesce;
   logic [NUM_FN-1:0] pcie_bme;
+  logic free_valid;
+  tag_t free_tag;
 
   hal_prp_sgl u_dut (
       .clk_i               (clk),
@@ -182,7 +184,9 @@ module tb_hal_prp_sgl;
       .buf_wr_row_o        (buf_wr_row),
       .buf_wr_data_o       (buf_wr_data),
       .fn_quiesce_i        (fn_quiesce),
-      .pcie_bme_i          (pcie_bme)
+      .pcie_bme_i          (pcie_bme),
+      .free_valid_i        (free_valid),
+      .free_tag_i          (free_tag)
   );
 
   // host memory clients
@@ -257,6 +261,9 @@ module tb_hal_prp_sgl;
   bit tag_busy[NUM_TAGS];
   int read_next[NUM_TAGS];
   int read_packet_max[NUM_TAGS];
+  int read_stop[NUM_TAGS];
+  bit read_ended[NUM_TAGS];
+  bit free_sent[NUM_TAGS];
   int read_active[$];
   int commands_done;
   int credits_returned;
@@ -376,6 +383,30 @@ module tb_hal_prp_sgl;
     end
   end
 
+  // tag frees, one per cycle as from the completion queue
+  tag_t free_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_valid <= #1 1'b0;
+      free_tag   <= #1'0;
+    end else begin
+      free_valid <= #1 1'b0;
+      if (free_queue.size() != 0 && $urandom_range(1) != 0) begin
+        free_valid <= #1 1'b1;
+        free_tag   <= #1 free_queue[0];
+        free_sent[free_queue.pop_front()] = 1;
+      end
+    end
+  end
+
+  function automatic bit slot_held(int tag);
+    for (int s = 0; s < NUM_SEG_SLOTS; s++) begin
+      if (u_dut.u_seg_store.busy_q[s] && u_dut.u_seg_store.slot_tag_q[s] == tag_t'(tag)) return 1;
+    end
+    return 0;
+  endfunction
+
   // read packets, interleaved between tags
   hal_be_beat_t read_beats[$];
   int beats_left[NUM_TAGS];
@@ -418,13 +449,20 @@ module tb_hal_prp_sgl;
         t = read_active[pick];
         left = int'(ctx_mem[t].length) - read_next[t];
         length = 512 * (1 + $urandom_range(read_packet_max[t] - 1));
-        if (length >= left) begin
-          length = left;
+        if (read_stop[t] >= 0 && packets_sent[t] >= read_stop[t]) begin
+          // the back end ends the command here, or be_port drops the rest
           read_active.delete(pick);
+          read_ended[t] = 1;
+        end else begin
+          if (length >= left) begin
+            length = left;
+            read_active.delete(pick);
+            read_ended[t] = 1;
+          end
+          packets_sent[t]++;
+          queue_packet(t, read_next[t], length);
+          read_next[t] += length;
         end
-        packets_sent[t]++;
-        queue_packet(t, read_next[t], length);
-        read_next[t] += length;
       end
       if (be_rd_valid && !be_rd_ready) begin
         be_rd_valid <= #1 1'b1;
@@ -621,6 +659,33 @@ module tb_hal_prp_sgl;
     end
   endfunction
 
+  // bytes of the packets sent before an early end, and nothing beyond them
+  function automatic void check_partial_data(int tag, int sent);
+    int offset;
+    offset = 0;
+    foreach (segs[tag][s]) begin
+      for (int unsigned b = 0; b < segs[tag][s].length; b++) begin
+        longint unsigned a;
+        bit written;
+        a = segs[tag][s].addr + b;
+        written = write_count.exists(a) && write_count[a] != 0;
+        if (offset < sent && (mem_byte(
+                a
+            ) != pattern(
+                tag, offset
+            ) || !written || write_count[a] != 1)) begin
+          fail($sformatf("tag %0d host byte at offset %0d (%h)", tag, offset, a));
+          return;
+        end
+        if (offset >= sent && written) begin
+          fail($sformatf("tag %0d byte at offset %0d written after the end", tag, offset));
+          return;
+        end
+        offset++;
+      end
+    end
+  endfunction
+
   // one command through walk, data and completion; each worker has its own
   // static copy of the task because forked automatic frames are not
   // reliable in every simulator
@@ -628,6 +693,7 @@ module tb_hal_prp_sgl;
     hal_ctx_data_t ctx;
     int packet_max;
     int abort_after;
+    int stop_after;
   } job_t;
 
   localparam int Workers = 12;
@@ -637,7 +703,7 @@ module tb_hal_prp_sgl;
   int running;
 
   for (genvar w = 0; w < Workers; w++) begin : g_worker
-    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after);
+    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after, int stop_after);
       int status;
       bit write;
       write = c.dir == DIR_H2D;
@@ -658,6 +724,9 @@ module tb_hal_prp_sgl;
       poisoned[tag] = 0;
       read_next[tag] = 0;
       read_packet_max[tag] = packet_max;
+      read_stop[tag] = stop_after;
+      read_ended[tag] = 0;
+      free_sent[tag] = 0;
       if (status == 0) mark_data(tag, write);
 
       if (is_walk(c)) begin
@@ -702,7 +771,7 @@ module tb_hal_prp_sgl;
           end
         end else begin
           read_active.push_back(tag);
-          wait (read_next[tag] == int'(c.length));
+          wait (read_ended[tag]);
           wait (dec_seen[tag] == packets_sent[tag] && issue_seen[tag] == wr_done_seen[tag] &&
                   beats_left[tag] == 0);
           repeat (5) @(posedge clk);
@@ -716,9 +785,14 @@ module tb_hal_prp_sgl;
                  wr_done_seen[tag]
                  ));
           end
-          check_read_data(tag);
+          if (read_next[tag] == int'(c.length)) check_read_data(tag);
+          else check_partial_data(tag, read_next[tag]);
         end
       end
+      free_queue.push_back(tag_t'(tag));
+      wait (free_sent[tag]);
+      repeat (3) @(posedge clk);
+      if (slot_held(tag)) fail($sformatf("tag %0d still holds a segment slot after its free", tag));
       release_data(tag);
       tag_busy[tag] = 0;
       commands_done++;
@@ -731,17 +805,19 @@ module tb_hal_prp_sgl;
         wait (jobs.size() != 0 && free_tags.size() != 0);
         job = jobs.pop_front();
         tag = free_tags.pop_front();
-        run_command(tag, job.ctx, job.packet_max, job.abort_after);
+        run_command(tag, job.ctx, job.packet_max, job.abort_after, job.stop_after);
         free_tags.push_back(tag);
         running--;
       end
     end
   end
 
-  task automatic launch(hal_ctx_data_t c, int packet_max = 8, int abort_after = -1);
+  task automatic launch(hal_ctx_data_t c, int packet_max = 8, int abort_after = -1,
+                        int stop_after = -1);
     wait (running < Workers);
     running++;
-    jobs.push_back('{ctx: c, packet_max: packet_max, abort_after: abort_after});
+    jobs.push_back('{ctx: c, packet_max: packet_max, abort_after: abort_after,
+                   stop_after: stop_after});
   endtask
 
   task automatic drain();
@@ -949,6 +1025,63 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  task automatic slot_release_test();
+    // one slot for function 9, so each walk waits for the slot of the one before
+    quota[9].seg_max = 1;
+    // a walked read that the back end ends after two packets
+    launch(prp_buffer(9, 0, 65536, 0, 'h100, 0), 4, -1, 2);
+    // a walked read whose data be_port drops whole
+    launch(prp_buffer(9, 0, 32768, 0, 0, 'h800), 4, -1, 0);
+    launch(sgl_buffer(9, 0, 24576, 6, 4), 2, -1, 1);
+    launch(prp_buffer(9, 0, 16384, 0, 'h40, 0), 4);
+    launch(prp_buffer(9, 1, 16384, 0, 'h40, 0), 4);
+    drain();
+    // the same with every function sharing the slots
+    quota[9].seg_max = 7'(NUM_SEG_SLOTS);
+    for (int i = 0; i < 24; i++) begin
+      launch(prp_buffer(i % NUM_FN, 0, 32768 + 4096 * (i % 5), 0, 'h200, 'h10), 4, -1,
+             (i % 3 == 2) ? -1 : $urandom_range(3));
+    end
+    drain();
+  endtask
+
+  // device-to-host rate with every port ready: beats taken per cycle of
+  // offered read data, for 512-byte packets at two host alignments
+  bit rate_window;
+  longint rate_beats;
+  longint rate_cycles;
+
+  always @(posedge clk) begin
+    if (rate_window && be_rd_valid) begin
+      rate_cycles++;
+      if (be_rd_ready) rate_beats++;
+    end
+  end
+
+  task automatic d2h_rate_run(int prp1_offset, string label);
+    rate_beats  = 0;
+    rate_cycles = 0;
+    rate_window = 1;
+    for (int i = 0; i < 24; i++) begin
+      launch(prp_buffer(i % NUM_FN, 0, 16384, 0, prp1_offset, 0), 1);
+    end
+    drain();
+    rate_window = 0;
+    if (rate_cycles == 0) begin
+      fail("no read data offered");
+    end else begin
+      $display("d2h rate %s: %0d beats in %0d cycles, %0d.%02d beats per cycle", label, rate_beats,
+               rate_cycles, rate_beats / rate_cycles, (100 * rate_beats / rate_cycles) % 100);
+    end
+  endtask
+
+  task automatic d2h_rate_test();
+    ready_percent = 100;
+    max_latency   = 4;
+    d2h_rate_run(0, "aligned");
+    d2h_rate_run('h100, "offset 100h");
+  endtask
+
   // end of test checks
   task automatic final_checks();
     if (u_dut.u_seg_store.busy_q != '0) fail("segment slots still held");
@@ -1001,6 +1134,8 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "sgl") sgl_test();
     if (test_name == "all" || test_name == "admin") admin_test();
     if (test_name == "all" || test_name == "quota") quota_test();
+    if (test_name == "all" || test_name == "slot_release") slot_release_test();
+    if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
 
     final_checks();
     if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin
@@ -1018,8 +1153,8 @@ module tb_hal_prp_sgl;
     $display("walks %p", u_dut.u_walk.walk_q);
     $display("h2d fetch %0d d2h state %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.state_q);
     $display(
-        "d2h open %0d next %0d base %0d end %0d xleft %0d sleft %0d busy %b drain %0d rdv %0d staged %0d",
-        u_dut.u_d2h.open_q, u_dut.u_d2h.next_q, u_dut.u_d2h.base_q, u_dut.u_d2h.chunk_end_q,
+        "d2h open %0d next %0d base %0d span %0d xleft %0d sleft %0d busy %b drain %0d rdv %0d staged %0d",
+        u_dut.u_d2h.open_q, u_dut.u_d2h.next_q, u_dut.u_d2h.base_q, u_dut.u_d2h.chunk_span_q,
         u_dut.u_d2h.xfer_left_q, u_dut.u_d2h.seg_left_q, u_dut.u_d2h.buffer_busy_q,
         u_dut.u_d2h.drain_q, be_rd_valid, u_dut.u_d2h.staged_valid);
     $fatal(1, "watchdog: %0d cycles, %0d commands done, %0d running", cycle, commands_done,
