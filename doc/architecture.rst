@@ -114,10 +114,11 @@ every interface unless its row says otherwise.
 * A read port (``rd_valid``, index) returns its data exactly one cycle later,
   with no back-pressure.
 * ``fn_clear[f]`` pulses for one cycle at the end of a controller reset or
-  FLR of function f. Every unit drops its per-function state for f in that
-  cycle. ``hal_ctrl`` reports the reset as finished four cycles later.
-* ``fn_quiesce[f]`` is high from the start of a reset of f until its
-  ``fn_clear[f]`` pulse. While it is high no unit starts new work for f.
+  FLR of function f. Every unit drops its per-function state for f within
+  the next three cycles. ``hal_ctrl`` reports the reset as finished four
+  cycles after the pulse.
+* ``fn_quiesce[f]`` is high from the start of a reset of f until the reset
+  is reported. While it is high no unit starts new work for f.
 
 Command path
 ~~~~~~~~~~~~

@@ -51,6 +51,8 @@ Firmware slave
 ~~~~~~~~~~~~~~
 
 AXI4-Lite, 32-bit data, 16-bit address, with the same rules as the BAR slave.
+The firmware slave completes every register access in the same number of
+cycles, the first access after reset included.
 The register map is given under `Firmware interface`_. ``fw_irq_o`` is a level
 interrupt, high while the mailbox command FIFO is non-empty and its enable is
 set, or the event FIFO is non-empty and its enable is set.
@@ -622,9 +624,24 @@ the default and saved values of the saveable features and a saved-valid
 bitmap (offsets ``FW_FEAT_*``, bit n of ``FW_FEAT_SAVED_VALID`` for FID n).
 The saved Interrupt Vector Configuration CD bits are at 0C00h by global
 vector, and the default, saved and current APST tables at 0D00h, 0E00h and
-0F00h. The power region at 1000h gives the power state, the thermal stage,
-the stage 1 and 2 transition counts and total seconds (write to clear) and
-the last temperature.
+0F00h. The power region is listed below.
+
+======= ==================== ====== ===========================================
+offset  name                 access fields
+======= ==================== ====== ===========================================
+1000h   FW_PWR_STATE         RO     device PS [4:0], requested PS [12:8],
+                                    request pending [16], idle [17], picks
+                                    allowed [18]
+1004h   FW_PWR_THERMAL_STAGE RO     stage [1:0]
+1010h   FW_PWR_TMT1_COUNT    RW     transitions into stage 1, saturating; any
+                                    write clears
+1014h   FW_PWR_TMT2_COUNT    RW     transitions into stage 2, as above
+1018h   FW_PWR_TMT1_TIME     RW     whole seconds in stage 1, saturating; any
+                                    write clears
+101Ch   FW_PWR_TMT2_TIME     RW     whole seconds in stage 2, as above
+1020h   FW_PWR_LAST_TEMP     RO     last sample [15:0], set [31] once a sample
+                                    has been seen
+======= ==================== ====== ===========================================
 
 Mailbox and events
 ~~~~~~~~~~~~~~~~~~

@@ -20,12 +20,15 @@ PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 BUILD_ROOT = os.path.join("build", "test")
 
 
-def read_tests(path):
-    tests = []
+def read_tests(path, tests=None):
+    tests = [] if tests is None else tests
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             words = line.split("#", 1)[0].split()
             if not words:
+                continue
+            if words[0] == "include" and len(words) == 2:
+                read_tests(words[1], tests)
                 continue
             if len(words) < 3 or any(not word.startswith("+") for word in words[3:]):
                 sys.exit(f"{path}:{number}: expected 'name tb_top filelist [+plusargs...]'")
@@ -48,9 +51,14 @@ def read_known(path):
         with open(path) as handle:
             for line in handle:
                 line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip() or "no reason given"
+                kind, _, rest = line.partition(" ")
+                if kind == "test":
+                    name, _, reason = rest.strip().partition(" ")
+                    if not reason.strip():
+                        sys.exit(f"{path}: known issue {name} has no reason")
+                    known[name] = reason.strip()
+                elif line and kind not in ("target", "feature", "weakness", "mutant"):
+                    sys.exit(f"{path}: unknown entry '{line}'")
     return known
 
 
@@ -115,7 +123,7 @@ def check(simulator, test, build_dir, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
-    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--known", default="known_issues.list")
     parser.add_argument("--only", help="run the tests whose name matches this regular expression")
     parser.add_argument("--sim", default="both", choices=sorted(simulators.EXECUTABLES) + ["both"])
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)

@@ -1,0 +1,196 @@
+Mutation testing
+================
+
+Thirty one-line faults are planted, one at a time, in copies of the unit RTL,
+and each copy is run against a unit test. These are deliberate test bugs. They
+are never applied to the product sources, and no switch in the RTL enables
+them. A fault that makes its test fail is killed. A fault that every test of
+its unit lets pass has survived and shows a gap in the tests.
+
+Drawing the table
+-----------------
+
+``dv/mutants/draw.py`` lists the candidate lines of each unit (the files of
+``rtl/<unit>/<unit>.f`` without packages), draws lines from them with
+``shuf`` and writes ``dv/mutants/mutants.tsv``. Comments, declarations, loop
+headers, assertion macros, ``ifndef SYNTHESIS`` blocks and reset conditions are
+not candidates, and neither is a line whose text occurs twice in its file. A
+line is control when it holds a condition (``if``, ``case``, ``?``, a
+comparison or ``&&``/``||``) or assigns a valid, ready, state, count, enable,
+request or grant signal. Every other candidate is data.
+
+Each unit has a fixed share of the 30 rows, and half of the rows are control
+lines.
+
+======== ====== =======
+unit     rows   control
+======== ====== =======
+admin    5      3
+prp_sgl  5      2
+ctrl     4      2
+dma      4      2
+cq       4      2
+arb      4      2
+decode   4      2
+======== ====== =======
+
+The random source of ``shuf`` is a byte stream made from a fixed seed and the
+unit and kind, so a draw is repeatable and a change in one unit does not move
+the draw of another. The fault of a line is the first operator of this list
+that applies to it, at its first place outside a bit select or a cast width.
+
+=========================== ====================================================================
+operator                    change
+=========================== ====================================================================
+eq-to-ne, ne-to-eq          ``==`` and ``!=`` swapped
+lt-to-le, le-to-lt          ``<`` becomes ``<=`` and back (comparisons only)
+gt-to-ge, ge-to-gt          ``>`` becomes ``>=`` and back
+and-to-or, or-to-and        ``&&`` and ``||`` swapped
+plus-one-to-minus-one       ``+ 1`` becomes ``- 1``, and the reverse
+invert-if                   ``if (x)`` becomes ``if (!(x))``
+drop-not, drop-invert       a ``!`` or ``~`` is removed
+one-to-zero, zero-to-one    ``1'b1`` and ``1'b0`` swapped
+drop-or-term, drop-and-term the term after a binary ``|`` or ``&`` is removed
+plus-to-minus               a binary ``+`` becomes ``-``
+next-to-current             ``x_d`` becomes ``x_q`` on the right of ``<=``, where ``x_q`` exists
+=========================== ====================================================================
+
+A row holds the id, unit, file, line number, kind, operator, old text, new
+text and the test that is most likely to catch the fault. The test is taken
+from the unit's ``tests.list``, from the testbench closest to the module of
+the file, preferring a test whose name shares a word with the line. A unit
+without a test list gets ``pending``, and the next draw fills it in.
+
+Rows are found by file and old text. The line number only picks among equal
+lines. The table is committed before its rows are run. A later draw removes a
+row only when its line is gone or it did not build (the row stays as a
+``#removed`` comment so that it is never drawn again), and it draws new rows
+only to refill the share of that unit and kind. Rows are never rewritten.
+
+Running
+-------
+
+``dv/mutants/run.py`` copies ``rtl/`` and ``dv/`` into ``build/mutants/<id>/``,
+replaces the old line in the copy and runs the row's test with the
+testbench's own cycle watchdog. ``--sim`` selects the simulator. The default
+compiles the testbench in the run itself, which takes seconds. With
+``--sim verilator`` each testbench is built first, which takes minutes for
+the larger ones. When a run without a build step fails, the testbench of the
+planted copy is linted with Verilator, and a lint error makes the row
+no-build instead of killed. The old text must be found exactly once (among
+equal lines, within 60 lines of the recorded number). The outcome is one of
+these:
+
+========= ============================================================
+status    meaning
+========= ============================================================
+killed    the test failed (error, failed assertion or the cycle watchdog)
+survived  the row's test and every other test of the unit passed
+no-build  the copy does not compile, which is not a kill
+timeout   the wall-clock limit ended the build or the run, which is not a kill
+error     the old text or the test was not found
+========= ============================================================
+
+When the row's test passes, the other tests of the unit run on the same copy,
+followed by the unit's tests in ``dv/mutants/tests/tests.list``, and the first
+that fails is recorded as the test that catches the fault. Results go to
+``dv/mutants/results.tsv`` (id, status, test) and never into the drawn table.
+
+``make mutants`` runs ``python3 dv/mutants/run.py --enabled``, which takes the
+rows of the units named in ``dv/mutants/enabled.list``. A unit is listed once
+its own tests pass. The closing line counts killed rows as passed and every
+other outcome as failed. A survivor needs a new test or an equivalence proof.
+At most two survivors can be waived in ``dv/mutants/waivers.list``, one line
+each with the id and the reason. Single rows run with ``--id N`` and whole
+units with ``--unit NAME``.
+
+Added tests
+-----------
+
+These tests are in ``dv/mutants/tests/tests.list`` and pass in both simulators on the current RTL.
+
+====================== =============================================================================================================
+test                   check
+====================== =============================================================================================================
+arb_pick_hold          ``hal_arb`` forms and presents a pick while ``pick_ready_i`` is low, and holds it unchanged until it is taken
+dma_wr_bulk_order      ``hal_dma_wr`` serves its two bulk clients in strict alternation while both request, under AW and W stalls
+decode_reset_handshake ``hal_decode`` keeps every ready and valid output low while ``rst_ni`` is low, with entries and tags offered
+admin_first_access     a firmware access issued as reset ends takes as many cycles as the same access later and as every other register
+prp_sgl_abort_bound    the ``abort`` test of ``tb_hal_prp_sgl``, in which at most 65 packets of a tag may leave after its ``h2d_abort``
+====================== =============================================================================================================
+
+``admin_first_access`` instantiates ``hal_admin`` with its other inputs idle.
+After each of four resets it issues one access in the first cycle: reads of
+``FW_MBX_STATUS`` and ``FW_MOVE_STATUS`` (AR handshake to RVALID) and writes
+of ``FW_MBX_CPL_TAG`` and ``FW_MOVE_TAG`` (the later of the AW and W
+handshakes to BVALID). The same access is repeated 10 to 30 cycles later.
+Every latency must be equal, because the firmware slave completes every
+register access in the same number of cycles, the first after reset
+included. Both reads must also return the same value.
+
+``prp_sgl_abort_bound`` instantiates the unit testbench and counts the
+back-end packets of each tag after its abort. Chunks not yet read are
+discarded at the abort, so only the 64 chunks in flight and one read issued in
+the abort cycle can still leave. On the current RTL at most 4 packets leave
+after an abort (3 in one simulator, 4 in the other).
+
+Results
+-------
+
+The table below is the run of ``python3 dv/mutants/run.py --enabled`` with the
+default simulator on the current RTL. Every unit is enabled. It ended with
+28 passed and 2 failed. Row 22 is waived and counts as passed.
+
+== ======= ===================== ======= ===================== ======== ======================
+id unit    file                  kind    operator              status   caught by
+== ======= ===================== ======= ===================== ======== ======================
+1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed   admin_admin
+2  admin   hal_power.sv:132      control or-to-and             killed   admin_power
+3  admin   hal_admin_mbx.sv:194  control zero-to-one           survived none
+4  admin   hal_admin_move.sv:173 data    zero-to-one           survived none
+5  admin   hal_admin_cmd.sv:198  data    plus-to-minus         killed   admin_admin
+6  prp_sgl hal_prp_walk.sv:286   control ne-to-eq              killed   prp_sgl_prp_sweep
+7  prp_sgl hal_h2d_mover.sv:548  control invert-if             killed   prp_sgl_abort_bound
+8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed   prp_sgl_prp_sweep
+9  prp_sgl hal_h2d_mover.sv:591  data    zero-to-one           killed   prp_sgl_prp_sweep
+10 prp_sgl hal_h2d_mover.sv:542  data    one-to-zero           killed   prp_sgl_abort_bound
+12 ctrl    hal_ctrl.sv:524       control eq-to-ne              killed   ctrl_fatal
+13 ctrl    hal_ctrl.sv:494       data    zero-to-one           killed   ctrl_enable
+15 dma     hal_dma_rd.sv:358     control zero-to-one           killed   dma_reset
+16 dma     hal_dma_wr.sv:193     control and-to-or             killed   dma_wr_bulk_order
+17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed   be_port_random
+18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed   dma_write_rate
+19 cq      hal_cq_list.sv:118    control and-to-or             killed   cq_stress
+20 cq      hal_cq_list.sv:112    control invert-if             killed   cq_stress
+22 cq      hal_msix.sv:325       data    zero-to-one           waived   none
+23 arb     hal_arb.sv:412        control or-to-and             killed   arb_pick_hold
+24 arb     hal_sq_fetch.sv:450   control zero-to-one           killed   sq_fetch_basic
+25 arb     hal_arb.sv:421        data    minus-one-to-plus-one killed   arb_fn_weights
+26 arb     hal_arb.sv:518        data    minus-one-to-plus-one killed   arb_stress
+27 decode  hal_decode.sv:242     control ne-to-eq              killed   decode_random
+28 decode  hal_tag_join.sv:133   control or-to-and             killed   tags_traffic
+32 ctrl    hal_qstate.sv:208     data    one-to-zero           killed   ctrl_rst_mid_traffic
+33 cq      hal_cq_post.sv:128    data    plus-to-minus         killed   cq_stress
+34 decode  hal_decode.sv:116     data    zero-to-one           killed   decode_reset_handshake
+35 decode  hal_tag_quota.sv:57   data    next-to-current       killed   tags_traffic
+36 ctrl    hal_qstate.sv:585     control eq-to-ne              killed   ctrl_doorbell
+== ======= ===================== ======= ===================== ======== ======================
+
+Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
+test accepts any packet count up to the whole transfer. Both are caught by
+``prp_sgl_abort_bound``.
+
+Rows 3 (``simple_done_q`` of ``hal_admin_mbx``) and 4 (``seen_q`` of
+``hal_admin_move``) change the reset value of a flop that is loaded on every
+clock from the access inputs, and ``hal_admin_fw_if`` starts no access before
+the second clock after reset. The flops are therefore equal from the first
+clock on, before any access reaches them, and ``admin_first_access`` passes
+on both planted copies. They need an equivalence proof, which has not been
+run.
+
+Row 22 (``open_q`` of ``hal_msix``) is waived in ``dv/mutants/waivers.list``.
+The flop is reloaded on every clock from the function state, and no vector is
+owed before the first clock after reset, so no port can differ.
+
+Rows 11 (no build), 14, 21, 29, 30 and 31 (lines gone) left the table and
+were replaced by rows 32 to 36.
