@@ -493,8 +493,11 @@ A vector that fires while its mask bit is set, its function's MSI-X is
 disabled or masked, or its function's bus master enable is clear, sets its
 pending bit instead. A pending vector sends its message as soon as none of
 these holds, and its pending bit clears. A message is a 4-byte write of the
-entry's data to the entry's address. A message that the DMA retires (bus
-master enable cleared while it waited) sets the pending bit again.
+entry's data to the entry's address. A vector that fires again while its
+message is still owed sends one message for both, so under load there can be
+fewer messages than entries, but a message always follows the last entry. A
+message that the DMA retires (bus master enable cleared while it waited) sets
+the pending bit again.
 
 Power and thermal
 -----------------

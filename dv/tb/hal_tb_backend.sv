@@ -1,0 +1,408 @@
+module hal_tb_backend
+  import hal_pkg::*;
+  import hal_tb_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   cmd_valid_i,
+  output logic                   cmd_ready_o,
+  input  hal_be_cmd_t            cmd_i,
+  output logic                   cpl_valid_o,
+  input  logic                   cpl_ready_i,
+  output hal_be_cpl_t            cpl_o,
+  input  logic                   wr_tvalid_i,
+  output logic                   wr_tready_o,
+  input  logic [HOST_DATA_W-1:0] wr_tdata_i,
+  input  logic [HOST_STRB_W-1:0] wr_tkeep_i,
+  input  logic [      TAG_W-1:0] wr_tid_i,
+  input  hal_be_wr_user_t        wr_tuser_i,
+  input  logic                   wr_tlast_i,
+  output logic                   rd_tvalid_o,
+  input  logic                   rd_tready_i,
+  output logic [HOST_DATA_W-1:0] rd_tdata_o,
+  output logic [HOST_STRB_W-1:0] rd_tkeep_o,
+  output logic [      TAG_W-1:0] rd_tid_o,
+  output hal_be_rd_user_t        rd_tuser_o,
+  output logic                   rd_tlast_o,
+  output logic                   credit_valid_o,
+  output logic [BE_CREDIT_W-1:0] credit_count_o
+);
+
+  typedef enum int {
+    TS_FREE,
+    TS_WAIT,
+    TS_RECEIVE,
+    TS_SEND,
+    TS_COMPLETE,
+    TS_PRESENTED,
+    TS_DRAIN
+  } tag_state_e;
+
+  typedef struct {
+    tag_state_e state;
+    hal_be_cmd_t cmd;
+    int ns;
+    int lbads;
+    u64 byte_base;
+    int length;
+    int limit;
+    int offset;
+    bit poisoned;
+    hal_status_t status;
+    longint unsigned ready_cycle;
+    longint unsigned accept_cycle;
+    bit aborted;
+  } tag_t_;
+
+  hal_tb_media media;
+
+  // knobs
+  int unsigned latency_min = 50;
+  int unsigned latency_max = 300;
+  int unsigned cpl_delay_max = 20;
+  int unsigned cmd_ready_pct = 100;
+  int unsigned wr_ready_pct = 100;
+  int unsigned rd_gap_pct = 0;
+  int unsigned cpl_gap_pct = 0;
+  int unsigned credit_delay_min = 2;
+  int unsigned credit_delay_max = 30;
+  int unsigned initial_credits = 16;
+  int unsigned max_packet_units = 4;
+  bit abort_fast = 1;
+  // error injection by (namespace, slba): status and bytes moved before it
+  hal_status_t error_status[u64];
+  int error_after[u64];
+  bit seen_slba[u64];
+  // cdw13 of each completion accepted by the block, in order
+  logic [31:0] cpl_order[$];
+
+  // statistics
+  longint unsigned commands;
+  longint unsigned completions;
+  longint unsigned wr_packets;
+  longint unsigned wr_bytes;
+  longint unsigned rd_bytes;
+  longint unsigned aborts;
+  longint unsigned abort_cycle[NUM_FN];
+  int abort_count[NUM_FN];
+  int unsigned max_tags_busy;
+  longint unsigned rd_outstanding[NUM_FN];
+  longint unsigned rd_outstanding_max[NUM_FN];
+
+  tag_t_ tags[NUM_TAGS];
+  int credits_at_block;
+  longint unsigned credit_due[$];
+  int packet_tag;
+  int packet_cursor;
+  int packet_bytes;
+  bit packet_open;
+  int send_tag;
+  int send_start;
+  int send_end;
+  int busy[$];
+  int tags_busy;
+
+  function automatic u64 error_key(int ns, u64 slba);
+    return (u64'(ns) << 56) ^ slba;
+  endfunction
+
+  function automatic void start_command(hal_be_cmd_t cmd);
+    int tag = cmd.tag;
+    if (cmd.kind == BE_CMD_ABORT_FN) begin
+      aborts++;
+      abort_cycle[cmd.fn] = cycle;
+      abort_count[cmd.fn]++;
+      tb_debug($sformatf("back end: abort fn %0d", cmd.fn));
+      if (abort_fast) begin
+        foreach (busy[i]) begin
+          int t = busy[i];
+          if (tags[t].state inside {TS_WAIT, TS_RECEIVE, TS_SEND} && tags[t].cmd.fn == cmd.fn) begin
+            tags[t].aborted = 1;
+            if (tags[t].state != TS_SEND || tags[t].offset >= tags[t].length) begin
+              tags[t].state = TS_COMPLETE;
+              tags[t].ready_cycle = cycle + 1;
+              tags[t].status = status_generic(SC_ABORT_REQUESTED);
+            end else begin
+              tags[t].limit = tags[t].offset;
+              tags[t].status = status_generic(SC_ABORT_REQUESTED);
+            end
+          end
+        end
+      end
+      return;
+    end
+    commands++;
+    seen_slba[error_key(cmd.nsid - 1, cmd.slba)] = 1;
+    if (!(tags[tag].state inside {TS_FREE, TS_DRAIN}))
+      tb_error($sformatf("back end: tag %0d reused while busy", tag));
+    tags[tag].state = TS_FREE;
+    tags[tag].offset = 0;
+    tags[tag].poisoned = 0;
+    tags[tag].aborted = 0;
+    tags[tag].cmd = cmd;
+    tags[tag].ns = cmd.nsid - 1;
+    tags[tag].accept_cycle = cycle;
+    tags[tag].status = STATUS_SUCCESS;
+    tags_busy++;
+    busy.push_back(tag);
+    if (tags_busy > max_tags_busy) max_tags_busy = tags_busy;
+    if (cmd.nsid >= 1 && cmd.nsid <= NUM_NS) tags[tag].lbads = model.ns[cmd.nsid-1].lbads;
+    else tags[tag].lbads = 9;
+    tags[tag].byte_base = cmd.slba << tags[tag].lbads;
+    tags[tag].length = cmd.length;
+    tags[tag].limit = cmd.length;
+    if (error_status.exists(error_key(tags[tag].ns, cmd.slba))) begin
+      u64 key = error_key(tags[tag].ns, cmd.slba);
+      tags[tag].status = error_status[key];
+      tags[tag].limit = error_after[key];
+    end
+    tags[tag].ready_cycle = cycle + $urandom_range(latency_max, latency_min);
+    case (cmd.opcode)
+      OPC_IO_READ: begin
+        tags[tag].state = TS_SEND;
+        rd_outstanding[cmd.fn] += cmd.length;
+        if (rd_outstanding[cmd.fn] > rd_outstanding_max[cmd.fn])
+          rd_outstanding_max[cmd.fn] = rd_outstanding[cmd.fn];
+        if (cmd.length != ((int'(cmd.nlb) + 1) << tags[tag].lbads))
+          tb_error($sformatf("back end: read tag %0d length %0d for nlb %0d", tag, cmd.length,
+                             cmd.nlb));
+      end
+      OPC_IO_WRITE, OPC_IO_DSM: begin
+        tags[tag].state = TS_RECEIVE;
+        if (tags[tag].limit == 0) begin
+          tags[tag].state = TS_COMPLETE;
+        end
+      end
+      default: tags[tag].state = TS_WAIT;
+    endcase
+    tb_debug($sformatf("back end: tag %0d fn %0d opc %02h slba %0d length %0d", tag, cmd.fn,
+                       cmd.opcode, cmd.slba, cmd.length));
+  endfunction
+
+  function automatic void receive_beat();
+    int tag = wr_tid_i;
+    int first_lane = -1;
+    int count = 0;
+    if (!packet_open) begin
+      packet_open = 1;
+      packet_tag = tag;
+      packet_bytes = 0;
+      packet_cursor = wr_tuser_i.offset;
+      if (credits_at_block <= 0) tb_error("back end: write packet without a credit");
+      credits_at_block--;
+      if (tags[tag].state == TS_FREE)
+        tb_error($sformatf("back end: write packet for idle tag %0d", tag));
+      else if (!(tags[tag].cmd.opcode inside {OPC_IO_WRITE, OPC_IO_DSM}))
+        tb_error($sformatf("back end: write packet for tag %0d opcode %02h", tag,
+                           tags[tag].cmd.opcode));
+      if (tags[tag].state inside {TS_RECEIVE, TS_COMPLETE} && tags[tag].aborted == 0 &&
+          abort_count[tags[tag].cmd.fn] > 0 &&
+          abort_cycle[tags[tag].cmd.fn] > tags[tag].accept_cycle)
+        tb_error($sformatf("back end: write packet of tag %0d after the abort of its function",
+                           tag));
+      if (tags[tag].state == TS_RECEIVE && wr_tuser_i.offset != tags[tag].offset)
+        tb_error($sformatf("back end: tag %0d packet offset %0d, expected %0d", tag,
+                           wr_tuser_i.offset, tags[tag].offset));
+    end else begin
+      if (tag != packet_tag) tb_error("back end: TID changed inside a packet");
+    end
+    if (wr_tuser_i.offset != (packet_cursor - packet_bytes))
+      tb_error($sformatf("back end: TUSER.offset %0d changed inside a packet", wr_tuser_i.offset));
+    for (int i = 0; i < 64; i++)
+      if (wr_tkeep_i[i]) begin
+        if (first_lane < 0) first_lane = i;
+        count++;
+      end
+    if (count == 0) tb_error("back end: write beat with no byte");
+    else begin
+      if (first_lane != packet_cursor % 64)
+        tb_error($sformatf("back end: tag %0d first lane %0d for offset %0d", tag, first_lane,
+                           packet_cursor));
+      for (int i = first_lane; i < first_lane + count; i++)
+        if (i > 63 || !wr_tkeep_i[i]) tb_error("back end: TKEEP not contiguous");
+    end
+    if (wr_tuser_i.poison) tags[tag].poisoned = 1;
+    if (tags[tag].state == TS_RECEIVE) begin
+      for (int i = 0; i < 64; i++)
+        if (wr_tkeep_i[i] && !wr_tuser_i.poison && tags[tag].cmd.opcode == OPC_IO_WRITE)
+          media.put_byte(tags[tag].ns, tags[tag].byte_base + u64'(packet_cursor - packet_cursor % 64 + i),
+                         wr_tdata_i[8*i+:8]);
+      tags[tag].offset += count;
+    end
+    packet_cursor += count;
+    packet_bytes += count;
+    wr_bytes += count;
+    if (wr_tlast_i) begin
+      packet_open = 0;
+      wr_packets++;
+      if (packet_bytes > CHUNK_BYTES)
+        tb_error($sformatf("back end: write packet of %0d bytes", packet_bytes));
+      credit_due.push_back(cycle + $urandom_range(credit_delay_max, credit_delay_min));
+      if (tags[tag].state == TS_RECEIVE) begin
+        if (tags[tag].offset > tags[tag].length)
+          tb_error($sformatf("back end: tag %0d got %0d of %0d bytes", tag, tags[tag].offset,
+                             tags[tag].length));
+        if (tags[tag].offset >= tags[tag].limit) begin
+          tags[tag].state = TS_COMPLETE;
+          if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void finish_tag(int tag);
+    if (tags[tag].cmd.opcode == OPC_IO_WRITE_ZEROES && tags[tag].status == STATUS_SUCCESS)
+      media.zero(tags[tag].ns, tags[tag].byte_base, (u64'(tags[tag].cmd.nlb) + 1) << tags[tag].lbads);
+    if (tags[tag].cmd.opcode == OPC_IO_READ) rd_outstanding[tags[tag].cmd.fn] -= tags[tag].length;
+  endfunction
+
+  initial begin
+    cmd_ready_o = 0;
+    cpl_valid_o = 0;
+    cpl_o = '0;
+    wr_tready_o = 0;
+    rd_tvalid_o = 0;
+    rd_tdata_o = '0;
+    rd_tkeep_o = '0;
+    rd_tid_o = '0;
+    rd_tuser_o = '0;
+    rd_tlast_o = 0;
+    credit_valid_o = 0;
+    credit_count_o = '0;
+    send_tag = -1;
+    media = new();
+  end
+
+  int reset_cycles;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_ready_o <= 0;
+      cpl_valid_o <= 0;
+      wr_tready_o <= 0;
+      rd_tvalid_o <= 0;
+      credit_valid_o <= 0;
+      foreach (tags[t]) tags[t].state = TS_FREE;
+      credit_due.delete();
+      credits_at_block = 0;
+      packet_open = 0;
+      send_tag = -1;
+      tags_busy = 0;
+      busy.delete();
+      reset_cycles = 0;
+      foreach (rd_outstanding[f]) rd_outstanding[f] = 0;
+    end else begin
+      reset_cycles++;
+
+      // commands
+      if (cmd_valid_i && cmd_ready_o) start_command(cmd_i);
+      cmd_ready_o <= ($urandom_range(99) < cmd_ready_pct);
+
+      // write data
+      if (wr_tvalid_i && wr_tready_o) receive_beat();
+      wr_tready_o <= ($urandom_range(99) < wr_ready_pct);
+
+      // credits
+      begin
+        automatic int count = 0;
+        if (reset_cycles == 8) count = initial_credits;
+        while (credit_due.size() > 0 && credit_due[0] <= cycle && count < 255) begin
+          void'(credit_due.pop_front());
+          count++;
+        end
+        credits_at_block += count;
+        credit_valid_o <= (count != 0);
+        credit_count_o <= BE_CREDIT_W'(count);
+      end
+
+      // read data, one packet at a time, tags interleaved at packet ends
+      if (rd_tvalid_o && rd_tready_i) begin
+        automatic int next = tags[send_tag].offset - tags[send_tag].offset % 64 + 64;
+        tags[send_tag].offset = (next > send_end) ? send_end : next;
+        rd_bytes += 64;
+        rd_tvalid_o <= 0;
+        if (rd_tlast_o) begin
+          if (tags[send_tag].offset >= tags[send_tag].limit) begin
+            tags[send_tag].state = TS_COMPLETE;
+            tags[send_tag].ready_cycle = cycle + $urandom_range(cpl_delay_max, 1);
+          end
+          send_tag = -1;
+        end
+      end
+      if (!rd_tvalid_o || rd_tready_i) begin
+        if (send_tag < 0 && $urandom_range(99) >= rd_gap_pct) begin
+          automatic int ready[$];
+          foreach (busy[i])
+            if (tags[busy[i]].state == TS_SEND && tags[busy[i]].ready_cycle <= cycle)
+              ready.push_back(busy[i]);
+          if (ready.size() > 0) begin
+            automatic int tag = ready[$urandom_range(ready.size() - 1)];
+            if (tags[tag].offset >= tags[tag].limit) begin
+              tags[tag].state = TS_COMPLETE;
+              tags[tag].ready_cycle = cycle + 1;
+            end else begin
+              automatic int units = $urandom_range(max_packet_units, 1);
+              send_tag = tag;
+              send_start = tags[tag].offset;
+              send_end = send_start + units * CHUNK_BYTES;
+              if (send_end > tags[tag].limit) send_end = tags[tag].limit;
+            end
+          end
+        end
+        if (send_tag >= 0) begin
+          automatic int start = tags[send_tag].offset;
+          automatic int line_start = start - start % 64;
+          automatic logic [HOST_DATA_W-1:0] data;
+          automatic logic [HOST_STRB_W-1:0] keep;
+          automatic hal_be_rd_user_t user;
+          for (int i = 0; i < 64; i++) begin
+            automatic int offset = line_start + i;
+            keep[i] = (offset >= start) && (offset < send_end);
+            data[8*i+:8] = keep[i] ? media.get_byte(tags[send_tag].ns,
+                                                    tags[send_tag].byte_base + u64'(offset)) : 8'h00;
+          end
+          user.offset = XFER_OFF_W'(send_start);
+          rd_tvalid_o <= 1;
+          rd_tdata_o <= data;
+          rd_tkeep_o <= keep;
+          rd_tid_o <= TAG_W'(send_tag);
+          rd_tuser_o <= user;
+          rd_tlast_o <= (line_start + 64 >= send_end);
+        end
+      end
+
+      // completions, any order
+      if (cpl_valid_o && cpl_ready_i) begin
+        automatic int tag = cpl_o.tag;
+        automatic int found[$] = busy.find_first_index(x) with (x == tag);
+        completions++;
+        cpl_order.push_back(tags[tag].cmd.cdw13);
+        tags_busy--;
+        finish_tag(tag);
+        if (found.size() > 0) busy.delete(found[0]);
+        tags[tag].state = (tags[tag].status != STATUS_SUCCESS) ? TS_DRAIN : TS_FREE;
+        cpl_valid_o <= 0;
+      end
+      if ((!cpl_valid_o || cpl_ready_i) && $urandom_range(99) >= cpl_gap_pct) begin
+        automatic int ready[$];
+        foreach (busy[i]) begin
+          automatic int t = busy[i];
+          if (tags[t].state == TS_WAIT && tags[t].ready_cycle <= cycle) tags[t].state = TS_COMPLETE;
+          if (tags[t].state == TS_COMPLETE && tags[t].ready_cycle <= cycle && t != send_tag)
+            ready.push_back(t);
+        end
+        if (ready.size() > 0) begin
+          automatic int tag = ready[$urandom_range(ready.size() - 1)];
+          automatic hal_be_cpl_t cpl;
+          cpl.tag = TAG_W'(tag);
+          cpl.status = tags[tag].status;
+          cpl.dw0 = be_dw0(tags[tag].cmd.opcode, {tags[tag].cmd.cdw11, tags[tag].cmd.cdw10});
+          tags[tag].state = TS_PRESENTED;
+          cpl_valid_o <= 1;
+          cpl_o <= cpl;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,655 @@
+package hal_tb_pkg;
+  import hal_pkg::*;
+
+  typedef logic [HOST_DATA_W-1:0] line_t;
+  typedef longint unsigned u64;
+  typedef logic [7:0] byte_q_t[$];
+
+  typedef class hal_tb_cmd;
+  typedef class hal_tb_sq;
+  typedef class hal_tb_cq;
+
+  // reporting
+
+  longint unsigned cycle;
+  int unsigned error_count;
+  int unsigned check_count;
+  int unsigned verbose;
+
+  function automatic void tb_error(string message);
+    error_count++;
+    if (error_count <= 40) $display("ERROR: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void tb_check(bit condition, string message);
+    check_count++;
+    if (!condition) tb_error(message);
+  endfunction
+
+  function automatic void tb_note(string message);
+    $display("note: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void tb_debug(string message);
+    if (verbose > 0) $display("debug: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic logic [31:0] hash32(u64 value);
+    logic [63:0] x;
+    x = value ^ 64'h9E37_79B9_7F4A_7C15;
+    x = (x ^ (x >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    x = (x ^ (x >> 27)) * 64'h94D0_49BB_1331_11EB;
+    x = x ^ (x >> 31);
+    return x[31:0];
+  endfunction
+
+  function automatic logic [15:0] status_word(hal_status_t status);
+    return {1'b0, status};
+  endfunction
+
+  function automatic int vector_key(int fn, int vector);
+    return fn * 1024 + vector;
+  endfunction
+
+  // dw0 of a back-end completion, a pure function of the opcode and of
+  // cdw10 and cdw11 as the back end receives them
+  function automatic logic [31:0] be_dw0(logic [7:0] opcode, logic [63:0] cdw11_cdw10);
+    return hash32({opcode, 56'h0} ^ cdw11_cdw10);
+  endfunction
+
+  function automatic string status_text(hal_status_t status);
+    return $sformatf("sct %0d sc %02h dnr %0d", status.sct, status.sc, status.dnr);
+  endfunction
+
+  // media contents keyed by namespace and 64-byte line; unwritten lines hold
+  // a fixed pattern so that reads of fresh blocks can be checked as well
+
+  class hal_tb_media;
+    line_t lines[u64];
+
+    static function u64 key(int ns, u64 byte_address);
+      return (u64'(ns) << 56) | (byte_address >> 6);
+    endfunction
+
+    static function line_t fresh_line(u64 line_key);
+      line_t value;
+      for (int i = 0; i < 16; i++) value[32*i+:32] = hash32((line_key << 4) | u64'(i));
+      return value;
+    endfunction
+
+    function line_t get_line(u64 line_key);
+      if (lines.exists(line_key)) return lines[line_key];
+      return fresh_line(line_key);
+    endfunction
+
+    function logic [7:0] get_byte(int ns, u64 byte_address);
+      line_t value = get_line(key(ns, byte_address));
+      return value[8*(byte_address%64)+:8];
+    endfunction
+
+    function void put_byte(int ns, u64 byte_address, logic [7:0] value);
+      u64 line_key = key(ns, byte_address);
+      line_t line_value = get_line(line_key);
+      line_value[8*(byte_address%64)+:8] = value;
+      lines[line_key] = line_value;
+    endfunction
+
+    function void zero(int ns, u64 byte_address, u64 length);
+      for (u64 a = byte_address; a < byte_address + length; a += 64) lines[key(ns, a)] = '0;
+    endfunction
+  endclass
+
+  typedef enum int {
+    FORM_AUTO_PRP,
+    FORM_SGL_DATA
+  } data_form_e;
+
+  // host memory and the buffers the host has handed to the controller
+
+  typedef enum int {
+    RG_SQE,
+    RG_CQ,
+    RG_LIST,
+    RG_TO_HOST,
+    RG_FROM_HOST,
+    RG_MSIX
+  } region_kind_e;
+
+  class hal_tb_region;
+    int id;
+    u64 base;
+    u64 size;
+    region_kind_e kind;
+    int fn;
+    string name;
+    bit doorbelled;
+    bit landed;
+    int fetch_count;
+    int writes_pending;
+    u64 bytes_written;
+    hal_tb_cmd cmd;
+    hal_tb_cq cq;
+    int vector;
+
+    function bit covers(u64 first, u64 last);
+      return (first < base + size) && (last >= base);
+    endfunction
+  endclass
+
+  class hal_tb_mem;
+    line_t lines[u64];
+    hal_tb_region regions[int];
+    int page_map[u64][$];
+    int next_id;
+    int violation_count;
+    // slave errors by 64-byte line: count of remaining errored accesses
+    int read_error_lines[u64];
+    int write_error_lines[u64];
+    u64 read_beats;
+    u64 write_beats;
+    // interrupt accounting by vector_key(fn, vector)
+    longint unsigned msix_count[int];
+    longint unsigned cq_acked_by_vector[int];
+    longint unsigned cq_acked_at_message[int];
+
+    // a reset of the function may drop messages of entries already written
+    function void forget_vectors(int fn);
+      foreach (cq_acked_by_vector[key])
+        if (key / 1024 == fn) begin
+          cq_acked_by_vector[key] = msix_count.exists(key) ? msix_count[key] : 0;
+          cq_acked_at_message[key] = cq_acked_by_vector[key];
+        end
+    endfunction
+
+    function hal_tb_region add(u64 base, u64 size, region_kind_e kind, int fn, string name);
+      hal_tb_region region = new();
+      region.id = next_id++;
+      region.base = base;
+      region.size = size;
+      region.kind = kind;
+      region.fn = fn;
+      region.name = name;
+      regions[region.id] = region;
+      for (u64 page = base >> 12; page <= (base + size - 1) >> 12; page++)
+        page_map[page].push_back(region.id);
+      return region;
+    endfunction
+
+    function void remove(hal_tb_region region);
+      if (region == null || !regions.exists(region.id)) return;
+      for (u64 page = region.base >> 12; page <= (region.base + region.size - 1) >> 12; page++) begin
+        int found[$];
+        found = page_map[page].find_first_index(x) with (x == region.id);
+        if (found.size() > 0) page_map[page].delete(found[0]);
+        if (page_map[page].size() == 0) page_map.delete(page);
+      end
+      regions.delete(region.id);
+    endfunction
+
+    // every region that holds any byte of [first, last]
+    function void lookup(u64 first, u64 last, ref hal_tb_region found[$]);
+      found.delete();
+      for (u64 page = first >> 12; page <= last >> 12; page++) begin
+        if (!page_map.exists(page)) continue;
+        for (int i = 0; i < page_map[page].size(); i++) begin
+          hal_tb_region region = regions[page_map[page][i]];
+          if (region.covers(first, last)) begin
+            bit seen = 0;
+            foreach (found[j]) if (found[j] == region) seen = 1;
+            if (!seen) found.push_back(region);
+          end
+        end
+      end
+    endfunction
+
+    function line_t get_line(u64 address);
+      u64 line_key = address >> 6;
+      if (lines.exists(line_key)) return lines[line_key];
+      return '0;
+    endfunction
+
+    function void put_line(u64 address, line_t data, logic [63:0] strobe);
+      line_t value = get_line(address);
+      for (int i = 0; i < 64; i++) if (strobe[i]) value[8*i+:8] = data[8*i+:8];
+      lines[address >> 6] = value;
+    endfunction
+
+    function logic [7:0] get_byte(u64 address);
+      line_t value = get_line(address);
+      return value[8*(address%64)+:8];
+    endfunction
+
+    function void put_byte(u64 address, logic [7:0] value);
+      line_t line_value = get_line(address);
+      line_value[8*(address%64)+:8] = value;
+      lines[address >> 6] = line_value;
+    endfunction
+
+    function logic [31:0] get_dword(u64 address);
+      return {get_byte(address + 3), get_byte(address + 2), get_byte(address + 1), get_byte(address)};
+    endfunction
+
+    function void put_dword(u64 address, logic [31:0] value);
+      for (int i = 0; i < 4; i++) put_byte(address + u64'(i), value[8*i+:8]);
+    endfunction
+
+    function void put_qword(u64 address, logic [63:0] value);
+      put_dword(address, value[31:0]);
+      put_dword(address + 4, value[63:32]);
+    endfunction
+
+    function void clear(u64 base, u64 size);
+      for (u64 a = base & ~u64'(63); a < base + size; a += 64) lines.delete(a >> 6);
+    endfunction
+
+    // an entry of 64 or 16 bytes as a packed vector, byte 0 in bits 7:0
+    function logic [511:0] get_entry(u64 address, int bytes);
+      logic [511:0] value = '0;
+      for (int i = 0; i < bytes; i++) value[8*i+:8] = get_byte(address + u64'(i));
+      return value;
+    endfunction
+
+    function void put_entry(u64 address, logic [511:0] value, int bytes);
+      for (int i = 0; i < bytes; i++) put_byte(address + u64'(i), value[8*i+:8]);
+    endfunction
+
+    function void violation(string message);
+      violation_count++;
+      tb_error({"host memory: ", message});
+    endfunction
+  endclass
+
+  // firmware-visible configuration, as the firmware model has written it
+
+  typedef struct {
+    bit valid;
+    int lbads;
+    u64 nsze;
+  } ns_cfg_t;
+
+  typedef struct {
+    int sq_base;
+    int sq_count;
+    int cq_base;
+    int cq_count;
+    int vec_base;
+    int vec_count;
+    int tag_min;
+    int tag_max;
+    int seg_min;
+    int seg_max;
+    int weight;
+    logic [15:0] ns_attach;
+    int rd_limit;
+  } fn_cfg_t;
+
+  // feature values of one function
+
+  typedef struct {
+    logic [31:0] cur[256];
+    logic [31:0] dflt[256];
+    logic [31:0] saved[256];
+    bit saved_valid[256];
+  } feat_set_t;
+
+  class hal_tb_cmd;
+    int fn;
+    int sqid;
+    int cqid;
+    logic [15:0] cid;
+    hal_sqe_t sqe;
+    bit admin;
+    string name;
+    // submission
+    int sq_slot;
+    longint unsigned sq_seq;
+    longint unsigned submit_cycle;
+    longint unsigned done_cycle;
+    longint unsigned done_order;
+    // expectation
+    hal_status_t exp_status;
+    bit exp_status_any;
+    hal_status_t exp_status_alt;
+    bit exp_alt_valid;
+    bit exp_status_known;
+    logic [31:0] exp_dw0;
+    bit exp_dw0_valid;
+    bit no_host_access;
+    bit expect_no_cqe;
+    // data
+    int nsid;
+    u64 slba;
+    int nlb;
+    int length;
+    hal_dir_e dir;
+    u64 buffer_base[$];
+    int buffer_len[$];
+    hal_tb_region regions[$];
+    hal_tb_region data_regions[$];
+    byte_q_t data;
+    bit check_read_data;
+    // result
+    bit done;
+    hal_cqe_t cqe;
+    int bad_host_accesses;
+
+    function string describe();
+      return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
+    endfunction
+  endclass
+
+  class hal_tb_sq;
+    int fn;
+    int qid;
+    int cqid;
+    u64 base;
+    int entries;
+    int tail;
+    int head;
+    longint unsigned tail_abs;
+    longint unsigned head_abs;
+    int prio;
+    bit exists;
+    bit deleting;
+    hal_tb_region slots[];
+    hal_tb_cmd pending[$];
+    int outstanding;
+
+    function int free_slots();
+      return entries - 1 - ((tail - head + entries) % entries);
+    endfunction
+  endclass
+
+  class hal_tb_cq;
+    int fn;
+    int qid;
+    u64 base;
+    int entries;
+    int head;
+    bit phase;
+    int vector;
+    bit ien;
+    bit exists;
+    hal_tb_region region;
+    // 0 free for the controller, 1 written and unread, 2 read, head doorbell pending
+    int slot_state[];
+    int ctrl_tail;
+    bit ctrl_phase;
+    int hold_doorbell;
+    int unrung;
+    longint unsigned entries_posted;
+  endclass
+
+  class hal_tb_fn;
+    int fn;
+    bit enabled;
+    int mps;
+    int ams;
+    hal_tb_sq sqs[int];
+    hal_tb_cq cqs[int];
+    hal_tb_cmd outstanding[int];
+    logic [15:0] next_cid[int];
+    bit numq_set;
+    int nsq_alloc;
+    int ncq_alloc;
+    // msi-x
+    u64 msix_addr[int];
+    logic [31:0] msix_data[int];
+    bit msix_masked[int];
+    hal_tb_region msix_region[int];
+  endclass
+
+  // reference model: configuration, feature values and the checks of the
+  // command path, written from the interface specification
+  class hal_tb_model;
+    ns_cfg_t ns[NUM_NS];
+    fn_cfg_t fc[NUM_FN];
+    feat_set_t feat[NUM_FN];
+    bit ivc_cd_cur[NUM_VECTORS];
+    bit vwc_present;
+    int npss;
+    bit ps_nonop[NUM_PS];
+    logic [63:0] apst_cur[32];
+    hal_tb_media golden;
+    bit unknown[u64];
+    bit numq_set[NUM_FN];
+    bit cur_known[NUM_FN][256];
+
+    function new();
+      golden = new();
+      npss = 0;
+      foreach (fc[f]) begin
+        fc[f].tag_max = NUM_TAGS;
+        fc[f].seg_max = NUM_SEG_SLOTS;
+        fc[f].weight = 1;
+      end
+    endfunction
+
+    static function bit saveable(logic [7:0] fid);
+      return fid inside {FID_ARBITRATION, FID_POWER_MGMT, FID_VWC, FID_INT_COALESCING,
+                         FID_INT_VECTOR_CFG, FID_APST, FID_HCTM};
+    endfunction
+
+    static function bit hardware_fid(logic [7:0] fid);
+      return fid inside {FID_ARBITRATION, FID_POWER_MGMT, FID_VWC, FID_NUM_QUEUES,
+                         FID_INT_COALESCING, FID_INT_VECTOR_CFG, FID_APST, FID_HCTM};
+    endfunction
+
+    static function bit device_wide(logic [7:0] fid);
+      return fid inside {FID_POWER_MGMT, FID_APST, FID_HCTM};
+    endfunction
+
+    static function logic [31:0] field_mask(logic [7:0] fid);
+      case (fid)
+        FID_ARBITRATION: return 32'hFFFF_FF07;
+        FID_POWER_MGMT: return 32'h0000_00FF;
+        FID_VWC: return 32'h0000_0001;
+        FID_INT_COALESCING: return 32'h0000_FFFF;
+        FID_APST: return 32'h0000_0001;
+        FID_HCTM: return 32'hFFFF_FFFF;
+        default: return 32'hFFFF_FFFF;
+      endcase
+    endfunction
+
+    function int transfer_length(hal_sqe_t s);
+      int nsid = s.nsid;
+      int lbads = (nsid >= 1 && nsid <= NUM_NS) ? ns[nsid-1].lbads : 9;
+      case (s.cdw0.opc)
+        OPC_IO_READ, OPC_IO_WRITE: return (int'(s.cdw12[15:0]) + 1) << lbads;
+        OPC_IO_DSM: return (int'(s.cdw10[7:0]) + 1) * 16;
+        default: return 0;
+      endcase
+    endfunction
+
+    // decode checks of an i/o command, in the specification's order
+    function hal_status_t io_check(int fn, int mps, hal_sqe_t s);
+      logic [7:0] opc = s.cdw0.opc;
+      int nsid = s.nsid;
+      int length;
+      u64 slba = {s.cdw11, s.cdw10};
+      u64 nlb = s.cdw12[15:0];
+      u64 page = u64'(4096) << mps;
+      if (s.cdw0.fuse != 0) return status_generic(SC_INVALID_FIELD);
+      if (!(opc inside {OPC_IO_FLUSH, OPC_IO_WRITE, OPC_IO_READ, OPC_IO_WRITE_ZEROES, OPC_IO_DSM}))
+        return status_generic(SC_INVALID_OPCODE);
+      if (!(opc == OPC_IO_FLUSH && s.nsid == 32'hFFFF_FFFF)) begin
+        if (s.nsid == 0 || s.nsid > NUM_NS) return status_generic(SC_INVALID_NAMESPACE);
+        if (!ns[nsid-1].valid || !fc[fn].ns_attach[nsid-1])
+          return status_generic(SC_INVALID_NAMESPACE);
+      end
+      if (opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
+        u64 last = slba + nlb + 1;
+        if (last < slba || last > ns[nsid-1].nsze) return status_generic(SC_LBA_OUT_OF_RANGE);
+      end
+      length = transfer_length(s);
+      if (length > MDTS_BYTES) return status_generic(SC_INVALID_FIELD);
+      if (s.cdw0.psdt == 2'b11) return status_generic(SC_INVALID_FIELD);
+      if (s.cdw0.psdt != 2'b00) begin
+        hal_sgl_desc_t sgl = {s.dptr2, s.dptr1};
+        logic [3:0] kind = sgl.sgl_id[7:4];
+        logic [3:0] subtype = sgl.sgl_id[3:0];
+        if (kind == SGL_TYPE_DATA_BLOCK && u64'(sgl.length) < u64'(length))
+          return status_generic(SC_DATA_SGL_LENGTH_INVALID);
+        if (!(kind inside {SGL_TYPE_DATA_BLOCK, SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT}) ||
+            subtype != 0)
+          return status_generic(SC_SGL_TYPE_INVALID);
+      end else begin
+        u64 first = page - (s.dptr1 % page);
+        if (s.dptr1[1:0] != 0) return status_generic(SC_PRP_OFFSET_INVALID);
+        if (u64'(length) > first && u64'(length) <= first + page && s.dptr2 % page != 0)
+          return status_generic(SC_PRP_OFFSET_INVALID);
+        if (u64'(length) > first + page && s.dptr2[2:0] != 0)
+          return status_generic(SC_PRP_OFFSET_INVALID);
+      end
+      return STATUS_SUCCESS;
+    endfunction
+
+    // get features: expected status and dw0
+    function void get_feature(int fn, logic [7:0] fid, int sel, logic [31:0] cdw11,
+                              output hal_status_t status, output logic [31:0] dw0,
+                              output bit dw0_known);
+      int src = device_wide(fid) ? 0 : fn;
+      status = STATUS_SUCCESS;
+      dw0 = '0;
+      dw0_known = 1;
+      if (sel > 3) begin
+        status = status_generic(SC_INVALID_FIELD);
+        dw0_known = 0;
+        return;
+      end
+      if (fid == FID_INT_VECTOR_CFG && int'(cdw11[15:0]) >= fc[fn].vec_count) begin
+        status = status_generic(SC_INVALID_FIELD);
+        dw0_known = 0;
+        return;
+      end
+      if (sel == 3) begin
+        dw0 = (fid == FID_NUM_QUEUES) ? 32'h4 : 32'h5;
+        return;
+      end
+      if (fid == FID_NUM_QUEUES) begin
+        // the current value is the last allocation; default and saved are not
+        // given by the specification
+        dw0 = feat[fn].cur[fid];
+        dw0_known = (sel == 0) && numq_set[fn];
+        return;
+      end
+      if (fid == FID_INT_VECTOR_CFG) begin
+        int vector = fc[fn].vec_base + int'(cdw11[15:0]);
+        dw0 = {15'b0, (sel == 0) ? ivc_cd_cur[vector] : 1'b0, cdw11[15:0]};
+        dw0_known = (sel == 0);
+        return;
+      end
+      case (sel)
+        0: begin
+          dw0 = feat[src].cur[fid];
+          dw0_known = cur_known[src][fid];
+        end
+        1: dw0 = feat[src].dflt[fid];
+        default: dw0 = feat[src].saved_valid[fid] ? feat[src].saved[fid] : feat[src].dflt[fid];
+      endcase
+    endfunction
+
+    // set features: expected status and dw0; updates the model on success
+    function void set_feature(int fn, logic [7:0] fid, bit sv, logic [31:0] cdw11, bit io_queues,
+                              output hal_status_t status, output logic [31:0] dw0,
+                              output bit dw0_known, output bit save_event);
+      status = STATUS_SUCCESS;
+      dw0 = '0;
+      dw0_known = 0;
+      save_event = 0;
+      if (fid == FID_NUM_QUEUES) begin
+        if (sv) begin
+          status = status_specific(SC_FEATURE_NOT_SAVEABLE);
+          return;
+        end
+        if (cdw11[15:0] == 16'hFFFF || cdw11[31:16] == 16'hFFFF) begin
+          status = status_generic(SC_INVALID_FIELD);
+          return;
+        end
+        if (io_queues) begin
+          status = status_generic(SC_COMMAND_SEQUENCE_ERROR);
+          return;
+        end
+        begin
+          int nsq = int'(cdw11[15:0]) + 1;
+          int ncq = int'(cdw11[31:16]) + 1;
+          if (nsq > fc[fn].sq_count) nsq = fc[fn].sq_count;
+          if (ncq > fc[fn].cq_count) ncq = fc[fn].cq_count;
+          dw0 = {16'(ncq - 1), 16'(nsq - 1)};
+          dw0_known = 1;
+          feat[fn].cur[fid] = dw0;
+          numq_set[fn] = 1;
+        end
+        return;
+      end
+      if (device_wide(fid) && fn != 0) begin
+        status = status_specific(SC_FEATURE_NOT_CHANGEABLE);
+        return;
+      end
+      case (fid)
+        FID_POWER_MGMT:
+        if (int'(cdw11[4:0]) > npss) begin
+          status = status_generic(SC_INVALID_FIELD);
+          return;
+        end
+        FID_VWC:
+        if (!vwc_present) begin
+          status = status_generic(SC_INVALID_FIELD);
+          return;
+        end
+        FID_INT_VECTOR_CFG:
+        if (int'(cdw11[15:0]) >= fc[fn].vec_count) begin
+          status = status_generic(SC_INVALID_FIELD);
+          return;
+        end
+        FID_HCTM:
+        if (cdw11[31:16] != 0 && cdw11[15:0] != 0 && cdw11[15:0] <= cdw11[31:16]) begin
+          status = status_generic(SC_INVALID_FIELD);
+          return;
+        end
+        default: ;
+      endcase
+      if (fid == FID_INT_VECTOR_CFG) begin
+        ivc_cd_cur[fc[fn].vec_base + int'(cdw11[15:0])] = cdw11[16];
+      end else begin
+        feat[fn].cur[fid] = cdw11 & field_mask(fid);
+        cur_known[fn][fid] = 1;
+        if (sv) begin
+          feat[fn].saved[fid] = cdw11 & field_mask(fid);
+          feat[fn].saved_valid[fid] = 1;
+        end
+      end
+      save_event = sv;
+    endfunction
+
+    // controller reset or flr: current values reload from saved or default
+    function void reload_features(int fn);
+      foreach (feat[fn].cur[fid]) begin
+        if (!saveable(fid)) continue;
+        if (device_wide(fid) && fn != 0) continue;
+        feat[fn].cur[fid] = feat[fn].saved_valid[fid] ? feat[fn].saved[fid] : feat[fn].dflt[fid];
+        cur_known[fn][fid] = 1;
+      end
+      numq_set[fn] = 0;
+    endfunction
+
+    // media contents as the host has written them
+    function void golden_write(int ns_index, u64 byte_address, byte_q_t data);
+      foreach (data[i]) golden.put_byte(ns_index, byte_address + u64'(i), data[i]);
+    endfunction
+
+    function void golden_unknown(int ns_index, u64 byte_address, u64 length);
+      for (u64 a = byte_address & ~u64'(63); a < byte_address + length; a += 64)
+        unknown[hal_tb_media::key(ns_index, a)] = 1;
+    endfunction
+
+    function void golden_known(int ns_index, u64 byte_address, u64 length);
+      for (u64 a = byte_address & ~u64'(63); a < byte_address + length; a += 64)
+        unknown.delete(hal_tb_media::key(ns_index, a));
+    endfunction
+  endclass
+
+  hal_tb_model model;
+  hal_tb_mem host_memory;
+
+endpackage
