@@ -58,7 +58,8 @@ First review
      - high
      - Draining is a level condition, re-evaluated on every head doorbell and
        after every append against the head of that cycle.
-     - ``cq_head_db_during_park``; CQ unit test; CQ pipeline model run
+     - ``top_cq_head_db_during_park``; CQ unit test ``cq_head_db_during_park``;
+       CQ pipeline model run
    * - DR5
      - APST requests PS2 and the acknowledge takes 30 us. A doorbell arrives
        at 10 us while the device is still in PS0. After the acknowledge the
@@ -181,3 +182,47 @@ Second review
      - Every packet occupies one 512-byte buffer unit, and the back end
        returns exactly one credit per packet, poisoned ones included.
      - ``unaligned_write_credits``
+
+Protocol model
+--------------
+
+The Murphi models of the queue protocol and of the CQ posting pipeline found
+four faults in the plan as first written. Each is fixed in the design, and
+each trace is a directed test at the unit and at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - A and B post to one CQ, one idle cycle follows, and C reads the tail in
+       the cycle B's write lands. C is written over B.
+     - high
+     - The stage-3 write is forwarded into the stage-1 read as well as into
+       stage 2.
+     - ``cq_post_gap_of_one``
+   * - M2
+     - D parks on a full CQ in the cycle a head doorbell lands. E, one cycle
+       behind, sees room and an empty park list and is posted ahead of D.
+     - high
+     - Park state is forwarded like tail and phase.
+     - ``cq_park_order``, ``top_cq_park_order``
+   * - M3
+     - A CQ of 2 holds A. B sees it full, and the head doorbell lands in the
+       cycle B is appended. Neither check raises a drain and B waits for good.
+     - high
+     - The drain condition is a registered level of the state after every
+       update of the cycle.
+     - ``cq_head_db_during_park``, ``top_cq_head_db_during_park``
+   * - M4
+     - C is appended while B's drain is in flight and counts the room that B
+       is about to take, so C's drain finds the CQ full.
+     - medium
+     - One drain per CQ is in flight, and the next waits until the earlier
+       tail is visible.
+     - ``cq_drain_finds_full``, ``top_cq_drain_finds_full``
