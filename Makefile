@@ -7,7 +7,7 @@ JOBS     ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: lint lint-verilator lint-slang test elab mutants formal model clean
+.PHONY: lint lint-verilator lint-slang test elab mutants formal coverage model clean
 
 lint: lint-verilator lint-slang
 
@@ -31,6 +31,10 @@ mutants:
 # bounded and unbounded proofs of the small blocks
 formal:
 	python3 formal/run_formal.py
+
+# line and branch coverage of the RTL over every test, in Verilator
+coverage:
+	python3 dv/coverage/run.py --jobs $(JOBS)
 
 # protocol models and their fault variants, outside CI
 model:
