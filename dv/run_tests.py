@@ -45,6 +45,10 @@ def read_tests(path, tests=None):
     return tests
 
 
+# (simulator, testbench top) pairs that are not run, each with its reason
+SKIPS = {}
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -57,6 +61,11 @@ def read_known(path):
                     if not reason.strip():
                         sys.exit(f"{path}: known issue {name} has no reason")
                     known[name] = reason.strip()
+                elif kind == "skip":
+                    words = rest.split(None, 2)
+                    if len(words) < 3:
+                        sys.exit(f"{path}: skip needs a simulator, a testbench top and a reason")
+                    SKIPS[(words[0], words[1])] = words[2]
                 elif line and kind not in ("target", "feature", "weakness", "mutant"):
                     sys.exit(f"{path}: unknown entry '{line}'")
     return known
@@ -146,6 +155,7 @@ def main():
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
     results = []
+    skipped = []
 
     def record(name, simulator, problem, elapsed=0.0, log=""):
         results.append((name, simulator, problem))
@@ -163,18 +173,24 @@ def main():
         builds = {}
         for simulator in chosen:
             os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
+            for test in tests:
+                reason = SKIPS.get((simulator, test["top"]))
+                if reason:
+                    skipped.append(test["name"])
+                    print(f"SKIP   {test['name']} [{simulator}] {reason}", flush=True)
+            tests_here = [test for test in tests if (simulator, test["top"]) not in SKIPS]
             if shutil.which(simulators.EXECUTABLES[simulator]) is None:
-                for test in tests:
+                for test in tests_here:
                     record(test["name"], simulator, "simulator not installed")
                 continue
             if not simulators.needs_build(simulator):
-                for test in tests:
+                for test in tests_here:
                     runs[pool.submit(check, simulator, test, "", args.timeout)] = (test, simulator)
                 continue
-            keys = sorted({build_key(test) for test in tests})
+            keys = sorted({build_key(test) for test in tests_here})
             build_jobs = max(1, args.jobs // max(1, len(keys)))
             for key in keys:
-                first = next(test for test in tests if build_key(test) == key)
+                first = next(test for test in tests_here if build_key(test) == key)
                 future = pool.submit(build, simulator, first, build_jobs, args.build_timeout)
                 builds[future] = (simulator, key)
 
@@ -201,7 +217,8 @@ def main():
     if not results:
         print("no test was run")
         failed = 1
-    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed\n"
+    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed"
+    summary += f", {len(skipped)} skipped\n" if skipped else "\n"
     print(summary, end="")
     with open(os.path.join(BUILD_ROOT, "summary.txt"), "w") as handle:
         handle.write(summary)
