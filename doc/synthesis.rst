@@ -66,30 +66,31 @@ read by registers, so the unit results are pessimistic at the unit borders.
 Results
 -------
 
-Measured by ``make synth-units`` (and ``make synth`` for ``hal_top``) on the
-RTL of the current tree. Slack is the worst setup slack of the netlist.
-The estimate column is the slack that synthesis predicts after the router has
-buffered the remaining high-fanout nets.
+Measured by ``make synth-units`` on the RTL of this tree. Slack is the worst
+setup slack of the netlist at 2,778 ps.
 
-============== ======== =========== ============ ============ =====================================
-Unit           Cells    Area (um2)  Slack (ps)   Estimate     Worst path
-============== ======== =========== ============ ============ =====================================
-hal_ctrl       16,957   2,454       528          230          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     179,123  30,059      -170         7            ``commit_i`` to ``sq_ready_q``
-hal_arb        16,644   2,160       -137         9            ``sq_ready_i`` to ``sel_class_credit_q``
-hal_sq_fetch   31,648   8,991       157          142          ``fn_quiesce_i`` to ``u_issue``
-hal_decode     7,325    1,039       622          738          ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    125,070  55,622      -317         9            ``reserve_i`` to ``u_quota.margin_q``
-hal_cq         53,967   19,162      140          1            ``pcie_bme_i`` to ``ctx_rd_tag_o``
-hal_msix       39,284   8,144       -349         11           ``fn_clear_i`` to ``owed_q``
-hal_admin      40,928   9,530       436          416          ``u_fw_if.addr_q`` to ``u_cfg``
-hal_features   56,281   9,117       284          164          ``npss_i`` to ``ic_saved_q``
-hal_power      2,446    369         528          645          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    186,634  44,487      -242         65           ``walk_i`` to ``u_seg_store.held_q``
-hal_dma        78,958   30,052      -49          24           ``u_order`` to ``u_free_slots``
-hal_be_port    47,881   11,392      111          8            ``ctx_i`` to ``u_dispatch``
-hal_top        904,597  234,884     -334         104          ``u_dma`` order FIFO pointer to count
-============== ======== =========== ============ ============ =====================================
+============== ======== ============ =============================================
+Unit           Cells    Slack (ps)   Worst path
+============== ======== ============ =============================================
+hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
+hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
+hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
+hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
+hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
+hal_tag_ctx    127,413  132          ``u_quota.below_q`` to ``u_quota.headroom_q``
+hal_cq         53,645   118          ``pcie_bme_i`` to ``ctx_rd_tag_o``
+hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
+hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
+hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
+hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
+hal_prp_sgl    183,470  -180         ``rd_beat_i`` to ``u_d2h.seg_addr_q``
+hal_dma        79,644   77           write request to ``wr_req_ready_o``
+hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
+============== ======== ============ =============================================
 
-Six units miss the clock in the netlist, so ``make synth-units`` and
-``make synth`` fail until their paths are shortened in the RTL.
+``hal_prp_sgl`` still misses the clock in the device-to-host chunker, where
+the segment cursor is updated from the incoming read beat. It is listed in
+``known_issues.list``, so ``make synth-units`` fails until that path is
+shortened in the RTL. ``make synth`` of the whole design was last run before
+the unit fixes above (904,597 cells, worst slack -334 ps in the DMA read
+order FIFO, a path since rebuilt) and has not been run again.
