@@ -69,7 +69,7 @@ module hal_qstate
 
   // modulo arithmetic on a ring of size + 1 entries
 
-  // The wrapped sum is formed beside the plain one and chosen by its sign, which keeps the
+  // the wrapped sum is formed beside the plain one and chosen by its sign, which keeps the
   // add, compare and subtract off one chain. Adding ~size subtracts size + 1.
   function automatic qptr_t ring_advance(qptr_t pointer, logic [PICK_CNT_W-1:0] count, qptr_t size);
     qptr_t sum;
@@ -238,7 +238,7 @@ module hal_qstate
   assign cq_delete = qop_fire && qop_i.op == QOP_DELETE_CQ && read_bit(cq_valid_q, qop_i.qidx);
   assign sq_delete_cqidx = read_index(sq_cqidx_q, qop_i.qidx);
 
-  // Commits and lands are taken in one cycle and written in the next, so that the sum starts
+  // commits and lands are taken in one cycle and written in the next, so that the sum starts
   // from registers. A second update of the same SQ starts from the one being written.
   logic commit_valid_q;
   qidx_t commit_sq_q;
@@ -515,7 +515,7 @@ module hal_qstate
       end else begin
         sq_valid_q[q] <= valid_d;
         sq_stopped_q[q] <= stopped_d;
-        // The tail is compared as registered, so ready follows a tail write one cycle late. A
+        // the tail is compared as registered, so ready follows a tail write one cycle late. A
         // create clears both pointers.
         sq_ready_q[q] <= valid_d && !stopped_d && !create && fptr_kept != sq_tail_q[q];
         sq_tail_q[q] <= tail_d;
@@ -531,7 +531,7 @@ module hal_qstate
     end
   end
 
-  // The attach count of a deleted SQ's CQ drops one cycle later, once the CQ index has been
+  // the attach count of a deleted SQ's CQ drops one cycle later, once the CQ index has been
   // looked up. A delete in the cycle that clears its function is dropped, because the clear
   // zeroes the counts.
   logic  detach_valid_q;
@@ -748,7 +748,7 @@ module hal_qstate
       .write_data_i   (cq_create_config)
   );
 
-  // Read ports, updates of the request cycle included. A commit or land of the request cycle is
+  // read ports, updates of the request cycle included. A commit or land of the request cycle is
   // written one cycle later, so its sum is selected at the output in the cycle it is formed.
   hal_sq_state_t arb_state_q;
   hal_cq_state_t cq_state_q;

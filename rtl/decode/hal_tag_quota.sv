@@ -67,7 +67,7 @@ module hal_tag_quota
   margin_t [NUM_FN-1:0] spread_q;
   count_t  [NUM_FN-1:0] min_q;
 
-  // Both differences are summed from held_q and the separate changes rather
+  // both differences are summed from held_q and the separate changes rather
   // than from held_d, and the sign of below is only used in the second stage,
   // so that this stage ends at the adders.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -153,7 +153,7 @@ module hal_dma_rd
   assign req_end_beat = beat_t'((req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1))) >> 6);
   assign req_last_beat = req_end_beat - req.addr[8:6];
 
-  // An order FIFO holds every slot, so it has room whenever a slot is free.
+  // an order FIFO holds every slot, so it has room whenever a slot is free.
   assign req_accept = req_any && slot_available && (req_retire || ar_push_ready);
   assign rd_req_ready_o = req_accept ? req_grant : '0;
   assign free_pop = req_accept && !fresh_left;
@@ -319,7 +319,7 @@ module hal_dma_rd
 
   assign land_done = land_valid_q && land_last_q;
 
-  // The two oldest slots of each client sit in registers with their own
+  // the two oldest slots of each client sit in registers with their own
   // completion flag, so the drain pick reads no FIFO or slot array.
   for (genvar c = 0; c < DMA_RD_CLIENTS; c++) begin : g_order
     hal_fifo #(

@@ -178,7 +178,7 @@ module hal_d2h_chunker
     end
   end
 
-  // Piece bounds are taken relative to the chunk start in a few bits, so the
+  // piece bounds are taken relative to the chunk start in a few bits, so the
   // beat's keep and last reach the segment counters through one short add.
   assign beat_top = rd_beat_i.last ? top_lane : LANE_W'(HOST_STRB_W - 1);
   assign base_from_start = span_t'(base_q) - span_t'(chunk_start_q);

@@ -97,7 +97,7 @@ module hal_prp_walk
 
   // A registered copy of the quiesce bits keeps the port off the start and
   // free paths. A walk that starts in the first cycle of a quiesce ends with
-  // Internal Error at its setup.
+  // internal Error at its setup.
   logic [NUM_FN-1:0] quiesce_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

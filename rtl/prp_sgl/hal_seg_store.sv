@@ -91,7 +91,7 @@ module hal_seg_store
   assign d2h_lookup_hit_o  = lookup_hit(busy_q, slot_tag_q, d2h_lookup_tag_i);
   assign d2h_lookup_slot_o = lookup_slot(busy_q, slot_tag_q, d2h_lookup_tag_i);
 
-  // Every release is registered before it acts, so a slot stays busy one
+  // every release is registered before it acts, so a slot stays busy one
   // cycle after its free. A tag is freed before it can be walked again and a
   // walk starts at least a cycle after it arrives, so the registered lookup
   // still finds only the stale slot.
@@ -202,7 +202,7 @@ module hal_seg_store
     end
   end
 
-  // Counts follow the slot bits one cycle late, with the owner of each
+  // counts follow the slot bits one cycle late, with the owner of each
   // release registered, so a count is never below the slots really held.
   logic [FreeSources-1:0] released_q;
   fn_t  [FreeSources-1:0] released_fn_q;
@@ -248,7 +248,7 @@ module hal_seg_store
     end
   end
 
-  // Allocation rule. The unused minimums and the free count are registered
+  // allocation rule. The unused minimums and the free count are registered
   // together, and the free count drops by an allocation in the same cycle, so
   // the margin between them is never above the true one.
   reserve_t unused_reserved;
