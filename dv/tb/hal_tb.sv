@@ -483,9 +483,26 @@ module hal_tb;
   `include "hal_tests_reset.svh"
   `include "hal_tests_perf.svh"
   `include "hal_tests_model.svh"
+  `include "hal_tests_sgl.svh"
+  `include "hal_tests_corners.svh"
+
+  function automatic hal_test create_test(string name);
+    hal_test test;
+    test = select_main_test(name);
+    if (test == null) test = select_checks_test(name);
+    if (test == null) test = select_errors_test(name);
+    if (test == null) test = select_power_test(name);
+    if (test == null) test = select_reset_test(name);
+    if (test == null) test = select_perf_test(name);
+    if (test == null) test = select_model_test(name);
+    if (test == null) test = select_sgl_test(name);
+    if (test == null) test = select_corners_test(name);
+    return test;
+  endfunction
 
   string test_name;
   int unsigned seed;
+  hal_test test;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "enable_identify";
@@ -497,7 +514,9 @@ module hal_tb;
     $display("test %s seed %0d", test_name, seed);
     wait (model != null);
     apply_reset();
-    run_test(test_name);
+    test = create_test(test_name);
+    if (test == null) tb_error($sformatf("unknown test %s", test_name));
+    else test.run();
     finish_test();
   end
 

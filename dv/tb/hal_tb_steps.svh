@@ -146,50 +146,8 @@
     expect_status($sformatf("read lba %0d", slba), STATUS_SUCCESS);
   endtask
 
-  task automatic run_test(string name);
-    case (name)
-      "enable_identify": t_enable_identify();
-      "num_queues_grant": t_num_queues_grant();
-      "create_delete_checks": t_create_delete_checks();
-      "io_prp_forms": t_io_prp_forms();
-      "prp_list_mdts_offset": t_prp_list_mdts_offset();
-      "decode_checks": t_decode_checks();
-      "doorbell_checks": t_doorbell_checks();
-      "sq_wrap_lap": t_sq_wrap_lap();
-      "fetch_cross_4k": t_fetch_cross_4k();
-      "shared_cq_fill": t_shared_cq_fill();
-      "cq_head_db_during_park": t_cq_head_db_during_park();
-      "pick_stall_no_double": t_pick_stall_no_double();
-      "axi_errors": t_axi_errors();
-      "be_error_data_in_flight": t_be_error_data_in_flight();
-      "interleaved_reads_offset_100": t_interleaved_reads_offset_100();
-      "delete_sq_inflight": t_delete_sq_inflight();
-      "features_sel": t_features_sel();
-      "guide_scenarios": t_guide_scenarios();
-      "msix_mask_pba": t_msix_mask_pba();
-      "coalesce_timing": t_coalesce_timing();
-      "reset_mid_traffic": t_reset_mid_traffic();
-      "bme_clear_inflight": t_bme_clear_inflight();
-      "reset_with_aer": t_reset_with_aer();
-      "shutdown_with_aer": t_shutdown_with_aer();
-      "apst_wake_during_request": t_apst_wake_during_request();
-      "walk_flood_latency": t_walk_flood_latency();
-      "arb_shares_wrr": t_arb_shares_wrr();
-      "vf_reset_mid_traffic": t_vf_reset_mid_traffic();
-      "write_early_be_error": t_write_early_be_error();
-      "quota_min_raised": t_quota_min_raised();
-      "rd_limit_fairness": t_rd_limit_fairness();
-      "unaligned_write_credits": t_unaligned_write_credits();
-      "credit_grant_64": t_credit_grant_64();
-      "perf_seq_write": t_perf_seq_write();
-      "perf_rand_read": t_perf_rand_read();
-      "perf_flood_latency": t_perf_flood_latency();
-      "random_mixed": t_random_mixed();
-      "cq_irq_after_write_ack": t_cq_irq_after_write_ack();
-      "sq_head_waits_for_landing": t_sq_head_waits_for_landing();
-      "cq_park_order": t_cq_park_order();
-      "cq_drain_finds_full": t_cq_drain_finds_full();
-      "sq_tail_laps_prefetch": t_sq_tail_laps_prefetch();
-      default: tb_error($sformatf("unknown test %s", name));
-    endcase
-  endtask
+  // tests are classes so that each body compiles into a function of its own
+  virtual class hal_test;
+    pure virtual task run();
+  endclass
+
