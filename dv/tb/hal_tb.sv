@@ -89,8 +89,8 @@ module hal_tb;
   logic [NUM_FN-1:0] pcie_bme;
   logic [NUM_FN-1:0] pcie_msix_en;
   logic [NUM_FN-1:0] pcie_msix_fmask;
-  logic [NUM_FN-1:0] flr;
-  logic [NUM_FN-1:0] flr_done;
+  logic [NUM_FN-1:0] pcie_flr;
+  logic [NUM_FN-1:0] pcie_flr_done;
 
   // back end
   logic be_cmd_valid;
@@ -203,8 +203,8 @@ module hal_tb;
     .pcie_bme_i       (pcie_bme),
     .pcie_msix_en_i   (pcie_msix_en),
     .pcie_msix_fmask_i(pcie_msix_fmask),
-    .flr_i            (flr),
-    .flr_done_o       (flr_done),
+    .flr_i            (pcie_flr),
+    .flr_done_o       (pcie_flr_done),
     .be_cmd_valid_o   (be_cmd_valid),
     .be_cmd_ready_i   (be_cmd_ready),
     .be_cmd_o         (be_cmd),
@@ -234,36 +234,37 @@ module hal_tb;
     .temp_kelvin_i    (temp_kelvin)
   );
 
-  hal_tb_host host (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .awvalid_o (s_bar_awvalid),
-    .awready_i (s_bar_awready),
-    .awaddr_o  (s_bar_awaddr),
-    .awprot_o  (s_bar_awprot),
-    .wvalid_o  (s_bar_wvalid),
-    .wready_i  (s_bar_wready),
-    .wdata_o   (s_bar_wdata),
-    .wstrb_o   (s_bar_wstrb),
-    .bvalid_i  (s_bar_bvalid),
-    .bready_o  (s_bar_bready),
-    .bresp_i   (s_bar_bresp),
-    .arvalid_o (s_bar_arvalid),
-    .arready_i (s_bar_arready),
-    .araddr_o  (s_bar_araddr),
-    .arprot_o  (s_bar_arprot),
-    .rvalid_i  (s_bar_rvalid),
-    .rready_o  (s_bar_rready),
-    .rdata_i   (s_bar_rdata),
-    .rresp_i   (s_bar_rresp),
-    .bme_o     (pcie_bme),
-    .msix_en_o (pcie_msix_en),
-    .fmask_o   (pcie_msix_fmask),
-    .flr_o     (flr),
-    .flr_done_i(flr_done)
+  hal_tb_lite #(
+    .ADDR_W(BAR_ADDR_W),
+    .NAME  ("bar slave")
+  ) host_bar (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .awvalid_o(s_bar_awvalid),
+    .awready_i(s_bar_awready),
+    .awaddr_o (s_bar_awaddr),
+    .awprot_o (s_bar_awprot),
+    .wvalid_o (s_bar_wvalid),
+    .wready_i (s_bar_wready),
+    .wdata_o  (s_bar_wdata),
+    .wstrb_o  (s_bar_wstrb),
+    .bvalid_i (s_bar_bvalid),
+    .bready_o (s_bar_bready),
+    .bresp_i  (s_bar_bresp),
+    .arvalid_o(s_bar_arvalid),
+    .arready_i(s_bar_arready),
+    .araddr_o (s_bar_araddr),
+    .arprot_o (s_bar_arprot),
+    .rvalid_i (s_bar_rvalid),
+    .rready_o (s_bar_rready),
+    .rdata_i  (s_bar_rdata),
+    .rresp_i  (s_bar_rresp)
   );
 
-  hal_tb_fw fw (
+  hal_tb_lite #(
+    .ADDR_W(FW_ADDR_W),
+    .NAME  ("firmware slave")
+  ) fw_bus (
     .clk_i    (clk),
     .rst_ni   (rst_n),
     .awvalid_o(s_fw_awvalid),
@@ -284,8 +285,7 @@ module hal_tb;
     .rvalid_i (s_fw_rvalid),
     .rready_o (s_fw_rready),
     .rdata_i  (s_fw_rdata),
-    .rresp_i  (s_fw_rresp),
-    .irq_i    (fw_irq)
+    .rresp_i  (s_fw_rresp)
   );
 
   hal_tb_host_mem mem (
@@ -369,6 +369,27 @@ module hal_tb;
     clk = 1'b0;
     rst_n = 1'b0;
     forever #1 clk = !clk;
+  end
+
+  // host and firmware models, as classes so that their tasks compile once
+  // instead of into every test that calls them
+
+  `include "hal_tb_host.svh"
+  `include "hal_tb_fw.svh"
+
+  hal_tb_host host;
+  hal_tb_fw fw;
+
+  initial begin
+    pcie_bme = '0;
+    pcie_msix_en = '0;
+    pcie_msix_fmask = '0;
+    pcie_flr = '0;
+    wait (model != null);
+    host = new();
+    fw = new();
+    host.start();
+    fw.start();
   end
 
   always @(posedge clk) begin
@@ -512,18 +533,18 @@ module hal_tb;
     void'($urandom(seed));
     if ($value$plusargs("be_credits=%d", be.initial_credits)) ;
     $display("test %s seed %0d", test_name, seed);
-    wait (model != null);
+    wait (host != null && fw != null);
     apply_reset();
     test = create_test(test_name);
     if (test == null) tb_error($sformatf("unknown test %s", test_name));
     else test.run();
-    finish_test();
+    steps.finish_test();
   end
 
   initial begin
     do @(posedge clk); while (cycle < max_cycles);
     tb_error($sformatf("watchdog: test %s ran %0d cycles", test_name, max_cycles));
-    report_outstanding();
+    steps.report_outstanding();
     $error("TEST FAILED");
     $finish;
   end

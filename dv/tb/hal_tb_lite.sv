@@ -41,14 +41,8 @@ module hal_tb_lite #(
   int unsigned done_id;
   logic [31:0] read_data[int unsigned];
   int unsigned writes_outstanding;
-  int unsigned valid_delay_pct;
-  int unsigned ready_pct;
   longint unsigned accepted_writes;
-
-  initial begin
-    valid_delay_pct = 0;
-    ready_pct = 100;
-  end
+  hal_tb_lite_knobs knobs = new();
 
   function automatic int unsigned post_write(logic [ADDR_W-1:0] addr, logic [31:0] data,
                                              logic [3:0] strb = 4'hF);
@@ -101,8 +95,8 @@ module hal_tb_lite #(
       bready_o <= 1'b0;
       rready_o <= 1'b0;
     end else begin
-      bready_o <= ($urandom_range(99) < ready_pct);
-      rready_o <= ($urandom_range(99) < ready_pct);
+      bready_o <= ($urandom_range(99) < knobs.ready_pct);
+      rready_o <= ($urandom_range(99) < knobs.ready_pct);
       if (bvalid_i && bready_o) begin
         tb_check(bresp_i == 2'b00, $sformatf("%s: BRESP %0d", NAME, bresp_i));
         if (writes_outstanding == 0) tb_error($sformatf("%s: B without a write", NAME));
@@ -132,7 +126,7 @@ module hal_tb_lite #(
         continue;
       end
       if (requests.size() == 0) continue;
-      if (valid_delay_pct != 0 && $urandom_range(99) < valid_delay_pct) continue;
+      if (knobs.valid_delay_pct != 0 && $urandom_range(99) < knobs.valid_delay_pct) continue;
       begin
         automatic request_t request = requests[0];
         if (request.write) begin

@@ -64,6 +64,12 @@ package hal_tb_pkg;
   // media contents keyed by namespace and 64-byte line; unwritten lines hold
   // a fixed pattern so that reads of fresh blocks can be checked as well
 
+  // back-pressure of an AXI4-Lite master, set by the tests
+  class hal_tb_lite_knobs;
+    int unsigned valid_delay_pct = 0;
+    int unsigned ready_pct = 100;
+  endclass
+
   class hal_tb_media;
     line_t lines[u64];
 

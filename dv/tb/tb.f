@@ -6,6 +6,4 @@ dv/tb/hal_tb_pkg.sv
 dv/tb/hal_tb_lite.sv
 dv/tb/hal_tb_host_mem.sv
 dv/tb/hal_tb_backend.sv
-dv/tb/hal_tb_fw.sv
-dv/tb/hal_tb_host.sv
 dv/tb/hal_tb.sv

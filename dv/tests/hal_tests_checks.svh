@@ -7,7 +7,7 @@
                                                    status_text(expected)));
     cmd.no_host_access = 1;
     host.run(cmd);
-    expect_status(what, expected);
+    steps.expect_status(what, expected);
   endtask
 
   logic [7:0] bad_opcodes[8] = '{8'h03, 8'h04, 8'h05, 8'h0A, 8'h0D, 8'h11, 8'h80, 8'hFF};

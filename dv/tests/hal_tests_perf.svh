@@ -144,13 +144,13 @@
   task automatic flood_test(string what, int flood_nlb, int flood_offset, int limit_units);
     real alone;
     real flooded;
-    boot();
-    setup_function(0, 0, 64, 0, 16, 0, 17, 64, 1024, 8, 64);
-    setup_function(1, 64, 1, 16, 1, 17, 2, 64, 1024, 8, 64);
+    steps.boot();
+    steps.setup_function(0, 0, 64, 0, 16, 0, 17, 64, 1024, 8, 64);
+    steps.setup_function(1, 64, 1, 16, 1, 17, 2, 64, 1024, 8, 64);
     fw.rd_limit(0, limit_units);
     host.cmd_timeout = 2_000_000;
-    bring_up(0, 64, 16, 64, 256);
-    bring_up(1, 1, 1);
+    steps.bring_up(0, 64, 16, 64, 256);
+    steps.bring_up(1, 1, 1);
     be.latency_min = 500;
     be.latency_max = 500;
     qd1_latency(1, 1, 20, alone);
