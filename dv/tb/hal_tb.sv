@@ -356,6 +356,41 @@ module hal_tb;
     .credit_count_o(be_credit_count)
   );
 
+  hal_tb_cover port_cover (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .bar_awvalid_i (s_bar_awvalid),
+    .bar_awready_i (s_bar_awready),
+    .bar_awaddr_i  (s_bar_awaddr),
+    .bar_wvalid_i  (s_bar_wvalid),
+    .bar_wready_i  (s_bar_wready),
+    .bar_wdata_i   (s_bar_wdata),
+    .host_arvalid_i(m_host_arvalid),
+    .host_arready_i(m_host_arready),
+    .host_arid_i   (m_host_arid),
+    .host_araddr_i (m_host_araddr),
+    .host_rvalid_i (m_host_rvalid),
+    .host_rready_i (m_host_rready),
+    .host_rid_i    (m_host_rid),
+    .host_rdata_i  (m_host_rdata),
+    .host_rresp_i  (m_host_rresp),
+    .host_rlast_i  (m_host_rlast),
+    .host_awvalid_i(m_host_awvalid),
+    .host_awready_i(m_host_awready),
+    .host_awaddr_i (m_host_awaddr),
+    .host_awlen_i  (m_host_awlen),
+    .host_wvalid_i (m_host_wvalid),
+    .host_wready_i (m_host_wready),
+    .host_wdata_i  (m_host_wdata),
+    .host_wstrb_i  (m_host_wstrb),
+    .flr_i         (pcie_flr),
+    .pm_req_i      (pm_req),
+    .pm_ps_i       (pm_ps),
+    .pm_ack_i      (pm_ack),
+    .temp_valid_i  (temp_valid),
+    .temp_kelvin_i (temp_kelvin)
+  );
+
   // clock, reset and cycle count
 
   longint unsigned max_cycles;

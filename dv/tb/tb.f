@@ -6,4 +6,5 @@ dv/tb/hal_tb_pkg.sv
 dv/tb/hal_tb_lite.sv
 dv/tb/hal_tb_host_mem.sv
 dv/tb/hal_tb_backend.sv
+dv/tb/hal_tb_cover.sv
 dv/tb/hal_tb.sv
