@@ -402,7 +402,10 @@ module hal_tb;
     host_memory = new();
     mem.mem = host_memory;
     clk = 1'b0;
-    rst_n = 1'b0;
+    // reset falls after time 0 so that the asynchronous reset sees an edge
+    // in a simulator that starts every variable at a known value
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     forever #1 clk = !clk;
   end
 
