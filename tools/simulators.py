@@ -29,6 +29,21 @@ def build_command(simulator, top, filelist, build_dir, jobs):
     ]
 
 
+def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
+    """Commands that compile one testbench in steps: Verilator writes the C++
+    and skips itself when no source or option changed, then make compiles
+    only what changed. The job count is left out of the Verilator command line
+    so that it does not force a new run of Verilator."""
+    if simulator != "verilator":
+        return []
+    return [
+        ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
+         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + list(options) + [
+         "--top-module", top, "-f", filelist, "--Mdir", build_dir, "-o", "simulation"],
+        ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory"],
+    ]
+
+
 def run_command(simulator, top, filelist, build_dir, seed, plusargs):
     if simulator == "poppy":
         return ["poppy", "sim", "-f", filelist, "--top", top,
