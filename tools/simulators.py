@@ -29,6 +29,12 @@ def build_command(simulator, top, filelist, build_dir, jobs):
     ]
 
 
+# Verilator concatenates its C++ into this many files, which compile much
+# faster than its few hundred small ones; a fixed count keeps the build
+# parallel without tying the generated files to the job count
+OUTPUT_GROUPS = 8
+
+
 def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
     """Commands that compile one testbench in steps: Verilator writes the C++
     and skips itself when no source or option changed, then make compiles
@@ -38,7 +44,8 @@ def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
         return []
     return [
         ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
-         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"] + list(options) + [
+         "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "--output-groups",
+         str(OUTPUT_GROUPS)] + list(options) + [
          "--top-module", top, "-f", filelist, "--Mdir", build_dir, "-o", "simulation"],
         ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory"],
     ]
