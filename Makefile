@@ -32,7 +32,8 @@ mutants:
 formal:
 	python3 formal/run_formal.py
 
-# line and branch coverage of the RTL over every test, in Verilator
+# line, branch and cover-group coverage from the Verilator runs of make test;
+# tests without data from the current build are run first
 coverage:
 	python3 dv/coverage/run.py --jobs $(JOBS)
 

@@ -18,6 +18,15 @@ import simulators  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 BUILD_ROOT = os.path.join("build", "test")
+# Verilator builds carry line, branch and user coverage, so that one build and
+# one run of each test serve both make test and make coverage
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
+                    os.path.join("dv", "coverage", "coverage.vlt")]
+COVERAGE_ROOT = os.path.join(BUILD_ROOT, "verilator", "coverage")
+
+
+def coverage_file(test):
+    return os.path.join(COVERAGE_ROOT, f"{test['name']}.dat")
 
 
 def read_tests(path, tests=None):
@@ -45,10 +54,6 @@ def read_tests(path, tests=None):
     return tests
 
 
-# (simulator, testbench top) pairs that are not run, each with its reason
-SKIPS = {}
-
-
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -61,11 +66,6 @@ def read_known(path):
                     if not reason.strip():
                         sys.exit(f"{path}: known issue {name} has no reason")
                     known[name] = reason.strip()
-                elif kind == "skip":
-                    words = rest.split(None, 2)
-                    if len(words) < 3:
-                        sys.exit(f"{path}: skip needs a simulator, a testbench top and a reason")
-                    SKIPS[(words[0], words[1])] = words[2]
                 elif line and kind not in ("target", "feature", "weakness", "mutant"):
                     sys.exit(f"{path}: unknown entry '{line}'")
     return known
@@ -101,11 +101,14 @@ def build(simulator, test, jobs, timeout):
     key = build_key(test)
     build_dir = os.path.join(BUILD_ROOT, simulator, "build", key)
     os.makedirs(build_dir, exist_ok=True)
-    command = simulators.build_command(simulator, test["top"], test["filelist"], build_dir, jobs)
-    log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}.log")
-    status, problem = run(command, log_path, timeout)
-    if status != 0:
-        return build_dir, problem or f"build failed, see {log_path}"
+    options = COVERAGE_OPTIONS if simulator == "verilator" else []
+    commands = simulators.build_commands(simulator, test["top"], test["filelist"], build_dir, jobs,
+                                         options)
+    for step, command in enumerate(commands):
+        log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}-{step}.log")
+        status, problem = run(command, log_path, timeout)
+        if status != 0:
+            return build_dir, problem or f"build failed, see {log_path}"
     return build_dir, ""
 
 
@@ -113,6 +116,13 @@ def check(simulator, test, build_dir, timeout):
     log_path = os.path.join(BUILD_ROOT, simulator, f"{test['name']}.log")
     command = simulators.run_command(simulator, test["top"], test["filelist"], build_dir,
                                      test["seed"], test["plusargs"])
+    if simulator == "verilator":
+        # $error must not stop the run, or a failing test would write no
+        # coverage data; the log check below still fails it
+        data = coverage_file(test)
+        if os.path.exists(data):
+            os.remove(data)
+        command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
     start = time.time()
     status, problem = run(command, log_path, timeout)
     elapsed = time.time() - start
@@ -155,7 +165,6 @@ def main():
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
     results = []
-    skipped = []
 
     def record(name, simulator, problem, elapsed=0.0, log=""):
         results.append((name, simulator, problem))
@@ -173,12 +182,9 @@ def main():
         builds = {}
         for simulator in chosen:
             os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
-            for test in tests:
-                reason = SKIPS.get((simulator, test["top"]))
-                if reason:
-                    skipped.append(test["name"])
-                    print(f"SKIP   {test['name']} [{simulator}] {reason}", flush=True)
-            tests_here = [test for test in tests if (simulator, test["top"]) not in SKIPS]
+            if simulator == "verilator":
+                os.makedirs(COVERAGE_ROOT, exist_ok=True)
+            tests_here = tests
             if shutil.which(simulators.EXECUTABLES[simulator]) is None:
                 for test in tests_here:
                     record(test["name"], simulator, "simulator not installed")
@@ -217,8 +223,7 @@ def main():
     if not results:
         print("no test was run")
         failed = 1
-    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed"
-    summary += f", {len(skipped)} skipped\n" if skipped else "\n"
+    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed\n"
     print(summary, end="")
     with open(os.path.join(BUILD_ROOT, "summary.txt"), "w") as handle:
         handle.write(summary)

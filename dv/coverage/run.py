@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Measure line, branch and cover-point coverage of the RTL over every test in Verilator."""
+"""Line, branch and cover-point coverage of the RTL and the testbench's cover
+groups, merged from the data that every Verilator test run of dv/run_tests.py
+writes. Tests without data from the current build are run first."""
 
 import argparse
 import collections
-import concurrent.futures
 import os
 import re
 import shutil
@@ -17,9 +18,6 @@ import run_tests  # noqa: E402
 import simulators  # noqa: E402
 
 BUILD_ROOT = os.path.join("build", "coverage")
-# the C++ is compiled without optimization because the builds, not the runs, set the run time
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-O0"]
-CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 POINT_FIELD = re.compile(r"\x01([a-zA-Z]+)\x02([^\x01]*)")
 
@@ -77,16 +75,27 @@ def excluded(exclusions, source, line):
     return False
 
 
-def read_points(path):
-    """Sum every coverage point of the merged data over instances."""
+def read_points(path, problems):
+    """Sum every coverage point of the merged data over instances; cover group
+    bins of the testbench are returned apart, by group, point and bin."""
     points = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            if not line.startswith("C '") or line.count("'") < 2:
+                problems.append(f"{path}:{number}: unparsed line")
                 continue
             key, _, count = line[3:].rpartition("'")
+            if not count.strip().isdigit():
+                problems.append(f"{path}:{number}: unparsed count")
+                continue
             fields = dict(POINT_FIELD.findall(key))
             source = os.path.normpath(fields.get("f", ""))
+            if fields.get("t") == "covergroup":
+                bins[(source, fields.get("h", ""), int(fields.get("l", 0)))] += int(count)
+                continue
             if not in_scope(source):
                 continue
             lines = []
@@ -97,7 +106,7 @@ def read_points(path):
                      fields.get("o", ""))
             points[ident] += int(count)
             points.setdefault(("lines",) + ident, tuple(lines))
-    return points
+    return points, bins
 
 
 def summarize(points, exclusions):
@@ -132,6 +141,25 @@ def ranges(numbers):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
+
+
+def report_bins(bins):
+    """Cover group bins one per line, grouped by group and point."""
+    text = []
+    missed = []
+    last = None
+    for (source, name, line), value in sorted(bins.items(), key=lambda item: item[0][1]):
+        group, _, rest = name.partition(".")
+        point, _, bin_name = rest.partition(".")
+        if (group, point) != last:
+            text.append(f"{group}.{point} ({source}:{line})")
+            last = (group, point)
+        text.append(f"  {bin_name:40} {value:>10}{'' if value else '  never hit'}")
+        if not value:
+            missed.append(name)
+    hit = len(bins) - len(missed)
+    head = [f"cover group bins hit: {hit} of {len(bins)}"] + [f"  never hit: {name}" for name in missed]
+    return head, text, missed
 
 
 def report(lines, branches, covers, threshold):
@@ -196,17 +224,28 @@ def report(lines, branches, covers, threshold):
     return "\n".join(summary), "\n".join(text), problems
 
 
+def fresh_data(tests):
+    """Tests whose coverage file is missing or older than their Verilator build."""
+    stale = []
+    for test in tests:
+        binary = os.path.join(run_tests.BUILD_ROOT, "verilator", "build", run_tests.build_key(test),
+                              "simulation")
+        data = run_tests.coverage_file(test)
+        if (not os.path.exists(binary) or not os.path.exists(data)
+                or os.path.getmtime(data) < os.path.getmtime(binary)):
+            stale.append(test)
+    return stale
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--only", help="run the tests whose name matches this regular expression")
+    parser.add_argument("--only", help="report over the tests whose name matches this regular expression")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test run")
-    parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--threshold", type=float, default=90.0)
-    parser.add_argument("--report-only", action="store_true",
-                        help="merge the data of the last run again without building or running")
+    parser.add_argument("--no-run", action="store_true",
+                        help="report over the existing data without running the tests that lack it")
     args = parser.parse_args()
     os.chdir(ROOT)
     for tool in ("verilator", "verilator_coverage"):
@@ -218,100 +257,59 @@ def main():
     tests = run_tests.read_tests(args.list)
     if args.only:
         tests = [test for test in tests if re.search(args.only, test["name"])]
-    data_root = os.path.join(BUILD_ROOT, "data")
-    failed_tests = []
+    if not tests:
+        print("coverage FAILED: no test selected")
+        return 1
 
-    if not args.report_only:
-        shutil.rmtree(data_root, ignore_errors=True)
-        os.makedirs(data_root)
-        build_problems = {}
-        build_dirs = {}
+    # tests without data from the current build run here, in Verilator only
+    stale = fresh_data(tests)
+    if stale and not args.no_run:
+        names = "|".join(re.escape(test["name"]) for test in stale)
+        print(f"running {len(stale)} tests that have no coverage data from the current build",
+              flush=True)
+        subprocess.run([sys.executable, os.path.join("dv", "run_tests.py"), "--sim", "verilator",
+                        "--list", args.list, "--only", f"^({names})$", "--jobs", str(args.jobs)],
+                       cwd=ROOT, check=False)
+        stale = fresh_data(tests)
+    for test in stale:
+        problems.append(f"{test['name']}: no coverage data from the current build")
 
-        def build(test, jobs):
-            key = run_tests.build_key(test)
-            build_dir = os.path.join(BUILD_ROOT, "build", key)
-            os.makedirs(build_dir, exist_ok=True)
-            command = simulators.build_command("verilator", test["top"], test["filelist"],
-                                               build_dir, jobs)
-            command[1:1] = COVERAGE_FLAGS + [CONFIG]
-            log_path = os.path.join(BUILD_ROOT, f"build-{key}.log")
-            status, problem = run_tests.run(command, log_path, args.build_timeout)
-            if status != 0:
-                return key, build_dir, problem or f"build failed, see {log_path}"
-            return key, build_dir, ""
-
-        def check(test):
-            data = os.path.join(data_root, f"{test['name']}.dat")
-            command = simulators.run_command("verilator", test["top"], test["filelist"],
-                                             build_dirs[run_tests.build_key(test)], test["seed"],
-                                             test["plusargs"])
-            # $error must not stop the run, or a failing test would write no data; the log
-            # check below still fails it
-            command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
-            log_path = os.path.join(BUILD_ROOT, f"{test['name']}.log")
-            status, problem = run_tests.run(command, log_path, args.timeout)
-            with open(log_path, errors="replace") as handle:
-                text = handle.read()
-            if not problem and (status != 0 or simulators.FAILURE_PATTERNS["verilator"].search(text)
-                                or not run_tests.PASS_LINE.search(text)):
-                problem = "test failed"
-            if not os.path.exists(data):
-                problem = (problem + ", " if problem else "") + "no coverage data"
-            return test, problem
-
-        keys = collections.Counter(run_tests.build_key(test) for test in tests)
-        first_test = {run_tests.build_key(test): test for test in reversed(tests)}
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            for future in concurrent.futures.as_completed(
-                    [pool.submit(build, first_test[key], args.jobs if rank == 0 else 1)
-                     for rank, (key, _) in enumerate(keys.most_common())]):
-                key, build_dir, problem = future.result()
-                build_dirs[key] = build_dir
-                if problem:
-                    build_problems[key] = problem
-                    print(f"build {key}: {problem}", flush=True)
-            runnable = [test for test in tests if run_tests.build_key(test) not in build_problems]
-            for test in tests:
-                if run_tests.build_key(test) in build_problems:
-                    problems.append(f"{test['name']} not run, its testbench did not build")
-            for future in concurrent.futures.as_completed(
-                    [pool.submit(check, test) for test in runnable]):
-                test, problem = future.result()
-                print(f"{'ran' if not problem else 'FAILED':6} {test['name']}"
-                      f"{' (' + problem + ')' if problem else ''}", flush=True)
-                if problem:
-                    failed_tests.append(f"{test['name']}: {problem}")
-
-    data_files = sorted(os.path.join(data_root, name) for name in os.listdir(data_root)
-                        if name.endswith(".dat")) if os.path.isdir(data_root) else []
+    data_files = [run_tests.coverage_file(test) for test in tests if test not in stale]
     if not data_files:
         print("coverage FAILED: no coverage data was written")
         return 1
+    os.makedirs(BUILD_ROOT, exist_ok=True)
     merged = os.path.join(BUILD_ROOT, "merged.dat")
     annotated = os.path.join(BUILD_ROOT, "annotated")
     shutil.rmtree(annotated, ignore_errors=True)
+    if os.path.exists(merged):
+        os.remove(merged)
     status, problem = run_tests.run(
         ["verilator_coverage", "--write", merged, "--write-info",
          os.path.join(BUILD_ROOT, "coverage.info"), "--annotate", annotated] + data_files,
-        os.path.join(BUILD_ROOT, "merge.log"), args.build_timeout)
-    if status != 0:
+        os.path.join(BUILD_ROOT, "merge.log"), 3600)
+    if status != 0 or not os.path.exists(merged):
         print(f"coverage FAILED: merging failed ({problem or 'see ' + BUILD_ROOT + '/merge.log'})")
         return 1
 
-    lines, branches, covers = summarize(read_points(merged), exclusions)
+    points, bins = read_points(merged, problems)
+    lines, branches, covers = summarize(points, exclusions)
     for exclusion in exclusions:
         if not exclusion["used"] and not args.only:
             problems.append(f"{exclusion['where']}: exclusion matches no coverage point")
     summary, detail, figures = report(lines, branches, covers, args.threshold)
+    bin_head, bin_text, missed_bins = report_bins(bins)
+    if not bins:
+        problems.append("no cover group data")
+    elif missed_bins:
+        problems.append(f"{len(missed_bins)} cover group bins never hit")
     with open(os.path.join(BUILD_ROOT, "report.txt"), "w") as handle:
-        handle.write(summary + "\n\n" + detail + "\n")
+        handle.write(summary + "\n" + "\n".join(bin_head) + "\n\n" + detail + "\n\ncover group bins\n"
+                     + "\n".join(bin_text) + "\n")
     print(summary)
-    print(f"{len(data_files)} data files merged; per file figures and uncovered lines are in "
-          f"{BUILD_ROOT}/report.txt, annotated sources in {annotated}")
-    if failed_tests:
-        print(f"{len(failed_tests)} tests failed; the coverage they reached is counted:")
-        for line in failed_tests:
-            print(f"  {line}")
+    print("\n".join(bin_head))
+    print(f"{len(data_files)} data files merged; per file figures, uncovered lines and every cover "
+          f"group bin are in {BUILD_ROOT}/report.txt, annotated sources in {annotated}")
     problems += figures
     for problem in problems:
         print(f"coverage FAILED: {problem}")
