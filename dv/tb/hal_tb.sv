@@ -544,6 +544,7 @@ module hal_tb;
   `include "hal_tests_model.svh"
   `include "hal_tests_sgl.svh"
   `include "hal_tests_corners.svh"
+  `include "hal_tests_cover.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -556,6 +557,7 @@ module hal_tb;
     if (test == null) test = select_model_test(name);
     if (test == null) test = select_sgl_test(name);
     if (test == null) test = select_corners_test(name);
+    if (test == null) test = select_cover_test(name);
     return test;
   endfunction
 
