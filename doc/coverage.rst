@@ -2,23 +2,28 @@ Coverage
 ========
 
 Line, branch and cover-point coverage of the RTL is measured by Verilator over
-every test of ``dv/tests.list``, unit and top-level alike. ``make coverage``
-runs ``dv/coverage/run.py``, which builds each testbench once with line and
-user coverage turned on, runs every test line with its own data file, merges
-the files with ``verilator_coverage`` and reports over ``rtl/`` only. The
-testbenches, ``dv/`` models and the macro models in ``rtl/macros/`` are not
-counted. The target fails when line or branch coverage of the whole RTL is
-below 90%, when a cover point is never reached, when a testbench does not
-build, or when an exclusion is malformed or matches nothing.
+every test of ``dv/tests.list``, unit and top-level alike, together with the
+cover groups of the top-level testbench. Every Verilator build of ``make
+test`` has line and user coverage turned on, and every Verilator run writes
+its own data file (``build/test/verilator/coverage/<test>.dat``), so the
+tests are built and run once for both targets. ``make coverage`` runs
+``dv/coverage/run.py``, which first runs in Verilator every test whose data
+file is missing or older than its build, then merges the files with
+``verilator_coverage`` and reports over ``rtl/`` and the cover groups. The
+testbenches, the ``dv/`` models and the macro models in ``rtl/macros/`` are
+not counted. The target fails when line or branch coverage of the whole RTL
+is below 90%, when a cover point or a cover group bin is never hit, when a
+test has no data from the current build, when a line of the merged data
+cannot be read, or when an exclusion is malformed or matches nothing.
 
 Measurement
 -----------
 
-Testbench files and the macro models are not instrumented
-(``dv/coverage/coverage.vlt``), and the C++ is compiled without optimization
-because the builds, not the runs, take most of the time. Points are summed
-over instances and parameter sets, so a line counts as covered when any
-instance executed it. The figures are:
+Testbench files and the macro models get no line or branch points
+(``dv/coverage/coverage.vlt``), while the cover groups of
+``dv/tb/hal_tb_cover.sv`` keep theirs. Points are summed over instances and
+parameter sets, so a line counts as covered when any instance executed it.
+The figures are:
 
 ============== ===============================================================
 Figure         Counted
@@ -28,31 +33,35 @@ lines          every source line inside a block that Verilator instruments,
 branches       every arm of an ``if``, ``else if``, ``else`` (written or
                implied), ``case`` item and ``?:`` in procedural code
 cover points   every ``HAL_COVER`` property, reached when it matched once
+cover groups   every bin of the top-level cover groups, hit when sampled once
 ============== ===============================================================
+
+Verilator counts cover group bins but returns 0 from ``get_coverage()`` and
+ignores ``binsof``, so the bins are read from the data file and the groups
+use plain crosses only.
 
 Continuous assignments outside procedural blocks have no line point, and
 concurrent assertions and cover properties are not lines. A failing test still
-counts. Its run is given an error limit high enough that ``$error`` does not
-stop it, because Verilator writes no data for a run that stops early. It is
-listed as failed in the output. A test that ends in ``$fatal`` writes no data
-and is listed with "no coverage data".
+counts. Verilator runs get an error limit high enough that ``$error`` does not
+stop them, because Verilator writes no data for a run that stops early. A
+test that ends in ``$fatal`` writes no data and fails the coverage target.
 
-Every run writes the following under ``build/coverage/``:
+Every report writes the following under ``build/coverage/``:
 
 ===================== ===================================================
 File                  Contents
 ===================== ===================================================
 ``report.txt``        per-unit and per-file figures, uncovered lines and
-                      untaken branches by file and line
+                      untaken branches by file and line, every cover
+                      group bin with its count
 ``merged.dat``        the merged coverage data
 ``coverage.info``     the same data in lcov form
 ``annotated/``        sources annotated with the count of each point
-``<test>.log``        the log of each test run
 ===================== ===================================================
 
-``--only REGEX`` limits the run to matching tests, and ``--report-only``
-merges the data of the last run again, for example after an exclusion is
-added.
+``--only REGEX`` limits the report to matching tests, and ``--no-run``
+reports over the data at hand without running the tests that lack it, which
+then fail the target.
 
 Exclusions
 ----------

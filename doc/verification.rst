@@ -11,26 +11,41 @@ Testbench
 ---------
 
 The testbench is plain SystemVerilog with classes and runs in the simulator
-and in Verilator 5.052 (``--binary --timing --assert``). The top module
-``hal_tb`` holds the clock, the reset, the models and the test selection.
+and in Verilator 5.052 (``--timing --assert``). The top module ``hal_tb``
+holds the clock, the reset, the models and the test selection.
 
-=================== ==========================================================
-file                content
-=================== ==========================================================
-``hal_tb.sv``       top module, reset, power manager, thermal sensor, port
-                    assertions, watchdog
-``hal_tb_pkg.sv``   host memory, buffer regions, media store, queue and
-                    command records, reference model
-``hal_tb_host.sv``  host drivers of the 16 functions on the BAR slave, PCIe
-                    function state, FLR, queue and command helpers, CQ polling
-``hal_tb_host_mem.sv`` AXI4 slave on ``m_host_*`` with host memory
-``hal_tb_fw.sv``    firmware on the firmware slave: grants, quotas,
-                    namespaces, mailbox, events
-``hal_tb_backend.sv`` flash back end on ``be_*``
-``hal_tb_lite.sv``  AXI4-Lite master used by the host and the firmware
-``hal_tb_steps.svh`` steps shared by the tests and the end-of-test checks
-``dv/tests/*.svh``  the tests, one task each
-=================== ==========================================================
+====================== =======================================================
+file                   content
+====================== =======================================================
+``hal_tb.sv``          top module, reset, power manager, thermal sensor, port
+                       assertions, watchdog, the AXI4-Lite masters
+                       ``host_bar`` and ``fw_bus``
+``hal_tb_pkg.sv``      host memory, buffer regions, media store, queue and
+                       command records, reference model
+``hal_tb_host.svh``    class of ``host``: drivers of the 16 functions on the
+                       BAR slave, PCIe function state, FLR, queue and command
+                       helpers, CQ polling
+``hal_tb_fw.svh``      class of ``fw``: firmware on the firmware slave,
+                       grants, quotas, namespaces, mailbox, events
+``hal_tb_host_mem.sv`` AXI4 slave ``mem`` on ``m_host_*`` with host memory
+``hal_tb_backend.sv``  flash back end ``be`` on ``be_*``
+``hal_tb_lite.sv``     AXI4-Lite master used by the host and the firmware
+``hal_tb_cover.sv``    cover groups sampled at the ports
+``hal_tb_steps.svh``   class of the steps shared by the tests and the
+                       end-of-test checks, base class ``hal_test``
+``dv/tests/*.svh``     the tests, one class each
+====================== =======================================================
+
+The host and firmware models, the shared steps and the tests are classes
+declared inside ``hal_tb``. Verilator inlines every module task into each of
+its callers, so with tasks in modules each test would carry its own copy of
+every model task it calls. Class methods are compiled once. The classes reach
+the signals and the AXI4-Lite masters of ``hal_tb`` by name, and the
+processes that the models run on their own (CQ polling, command time limits,
+firmware service, PCIe function state) are forked by each model's
+``start()``. A test is a class ``test_NAME`` that extends ``hal_test`` and
+implements ``run()``; each test file has a function ``select_<file>_test``
+that maps ``+test=NAME`` to a new object of that class.
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
@@ -107,7 +122,7 @@ ran and every command completed.
 Tests
 -----
 
-Each test is a task selected with ``+test=NAME``; ``+seed=N`` sets the seed.
+Each test is a class selected with ``+test=NAME``, and ``+seed=N`` sets the seed.
 Function 0 has 8 SQs, 4 CQs and 5 vectors unless the test says otherwise.
 
 ================================ ======================================================= =================
@@ -211,6 +226,42 @@ test                             stimulus and expected result                   
 ``cq_head_db_during_park``       listed above                                            ``drain_on_doorbell``,
                                                                                          ``drain_without_forward``
 ================================ ======================================================= =================
+
+Cover groups
+------------
+
+``hal_tb_cover.sv`` samples the ports of ``hal_top`` and reports its bins
+through ``make coverage``. Commands are taken from the SQ entries as their
+fetch data returns on ``m_host_r*``, statuses and CQ state from the CQ entry
+writes on ``m_host_w*``, register and doorbell writes from ``s_bar_*``. The
+host memory map of the testbench tells which lines are SQ entries, CQ slots
+and PRP list pages, and the reference model gives the HCTM thresholds.
+
+===================== =========================================================
+group                 bins
+===================== =========================================================
+``io_commands``       I/O opcode (Flush, Write, Read, Write Zeroes, Dataset
+                      Management, invalid), and Read and Write crossed with the
+                      data pointer: PRP entries, PRP list, SGL data block, SGL
+                      segment or last segment
+``admin_commands``    Delete and Create I/O SQ and CQ, Identify, Set and Get
+                      Features, Asynchronous Event Request
+``statuses``          every status that the block posts (the status table of
+                      the interface specification without Internal Error and
+                      Command Abort Requested, which are never posted)
+``queue_sizes``       admin and I/O queues of 2, 3 to 16, 17 to 256, 257 to
+                      4,095 and 4,096 entries
+``sq_wraps``          a tail doorbell below the previous tail, admin and I/O
+``cq_wraps``          an entry written to slot 0 with phase 0, admin and I/O
+``cq_fulls``          an entry that leaves the CQ full (tail + 1 equal to the
+                      last head doorbell), admin and I/O, by queue size
+``arbitration``       CC.AMS at enable: round robin, weighted round robin with
+                      urgent
+``power``             acknowledged power state 0, 1, 2, 3 and above 3
+``thermal``           stage 0, 1 and 2 of each temperature sample
+``resets``            ``rst_ni`` after the first reset, CC.EN cleared, FLR,
+                      normal and abrupt shutdown
+===================== =========================================================
 
 Measurements
 ------------
