@@ -1,5 +1,6 @@
 module hal_qstate
   import hal_pkg::*;
+  import hal_qstate_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -47,87 +48,11 @@ module hal_qstate
 
   `include "hal_assert.svh"
 
-  localparam int unsigned EventDepth = 8;
-  localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
   localparam int unsigned AttachWidth = QIDX_W;
   localparam int unsigned PoolCountWidth = QIDX_W + 1;
 
   typedef logic [AttachWidth-1:0] attach_t;
   typedef logic [PoolCountWidth-1:0] pool_count_t;
-
-  // queue configuration kept in memory
-  typedef struct packed {
-    page_addr_t base;
-    logic [HOST_QID_W-1:0] host_qid;
-  } sq_config_t;
-
-  typedef struct packed {
-    page_addr_t base;
-    vec_t vector;
-    logic ien;
-  } cq_config_t;
-
-  // modulo arithmetic on a ring of size + 1 entries
-
-  // the wrapped sum is formed beside the plain one and chosen by its sign, which keeps the
-  // add, compare and subtract off one chain. Adding ~size subtracts size + 1.
-  function automatic qptr_t ring_advance(qptr_t pointer, logic [PICK_CNT_W-1:0] count, qptr_t size);
-    qptr_t sum;
-    logic [QPTR_W+1:0] wrapped;
-    sum = pointer + qptr_t'(count);
-    wrapped = {2'b00, pointer} + (QPTR_W + 2)'(count) + {2'b11, ~size};
-    return wrapped[QPTR_W+1] ? sum : qptr_t'(wrapped);
-  endfunction
-
-  function automatic logic [QPTR_W:0] ring_distance(qptr_t from, qptr_t to, qptr_t size);
-    logic [QPTR_W:0] difference;
-    difference = {1'b0, to} - {1'b0, from};
-    if (to < from) begin
-      difference = difference + {1'b0, size} + (QPTR_W + 1)'(1);
-    end
-    return difference;
-  endfunction
-
-  // value lies in the half-open ring range [first, last), equal bounds span the ring
-  function automatic logic in_ring_open(qptr_t value, qptr_t first, qptr_t last);
-    if (first == last) begin
-      return 1'b1;
-    end
-    if (first < last) begin
-      return value >= first && value < last;
-    end
-    return value >= first || value < last;
-  endfunction
-
-  // value lies in the closed ring range [first, last]
-  function automatic logic in_ring_closed(qptr_t value, qptr_t first, qptr_t last);
-    if (first <= last) begin
-      return value >= first && value <= last;
-    end
-    return value >= first || value <= last;
-  endfunction
-
-  // reads of the per-queue arrays, an index past the last queue reads zero
-
-  function automatic logic read_bit(logic [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : 1'b0;
-  endfunction
-
-  function automatic qptr_t read_pointer(qptr_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic fn_t read_fn(fn_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic qidx_t read_index(qidx_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic hal_prio_e read_prio(hal_prio_e [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : PRIO_URGENT;
-  endfunction
 
   logic active_q;
 
@@ -238,219 +163,72 @@ module hal_qstate
   assign cq_delete = qop_fire && qop_i.op == QOP_DELETE_CQ && read_bit(cq_valid_q, qop_i.qidx);
   assign sq_delete_cqidx = read_index(sq_cqidx_q, qop_i.qidx);
 
-  // commits and lands are taken in one cycle and written in the next, so that the sum starts
-  // from registers. A second update of the same SQ starts from the one being written.
-  logic commit_valid_q;
+  // commit and land sums
+  logic  commit_valid_q;
   qidx_t commit_sq_q;
-  logic [PICK_CNT_W-1:0] commit_count_q;
-  qptr_t commit_base_q;
-  qptr_t commit_size_q;
   qptr_t commit_fptr;
-  logic land_valid_q;
+  logic  land_valid_q;
   qidx_t land_sq_q;
-  logic [PICK_CNT_W-1:0] land_count_q;
-  qptr_t land_base_q;
-  qptr_t land_size_q;
   qptr_t land_head;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_valid_q <= 1'b0;
-      land_valid_q   <= 1'b0;
-    end else begin
-      commit_valid_q <= commit_valid_i;
-      land_valid_q   <= land_valid_i;
-    end
-  end
+  hal_qstate_pointer u_pointer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .commit_valid_i(commit_valid_i),
+      .commit_sq_i   (commit_i.sq),
+      .commit_count_i(commit_i.count),
+      .land_valid_i  (land_valid_i),
+      .land_sq_i     (land_sq_i),
+      .land_count_i  (land_count_i),
+      .sq_size_i     (sq_size_q),
+      .sq_tail_i     (sq_tail_q),
+      .sq_fptr_i     (sq_fptr_q),
+      .sq_head_i     (sq_head_q),
+      .commit_valid_o(commit_valid_q),
+      .commit_sq_o   (commit_sq_q),
+      .commit_fptr_o (commit_fptr),
+      .land_valid_o  (land_valid_q),
+      .land_sq_o     (land_sq_q),
+      .land_head_o   (land_head)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (commit_valid_i) begin
-      commit_sq_q <= commit_i.sq;
-      commit_count_q <= commit_i.count;
-      commit_base_q <= (commit_valid_q && commit_sq_q == commit_i.sq) ? commit_fptr : read_pointer(
-          sq_fptr_q, commit_i.sq
-      );
-      commit_size_q <= read_pointer(sq_size_q, commit_i.sq);
-    end
-    if (land_valid_i) begin
-      land_sq_q <= land_sq_i;
-      land_count_q <= land_count_i;
-      land_base_q <= (land_valid_q && land_sq_q == land_sq_i) ? land_head : read_pointer(
-          sq_head_q, land_sq_i
-      );
-      land_size_q <= read_pointer(sq_size_q, land_sq_i);
-    end
-  end
-
-  assign commit_fptr = ring_advance(commit_base_q, commit_count_q, commit_size_q);
-  assign land_head   = ring_advance(land_base_q, land_count_q, land_size_q);
-
-  // doorbell mapping, in the cycle the doorbell is taken
-  logic db_fire;
-  logic db_is_cq;
-  logic [HOST_QID_W-1:0] db_qid;
-  logic [POOL_CNT_W-1:0] db_count;
-  logic [POOL_IDX_W-1:0] db_base;
-  logic [QIDX_W:0] db_pool;
-  logic db_exists;
-  qidx_t db_qidx;
-
-  assign db_fire  = db_valid_i && db_ready_o;
-  assign db_is_cq = db_i.index[0];
-  assign db_qid   = HOST_QID_W'(db_i.index[9:1]);
-  assign db_count = db_is_cq ? grant_i[db_i.fn].cq_count : grant_i[db_i.fn].sq_count;
-  assign db_base  = db_is_cq ? grant_i[db_i.fn].cq_base : grant_i[db_i.fn].sq_base;
-  assign db_pool  = (QIDX_W + 1)'(db_base) + (QIDX_W + 1)'(db_qid) - (QIDX_W + 1)'(1);
-
-  always_comb begin
-    db_exists = 1'b0;
-    db_qidx   = '0;
-    if (db_qid == '0) begin
-      db_exists = 1'b1;
-      db_qidx   = qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(db_i.fn);
-    end else if (POOL_CNT_W'(db_qid) <= db_count && db_pool < (QIDX_W + 1)'(NUM_POOL_QUEUES)) begin
-      db_exists = 1'b1;
-      db_qidx   = qidx_t'(db_pool);
-    end
-  end
-
-  // doorbell check stage, sees every land and cq write up to the cycle the doorbell was taken
-  logic check_valid_q;
-  hal_doorbell_t check_db_q;
-  logic check_is_cq_q;
-  logic check_exists_q;
+  // doorbell checks and bad doorbell events
+  logic  sq_tail_write;
+  logic  cq_head_write;
   qidx_t check_qidx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-    end else begin
-      check_valid_q <= db_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (db_fire) begin
-      check_db_q <= db_i;
-      check_is_cq_q <= db_is_cq;
-      check_exists_q <= db_exists;
-      check_qidx_q <= db_qidx;
-    end
-  end
-
   qptr_t check_value;
-  logic check_range;
-  hal_db_reason_e sq_reason;
-  hal_db_reason_e cq_reason;
-  hal_db_reason_e check_reason;
-  logic sq_tail_write;
-  logic cq_head_write;
 
-  qptr_t check_sq_head;
-
-  assign check_value = qptr_t'(check_db_q.value);
-  assign check_sq_head = (land_valid_q && land_sq_q == check_qidx_q) ? land_head : read_pointer(
-      sq_head_q, check_qidx_q
+  hal_qstate_doorbell u_doorbell (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_i          (active_q),
+      .db_valid_i        (db_valid_i),
+      .db_ready_o        (db_ready_o),
+      .db_i              (db_i),
+      .grant_i           (grant_i),
+      .sq_valid_i        (sq_valid_q),
+      .sq_fn_i           (sq_fn_q),
+      .sq_size_i         (sq_size_q),
+      .sq_tail_i         (sq_tail_q),
+      .sq_head_i         (sq_head_q),
+      .cq_valid_i        (cq_valid_q),
+      .cq_fn_i           (cq_fn_q),
+      .cq_size_i         (cq_size_q),
+      .cq_tail_i         (cq_tail_q),
+      .cq_head_i         (cq_head_q),
+      .land_valid_i      (land_valid_q),
+      .land_sq_i         (land_sq_q),
+      .land_head_i       (land_head),
+      .tail_write_o      (sq_tail_write),
+      .head_write_o      (cq_head_write),
+      .write_qidx_o      (check_qidx_q),
+      .write_value_o     (check_value),
+      .cq_head_db_valid_o(cq_head_db_valid_o),
+      .cq_head_db_idx_o  (cq_head_db_idx_o),
+      .evt_valid_o       (evt_valid_o),
+      .evt_ready_i       (evt_ready_i),
+      .evt_o             (evt_o)
   );
-  assign check_range = check_db_q.value[15:QPTR_W] == '0;
-
-  // the two checks are kept apart, so that the forwarded land stays off the cq head write
-  always_comb begin
-    sq_reason = DB_OK;
-    if (!check_exists_q || !read_bit(
-            sq_valid_q, check_qidx_q
-        ) || read_fn(
-            sq_fn_q, check_qidx_q
-        ) != check_db_q.fn) begin
-      sq_reason = DB_NO_QUEUE;
-    end else if (!check_range || check_value > read_pointer(sq_size_q, check_qidx_q)) begin
-      sq_reason = DB_TAIL_RANGE;
-    end else if (!in_ring_open(
-            check_value, read_pointer(sq_tail_q, check_qidx_q), check_sq_head
-        )) begin
-      sq_reason = DB_TAIL_LAPS;
-    end
-  end
-
-  always_comb begin
-    cq_reason = DB_OK;
-    if (!check_exists_q || !read_bit(
-            cq_valid_q, check_qidx_q
-        ) || read_fn(
-            cq_fn_q, check_qidx_q
-        ) != check_db_q.fn) begin
-      cq_reason = DB_NO_QUEUE;
-    end else if (!check_range || check_value > read_pointer(cq_size_q, check_qidx_q)) begin
-      cq_reason = DB_HEAD_RANGE;
-    end else if (!in_ring_closed(
-            check_value,
-            read_pointer(
-                cq_head_q, check_qidx_q
-            ),
-            read_pointer(
-                cq_tail_q, check_qidx_q)
-        )) begin
-      cq_reason = DB_HEAD_BEYOND_TAIL;
-    end
-  end
-
-  assign check_reason  = check_is_cq_q ? cq_reason : sq_reason;
-  assign sq_tail_write = check_valid_q && !check_is_cq_q && sq_reason == DB_OK;
-  assign cq_head_write = check_valid_q && check_is_cq_q && cq_reason == DB_OK;
-
-  // bad doorbell events, registered once because the reason comes late in the check cycle
-  logic event_push;
-  logic event_ready;
-  hal_event_t event_data;
-  logic event_valid_q;
-  hal_event_t event_q;
-  logic [EventCountWidth-1:0] event_count;
-
-  assign event_push = check_valid_q && check_reason != DB_OK;
-
-  always_comb begin
-    event_data = '0;
-    event_data.kind = EVT_BAD_DOORBELL;
-    event_data.reason = check_reason;
-    event_data.fn = check_db_q.fn;
-    event_data.arg0 = 16'(check_db_q.index);
-    event_data.arg1 = 32'(check_db_q.value);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_valid_q <= 1'b0;
-    end else begin
-      event_valid_q <= event_push;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (event_push) begin
-      event_q <= event_data;
-    end
-  end
-
-  hal_fifo #(
-      .data_t(hal_event_t),
-      .DEPTH (EventDepth)
-  ) u_event_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (event_valid_q),
-      .in_ready_o (event_ready),
-      .in_data_i  (event_q),
-      .out_valid_o(evt_valid_o),
-      .out_ready_i(evt_ready_i),
-      .out_data_o (evt_o),
-      .count_o    (event_count)
-  );
-
-  // room for the doorbells in the check stage and the event register and for this one
-  assign db_ready_o = active_q &&
-      ({1'b0, event_count} + (EventCountWidth + 1)'(check_valid_q) +
-       (EventCountWidth + 1)'(event_valid_q)) < (EventCountWidth + 1)'(EventDepth);
 
   // submission queues
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sq
@@ -699,53 +477,24 @@ module hal_qstate
     assign cq_attached_o[q] = cq_attach_q[q] != '0;
   end
 
-  // head doorbell notice, in the first cycle the new head is in effect
-  logic  head_db_valid_q;
-  qidx_t head_db_idx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_db_valid_q <= 1'b0;
-      head_db_idx_q   <= '0;
-    end else begin
-      head_db_valid_q <= cq_head_write;
-      if (cq_head_write) begin
-        head_db_idx_q <= check_qidx_q;
-      end
-    end
-  end
-
-  assign cq_head_db_valid_o = head_db_valid_q;
-  assign cq_head_db_idx_o   = head_db_idx_q;
-
   // configuration memories
   sq_config_t sq_config_read;
   cq_config_t cq_config_read;
 
-  hal_ram_1r1w #(
-      .WIDTH($bits(sq_config_t)),
-      .DEPTH(NUM_QUEUES)
-  ) u_sq_config (
-      .clk_i          (clk_i),
-      .read_enable_i  (arb_rd_valid_i),
-      .read_address_i (arb_rd_sq_i),
-      .read_data_o    (sq_config_read),
-      .write_enable_i (sq_create),
-      .write_address_i(sq_create_idx),
-      .write_data_i   (sq_create_config)
-  );
-
-  hal_ram_1r1w #(
-      .WIDTH($bits(cq_config_t)),
-      .DEPTH(NUM_QUEUES)
-  ) u_cq_config (
-      .clk_i          (clk_i),
-      .read_enable_i  (cq_rd_valid_i),
-      .read_address_i (cq_rd_idx_i),
-      .read_data_o    (cq_config_read),
-      .write_enable_i (cq_create),
-      .write_address_i(cq_create_idx),
-      .write_data_i   (cq_create_config)
+  hal_qstate_config u_config (
+      .clk_i         (clk_i),
+      .sq_wr_valid_i (sq_create),
+      .sq_wr_idx_i   (sq_create_idx),
+      .sq_wr_config_i(sq_create_config),
+      .sq_rd_valid_i (arb_rd_valid_i),
+      .sq_rd_idx_i   (arb_rd_sq_i),
+      .sq_rd_config_o(sq_config_read),
+      .cq_wr_valid_i (cq_create),
+      .cq_wr_idx_i   (cq_create_idx),
+      .cq_wr_config_i(cq_create_config),
+      .cq_rd_valid_i (cq_rd_valid_i),
+      .cq_rd_idx_i   (cq_rd_idx_i),
+      .cq_rd_config_o(cq_config_read)
   );
 
   // read ports, updates of the request cycle included. A commit or land of the request cycle is
@@ -858,12 +607,7 @@ module hal_qstate
 
   // assertions
 
-  `HAL_ASSERT_KNOWN(db_ready_known_a, db_ready_o)
   `HAL_ASSERT_KNOWN(qop_ready_known_a, qop_ready_o)
-  `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
-  `HAL_ASSERT_KNOWN(head_db_valid_known_a, cq_head_db_valid_o)
-  `HAL_ASSERT(event_no_overflow_a, event_valid_q |-> event_ready)
-  `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
   `HAL_ASSERT(qop_index_a, qop_fire |-> 32'(qop_i.qidx) < NUM_POOL_QUEUES)
   `HAL_ASSERT(create_sq_cq_valid_a,
               qop_fire && qop_i.op == QOP_CREATE_SQ |-> cq_valid_q[qop_i.cqidx])
@@ -871,12 +615,6 @@ module hal_qstate
   `HAL_ASSERT(commit_function_a, commit_valid_i |-> sq_fn_q[commit_i.sq] == commit_i.fn)
   `HAL_ASSERT(land_valid_queue_a, land_valid_i |-> sq_valid_q[land_sq_i])
   `HAL_ASSERT(cq_wr_valid_queue_a, cq_wr_valid_i |-> cq_valid_q[cq_wr_idx_i])
-
-  // fetch pointer never passes the tail, head never passes the fetch pointer
-  `HAL_ASSERT(fptr_within_tail_a, commit_valid_q |-> (QPTR_W + 1)'(commit_count_q) <= ring_distance(
-                                  commit_base_q, sq_tail_q[commit_sq_q], commit_size_q))
-  `HAL_ASSERT(head_within_fptr_a, land_valid_q |-> (QPTR_W + 1)'(land_count_q) <= ring_distance(
-                                  land_base_q, sq_fptr_q[land_sq_q], land_size_q))
 
   // a delayed detach never takes an attach count below zero
   `HAL_ASSERT(detach_attached_a, detach_valid_q |-> cq_attach_q[detach_cq_q] != '0)
@@ -906,7 +644,6 @@ module hal_qstate
   `HAL_ASSERT(has_ioq_matches_a, fn_has_ioq_o == has_ioq_reference)
 `endif
 
-  `HAL_COVER(tail_laps_c, event_push && check_reason == DB_TAIL_LAPS)
-  `HAL_COVER(land_meets_doorbell_c, db_fire && land_valid_i)
+  `HAL_COVER(land_meets_doorbell_c, db_valid_i && db_ready_o && land_valid_i)
 
 endmodule
