@@ -94,10 +94,6 @@ module hal_features
     end
   endfunction
 
-  function automatic logic vector_bit(logic [NUM_VECTORS-1:0] bits, vec_t index);
-    return 32'(index) < NUM_VECTORS && bits[index];
-  endfunction
-
   // per-function values
   hal_arb_feat_t [NUM_FN-1:0] arb_current_q;
   hal_arb_feat_t [NUM_FN-1:0] arb_default_q;
@@ -112,10 +108,6 @@ module hal_features
   logic [NUM_FN-1:0] queues_set_q;
   logic [NUM_FN-1:0][31:0] queues_q;
   saved_valid_t [NUM_FN-1:0] saved_valid_q;
-
-  // per-vector coalescing disable
-  logic [NUM_VECTORS-1:0] ivc_current_q;
-  logic [NUM_VECTORS-1:0] ivc_saved_q;
 
   // device-wide values, owned by function 0
   logic [2:0] pm_hint_q;
@@ -195,6 +187,8 @@ module hal_features
 
   // execute stage
   fn_t fn;
+  logic ivc_current_cd;
+  logic ivc_saved_cd;
   logic execute;
   logic is_set;
   logic apst_invalid;
@@ -263,9 +257,9 @@ module hal_features
         saved_any = saved_valid_q[fn].ic;
       end
       FID_INT_VECTOR_CFG: begin
-        value_current = {15'b0, vector_bit(ivc_current_q, vector_q), req_q.cdw11[15:0]};
+        value_current = {15'b0, ivc_current_cd, req_q.cdw11[15:0]};
         value_default = {15'b0, ivc_default_q[fn], req_q.cdw11[15:0]};
-        value_saved = {15'b0, vector_bit(ivc_saved_q, vector_q), req_q.cdw11[15:0]};
+        value_saved = {15'b0, ivc_saved_cd, req_q.cdw11[15:0]};
         saved_any = saved_valid_q[fn].ivc;
         value_invalid = !iv_valid_q;
       end
@@ -402,47 +396,6 @@ module hal_features
   assign fw_write_block = reg_valid && reg_write && fn_block;
   assign fw_write_ivc = reg_valid && reg_write && ivc_block;
 
-  // interrupt vector configuration restore, one function per cycle
-  logic [NUM_FN-1:0] ivc_restore_pending_q;
-  logic [NUM_FN-1:0] ivc_restore_pick;
-  logic ivc_restore_active_q;
-  logic [VEC_CNT_W:0] ivc_restore_start_q;
-  logic [VEC_CNT_W:0] ivc_restore_end_q;
-  logic ivc_restore_saved_q;
-  logic ivc_restore_default_q;
-
-  always_comb begin
-    ivc_restore_pick = '0;
-    for (int unsigned f = 0; f < NUM_FN; f++) begin
-      if (ivc_restore_pending_q[f] && ivc_restore_pick == '0) begin
-        ivc_restore_pick[f] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ivc_restore_pending_q <= '0;
-      ivc_restore_active_q <= 1'b0;
-      ivc_restore_start_q <= '0;
-      ivc_restore_end_q <= '0;
-      ivc_restore_saved_q <= 1'b0;
-      ivc_restore_default_q <= 1'b0;
-    end else begin
-      ivc_restore_pending_q <= (ivc_restore_pending_q & ~ivc_restore_pick) | fn_clear_i;
-      ivc_restore_active_q  <= ivc_restore_pick != '0;
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        if (ivc_restore_pick[f]) begin
-          ivc_restore_start_q <= (VEC_CNT_W + 1)'(grant_i[f].vec_base);
-          ivc_restore_end_q <= (VEC_CNT_W + 1)'(grant_i[f].vec_base) +
-                               (VEC_CNT_W + 1)'(grant_i[f].vec_count);
-          ivc_restore_saved_q <= saved_valid_q[f].ivc;
-          ivc_restore_default_q <= ivc_default_q[f];
-        end
-      end
-    end
-  end
-
   // value updates: firmware writes first, then a set, then a reset of the function
   logic set_now;
   logic save_now;
@@ -574,35 +527,34 @@ module hal_features
     end
   end
 
-  // vector bits: firmware writes, then a set, then a restore sweep
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ivc_current_q <= '0;
-      ivc_saved_q   <= '0;
-    end else begin
-      if (fw_write_ivc) begin
-        for (int unsigned v = 0; v < NUM_VECTORS; v++) begin
-          if (v / 32 == 32'(ivc_word)) begin
-            ivc_saved_q[v] <= reg_wdata[v%32];
-          end
-        end
-      end
-      if (set_now && req_q.fid == FID_INT_VECTOR_CFG) begin
-        ivc_current_q[vector_q] <= req_q.cdw11[16];
-        if (req_q.sv) begin
-          ivc_saved_q[vector_q] <= req_q.cdw11[16];
-        end
-      end
-      if (ivc_restore_active_q) begin
-        for (int unsigned v = 0; v < NUM_VECTORS; v++) begin
-          if ((VEC_CNT_W + 1)'(v) >= ivc_restore_start_q &&
-              (VEC_CNT_W + 1)'(v) < ivc_restore_end_q) begin
-            ivc_current_q[v] <= ivc_restore_saved_q ? ivc_saved_q[v] : ivc_restore_default_q;
-          end
-        end
-      end
-    end
+  // interrupt vector configuration, per vector
+  logic [NUM_FN-1:0] ivc_saved_valid;
+  logic [31:0] ivc_rdata;
+
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_ivc_saved_valid
+    assign ivc_saved_valid[f] = saved_valid_q[f].ivc;
   end
+
+  hal_features_ivc u_ivc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fn_clear_i   (fn_clear_i),
+      .grant_i      (grant_i),
+      .saved_valid_i(ivc_saved_valid),
+      .default_i    (ivc_default_q),
+      .fw_write_i   (fw_write_ivc),
+      .fw_word_i    (ivc_word),
+      .fw_wdata_i   (reg_wdata),
+      .fw_rdata_o   (ivc_rdata),
+      .set_valid_i  (set_now && req_q.fid == FID_INT_VECTOR_CFG),
+      .set_save_i   (req_q.sv),
+      .set_vector_i (vector_q),
+      .set_cd_i     (req_q.cdw11[16]),
+      .get_vector_i (vector_q),
+      .get_current_o(ivc_current_cd),
+      .get_saved_o  (ivc_saved_cd),
+      .vector_cd_o  (vector_cd_o)
+  );
 
   // power state requests from a set or a reset of function 0
   logic host_ps_valid_q;
@@ -670,11 +622,8 @@ module hal_features
   assign evt_o = evt_q;
 
   // firmware reads
-  logic [VectorWords*32-1:0] ivc_saved_padded;
   hal_regbus_rdata_t block_rdata_q;
   logic apst_read_q;
-
-  assign ivc_saved_padded = (VectorWords * 32)'(ivc_saved_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -711,11 +660,7 @@ module hal_features
           default: block_rdata_q <= '0;
         endcase
       end else if (ivc_block) begin
-        for (int unsigned word = 0; word < VectorWords; word++) begin
-          if (32'(ivc_word) == word) begin
-            block_rdata_q <= ivc_saved_padded[32*word+:32];
-          end
-        end
+        block_rdata_q <= ivc_rdata;
       end
     end
   end
@@ -724,7 +669,6 @@ module hal_features
 
   assign arb_feat_o = arb_current_q;
   assign coalesce_o = ic_current_q;
-  assign vector_cd_o = ivc_current_q;
   assign hctm_o = hctm_current_q;
   assign apst_enable_o = apste_current_q;
 
@@ -741,6 +685,5 @@ module hal_features
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
   `HAL_ASSERT_KNOWN(host_ps_valid_known_a, host_ps_valid_o)
   `HAL_COVER(save_event_c, save_now)
-  `HAL_COVER(restore_two_c, $countones(ivc_restore_pending_q) > 1)
 
 endmodule
