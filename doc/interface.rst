@@ -695,6 +695,17 @@ EVT_THERMAL_STAGE       the thermal stage changed (arg0 stage)
 EVT_POWER_STATE         a power state change was acknowledged (arg0 PS)
 ======================= ===============================================
 
+Register header
+~~~~~~~~~~~~~~~
+
+The C header ``sw/include/hal_regs.h`` gives software the layout of the BAR0
+window (controller registers, doorbell base and stride, MSI-X table and PBA
+with the entry layout) and every firmware register of this section, with
+each field as a shift and a width, the event kinds and the reasons of the
+doorbell and power state events. The unit test ``regs_header`` compiles the
+header into both simulators and compares every offset, field and code that
+``hal_pkg`` defines with the package, and the rest with this specification.
+
 Errors
 ------
 
