@@ -17,6 +17,8 @@ hal_admin_mbx      mailbox command FIFO, tag table, completion merge
 hal_admin_move     data move engine, mailbox data buffer, APST routing
 hal_admin_evt      event FIFO
 hal_features_apst  APST tables and staging buffer
+hal_features_ivc   per-vector CD bits of Interrupt Vector Configuration and
+                   their reload after a function reset
 hal_power_thermal  thermal stage, pick budget, SMART counters
 ================== ============================================================
 

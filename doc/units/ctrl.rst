@@ -5,7 +5,18 @@ Controller registers and queue state
 functions and sequences enable, shutdown, controller reset and FLR. It
 contains one ``hal_ctrl_fn`` per function. ``hal_qstate`` holds the 272 SQs
 and 272 CQs, checks doorbells and keeps the pointers that the arbiter, the
-fetch unit and the completion engine read.
+fetch unit and the completion engine read. ``hal_qstate`` is built from the
+package and modules below, all in ``rtl/ctrl``.
+
+=================== ========================================================
+module              contents
+=================== ========================================================
+hal_qstate_pkg      ring arithmetic, per-queue array reads, memory row types
+hal_qstate_config   SQ and CQ configuration memories
+hal_qstate_pointer  commit and land registers and their pointer sums
+hal_qstate_doorbell doorbell mapping and check stage, bad doorbell event
+                    FIFO, head doorbell notice
+=================== ========================================================
 
 BAR slave
 ---------
@@ -196,7 +207,7 @@ Assertions
 Both modules assert that their handshake outputs have no X on valid and a
 stable payload until accepted, that no FIFO overflows, that one enable is
 checked at a time, that ``fn_clear`` lasts one cycle inside ``fn_quiesce``
-and that no event bit is lost. ``hal_qstate`` also asserts that a commit
-never passes the tail, a land never passes the fetch pointer, a CQ write
-never fills its ring, a detach never takes an attached count below 0, and
-``fn_has_ioq`` matches the valid queues.
+and that no event bit is lost. ``hal_qstate_pointer`` also asserts that a
+commit never passes the tail and a land never passes the fetch pointer, and
+``hal_qstate`` that a CQ write never fills its ring, a detach never takes an
+attached count below 0, and ``fn_has_ioq`` matches the valid queues.
