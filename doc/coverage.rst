@@ -99,6 +99,6 @@ Of the 63 cover points, 52 were reached. The following were not:
 ``slots_full_c`` and ``resume_c`` (``hal_admin_cmd``), ``read_write_race_c``
 (``hal_admin_fw_if``), ``cmd_fifo_full_c`` and ``both_completions_c``
 (``hal_admin_mbx``), ``fw_waits_for_mover_c`` (``hal_admin_move``),
-``restore_two_c`` (``hal_features``), ``clear_queued_c`` and
+``restore_two_c`` (``hal_features_ivc``), ``clear_queued_c`` and
 ``quiesce_drop_check_c`` (``hal_msix``), ``sweep_and_event_c``
 (``hal_msix_coalesce``) and ``all_ids_used_c`` (``hal_dma_wr``).
