@@ -163,7 +163,7 @@ module hal_qstate
   assign cq_delete = qop_fire && qop_i.op == QOP_DELETE_CQ && read_bit(cq_valid_q, qop_i.qidx);
   assign sq_delete_cqidx = read_index(sq_cqidx_q, qop_i.qidx);
 
-  // commit and land sums
+  // commit and land registers of u_pointer, and their sums
   logic  commit_valid_q;
   qidx_t commit_sq_q;
   qptr_t commit_fptr;
@@ -192,7 +192,7 @@ module hal_qstate
       .land_head_o   (land_head)
   );
 
-  // doorbell checks and bad doorbell events
+  // doorbell check stage of u_doorbell, and the writes it allows
   logic  sq_tail_write;
   logic  cq_head_write;
   qidx_t check_qidx_q;
