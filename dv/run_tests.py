@@ -2,6 +2,7 @@
 """Run the tests of dv/tests.list in the simulators defined under tools/."""
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -193,10 +194,12 @@ def main():
                 for test in tests_here:
                     runs[pool.submit(check, simulator, test, "", args.timeout)] = (test, simulator)
                 continue
-            keys = sorted({build_key(test) for test in tests_here})
-            build_jobs = max(1, args.jobs // max(1, len(keys)))
-            for key in keys:
+            # the testbench with the most tests is the largest build and starts
+            # first with every job, the others compile one file at a time
+            counts = collections.Counter(build_key(test) for test in tests_here)
+            for rank, (key, _) in enumerate(counts.most_common()):
                 first = next(test for test in tests_here if build_key(test) == key)
+                build_jobs = args.jobs if rank == 0 else 1
                 future = pool.submit(build, simulator, first, build_jobs, args.build_timeout)
                 builds[future] = (simulator, key)
 
