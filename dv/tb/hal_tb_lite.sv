@@ -80,8 +80,13 @@ module hal_tb_lite #(
     while (requests.size() != 0 || writes_outstanding != 0) @(posedge clk_i);
   endtask
 
-  function automatic void flush_on_reset();
-    while (requests.size() != 0) begin
+  // a request posted at the clock edge where reset ends is kept, whichever
+  // process runs first at that edge, so that it goes out in the first cycle
+  // after reset
+  int unsigned posted_before_edge;
+
+  function automatic void flush_on_reset(int unsigned last_id);
+    while (requests.size() != 0 && requests[0].id <= last_id) begin
       request_t request = requests.pop_front();
       done_id = request.id;
       if (!request.write) read_data[request.id] = '0;
@@ -122,9 +127,11 @@ module hal_tb_lite #(
         awvalid_o <= 1'b0;
         wvalid_o <= 1'b0;
         arvalid_o <= 1'b0;
-        flush_on_reset();
+        flush_on_reset(posted_before_edge);
+        posted_before_edge = next_id;
         continue;
       end
+      posted_before_edge = next_id;
       if (requests.size() == 0) continue;
       if (knobs.valid_delay_pct != 0 && $urandom_range(99) < knobs.valid_delay_pct) continue;
       begin
