@@ -34,6 +34,10 @@ def build_command(simulator, top, filelist, build_dir, jobs):
 # parallel without tying the generated files to the job count
 OUTPUT_GROUPS = 8
 
+# the default -Os spends over ten minutes on each group of the coverage build
+# of hal_tb, against under a minute at -O1
+OPT_FAST = "-O1"
+
 
 def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
     """Commands that compile one testbench in steps: Verilator writes the C++
@@ -47,7 +51,8 @@ def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
          "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "--output-groups",
          str(OUTPUT_GROUPS)] + list(options) + [
          "--top-module", top, "-f", filelist, "--Mdir", build_dir, "-o", "simulation"],
-        ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory"],
+        ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory",
+         f"OPT_FAST={OPT_FAST}"],
     ]
 
 
