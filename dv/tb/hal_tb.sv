@@ -493,15 +493,29 @@ module hal_tb;
     temp_kelvin = TEMP_W'(300);
   end
 
-  // ports are quiet while the block is in reset and two cycles after
+  // ports are quiet while the block is in reset and two cycles after. In
+  // Verilator the first clock edge is left out, because every flop starts at
+  // a random value and a reset that the block derives from rst_ni may see no
+  // falling edge at time 0, so its flops are reset only at that clock edge.
+  bit first_edge_seen = 1'b0;
+  logic [17:0] quiet_outputs;
+
+  assign quiet_outputs = {s_bar_awready, s_bar_wready, s_bar_arready, s_bar_bvalid, s_bar_rvalid,
+                          s_fw_awready, s_fw_wready, s_fw_arready, s_fw_bvalid, s_fw_rvalid,
+                          m_host_awvalid, m_host_wvalid, m_host_arvalid, be_cmd_valid,
+                          be_cpl_ready, be_wr_tvalid, be_rd_tready, pm_req};
+
   always @(posedge clk) begin
+`ifdef VERILATOR
+    if (first_edge_seen && (!rst_n || reset_cycles < 2)) begin
+`else
     if (!rst_n || reset_cycles < 2) begin
-      if (s_bar_awready || s_bar_wready || s_bar_arready || s_bar_bvalid || s_bar_rvalid ||
-          s_fw_awready || s_fw_wready || s_fw_arready || s_fw_bvalid || s_fw_rvalid ||
-          m_host_awvalid || m_host_wvalid || m_host_arvalid || be_cmd_valid || be_cpl_ready ||
-          be_wr_tvalid || be_rd_tready || pm_req)
-        tb_error("a ready or valid output is high during reset or in the two cycles after it");
+`endif
+      if (quiet_outputs != '0)
+        tb_error($sformatf({"a ready or valid output is high during reset or in the two cycles ",
+                            "after it: %b (s_bar_awready first, pm_req last)"}, quiet_outputs));
     end
+    first_edge_seen = 1'b1;
   end
 
   // handshakes hold their payload until accepted
