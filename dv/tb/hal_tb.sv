@@ -493,10 +493,11 @@ module hal_tb;
     temp_kelvin = TEMP_W'(300);
   end
 
-  // ports are quiet while the block is in reset and two cycles after. In
-  // Verilator the first clock edge is left out, because every flop starts at
-  // a random value and a reset that the block derives from rst_ni may see no
-  // falling edge at time 0, so its flops are reset only at that clock edge.
+  // ports are quiet while the block is in reset and two cycles after. The
+  // first clock edge is left out under Verilator, because every flop starts
+  // at a random value there and a reset that the block derives from rst_ni
+  // may see no falling edge at time 0, so its flops are reset only at that
+  // clock edge.
   bit first_edge_seen = 1'b0;
   logic [17:0] quiet_outputs;
 
