@@ -47,6 +47,28 @@ firmware service, PCIe function state) are forked by each model's
 implements ``run()``; each test file has a function ``select_<file>_test``
 that maps ``+test=NAME`` to a new object of that class.
 
+Verilator builds each testbench in two steps (``tools/simulators.py``).
+Verilator writes the C++ with line and user coverage on and concatenates it
+into eight files, then make compiles them at ``-O1``, because the default
+``-Os`` took over ten minutes per file for ``hal_tb``. Verilator skips itself
+when no source or option changed and make compiles only changed files, so a
+second ``make test`` on unchanged sources does not recompile. The largest
+function of a test in the generated C++ has about 1,800 lines
+(``decode_checks``). The build of ``hal_tb`` was timed with the two commands
+that ``make test`` runs, from an empty directory, on the shared 8-core
+machine while its load average was between 25 and 35, so the wall times
+mostly show the load:
+
+========== ================ ================ ========== ==================
+make jobs  Verilator step   compile step     CPU time   peak memory
+========== ================ ================ ========== ==================
+2          46 s             312 s            494 s      1.8 GiB
+8          49 s             612 s            590 s      3.9 GiB
+========== ================ ================ ========== ==================
+
+The peak memory is the largest sum over the build's processes, sampled every
+second. No single compiler process exceeded 1.8 GiB.
+
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
 on every channel. A write becomes visible to the host model when its response
