@@ -116,6 +116,7 @@ arb_pick_hold          ``hal_arb`` forms and presents a pick while ``pick_ready_
 dma_wr_bulk_order      ``hal_dma_wr`` serves its two bulk clients in strict alternation while both request, under AW and W stalls
 decode_reset_handshake ``hal_decode`` keeps every ready and valid output low while ``rst_ni`` is low, with entries and tags offered
 admin_first_access     a firmware access issued as reset ends takes as many cycles as the same access later and as every other register
+admin_access_handshake ``hal_admin_mbx`` and ``hal_admin_move`` answer only an access they are given, and the first one after reset takes as long as a later one
 prp_sgl_abort_bound    the ``abort`` test of ``tb_hal_prp_sgl``, in which at most 65 packets of a tag may leave after its ``h2d_abort``
 ====================== =============================================================================================================
 
@@ -127,6 +128,15 @@ handshakes to BVALID). The same access is repeated 10 to 30 cycles later.
 Every latency must be equal, because the firmware slave completes every
 register access in the same number of cycles, the first after reset
 included. Both reads must also return the same value.
+
+``admin_access_handshake`` drives the access ports of the mailbox and the
+move block directly, the way the firmware interface does, with valid held
+until done. It fails when ``access_done_o`` is asserted while
+``access_valid_i`` is low, and compares the latency of an access with that of
+the same access 5 to 20 cycles later. Two of its four resets start an access
+in the first cycle after reset. At the ports of ``hal_admin`` neither block
+can show these faults, because the firmware interface starts no access before
+the second clock after reset and ignores a done outside an access.
 
 ``prp_sgl_abort_bound`` instantiates the unit testbench and counts the
 back-end packets of each tag after its abort. Chunks not yet read are
