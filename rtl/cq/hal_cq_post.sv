@@ -1,7 +1,10 @@
 module hal_cq_post
   import hal_pkg::*;
   import hal_cq_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES,
+    localparam int unsigned QueueWidth = (QUEUES > 1) ? $clog2(QUEUES) : 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,7 +32,7 @@ module hal_cq_post
     output logic                           cq_wr_phase_o,
     input  logic                           cq_head_db_valid_i,
     input  qidx_t                          cq_head_db_idx_i,
-    input  logic          [NUM_QUEUES-1:0] cq_space_i,
+    input  logic          [    QUEUES-1:0] cq_space_i,
 
     // room behind the pipeline for the jobs in it
     output logic [2:0] jobs_o,
@@ -132,19 +135,19 @@ module hal_cq_post
   logic pl_append;
   logic pl_pop;
   tag_t pl_pop_tag;
-  logic [NUM_QUEUES-1:0] pl_nonempty;
-  logic [NUM_QUEUES-1:0] pl_pop_allowed;
+  logic [QUEUES-1:0] pl_nonempty;
+  logic [QUEUES-1:0] pl_pop_allowed;
 
   hal_cq_list #(
-      .LISTS(NUM_QUEUES)
+      .LISTS(QUEUES)
   ) u_park (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .append_valid_i(pl_append),
-      .append_list_i (s3_cq_q),
+      .append_list_i (s3_cq_q[QueueWidth-1:0]),
       .append_tag_i  (s3_tag_q),
       .pop_valid_i   (pl_pop),
-      .pop_list_i    (pick_cq_q),
+      .pop_list_i    (pick_cq_q[QueueWidth-1:0]),
       .pop_tag_o     (pl_pop_tag),
       .clear_i       ('0),
       .nonempty_o    (pl_nonempty),
@@ -152,15 +155,15 @@ module hal_cq_post
   );
 
   // drain candidates
-  fn_t [NUM_QUEUES-1:0] cq_fn_q;
-  logic [NUM_QUEUES-1:0] eligible_q;
-  logic [NUM_QUEUES-1:0] blocked;
-  logic [NUM_QUEUES-1:0] drain_request;
+  fn_t [QUEUES-1:0] cq_fn_q;
+  logic [QUEUES-1:0] eligible_q;
+  logic [QUEUES-1:0] blocked;
+  logic [QUEUES-1:0] drain_request;
   // the arbiter's one-hot grant is not needed, only its index
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_QUEUES-1:0] drain_grant;
+  logic [QUEUES-1:0] drain_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  qidx_t drain_index;
+  logic [QueueWidth-1:0] drain_index;
   logic drain_any;
   logic pick_load;
 
@@ -168,7 +171,7 @@ module hal_cq_post
     if (!rst_ni) begin
       eligible_q <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
         eligible_q[q] <= (cq_space_i[q] && pcie_bme_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]];
       end
     end
@@ -197,7 +200,7 @@ module hal_cq_post
   assign drain_request = pl_nonempty & eligible_q & pl_pop_allowed & ~blocked;
 
   hal_rr_arb #(
-      .N(NUM_QUEUES)
+      .N(QUEUES)
   ) u_drain_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -241,7 +244,7 @@ module hal_cq_post
       pick_cq_q <= '0;
     end else if (pick_load) begin
       pick_valid_q <= 1'b1;
-      pick_cq_q <= drain_index;
+      pick_cq_q <= qidx_t'(drain_index);
     end else if (take_drain) begin
       pick_valid_q <= 1'b0;
     end
@@ -351,7 +354,7 @@ module hal_cq_post
   assign full = next_tail == state.head;
 
   // parked entries of this cq go first, including one being popped behind
-  assign list_busy = (32'(s2_cq_q) < NUM_QUEUES && pl_nonempty[s2_cq_q]) || (s3_valid_q && s3_action_q == ActPark &&
+  assign list_busy = (32'(s2_cq_q) < QUEUES && pl_nonempty[s2_cq_q]) || (s3_valid_q && s3_action_q == ActPark &&
       s3_cq_q == s2_cq_q) || (s1_valid_q && s1_kind_q == JobDrain && s1_cq_q == s2_cq_q);
 
   always_comb begin
@@ -459,9 +462,74 @@ module hal_cq_post
   `HAL_ASSERT(pick_nonempty_a, pick_valid_q |-> pl_nonempty[pick_cq_q])
   `HAL_ASSERT(one_source_a, $onehot0({take_rewrite, take_drain, take_new}))
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_clear_checks
+  for (genvar q = 0; q < QUEUES; q++) begin : g_clear_checks
     `HAL_ASSERT(park_empty_at_clear_a, fn_clear_i[cq_fn_q[q]] |-> !pl_nonempty[q])
   end
+
+`ifndef SYNTHESIS
+  // where every tag's job is and the order of entries per cq, for the checks only
+  typedef enum logic [1:0] {
+    TagIdle,
+    TagBusy,
+    TagParked
+  } tag_state_e;
+
+  tag_state_e tag_state_q[NUM_TAGS];
+  longint unsigned order_q[NUM_TAGS];
+  longint unsigned accepted_q[QUEUES];
+  longint unsigned posted_q[QUEUES];
+  logic [QUEUES-1:0] gap_q;
+  logic s3_drop;
+  logic s1_new_known;
+
+  assign s3_drop = s3_valid_q && s3_action_q == ActDrop;
+  assign s1_new_known = s1_valid_q && s1_kind_q == JobNew && 32'(ctx_i.cqidx) < QUEUES;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        tag_state_q[t] <= TagIdle;
+      end
+      for (int unsigned q = 0; q < QUEUES; q++) begin
+        accepted_q[q] <= 0;
+        posted_q[q] <= 0;
+      end
+      gap_q <= '0;
+    end else begin
+      if (take_new) begin
+        tag_state_q[cpl_i.tag] <= TagBusy;
+      end
+      if (take_drain) begin
+        tag_state_q[pl_pop_tag] <= TagBusy;
+      end
+      if (s1_new_known) begin
+        order_q[s1_tag_q] <= accepted_q[ctx_i.cqidx];
+        accepted_q[ctx_i.cqidx] <= accepted_q[ctx_i.cqidx] + 1;
+      end
+      if (pl_append) begin
+        tag_state_q[s3_tag_q] <= TagParked;
+      end
+      if (s3_post || s3_drop) begin
+        tag_state_q[s3_tag_q] <= TagIdle;
+      end
+      if (s3_post && 32'(s3_cq_q) < QUEUES) begin
+        posted_q[s3_cq_q] <= order_q[s3_tag_q] + 1;
+      end
+      if (s3_drop && 32'(s3_cq_q) < QUEUES) begin
+        gap_q[s3_cq_q] <= 1'b1;
+      end
+    end
+  end
+
+  `HAL_ASSERT(accept_idle_tag_a, take_new |-> tag_state_q[cpl_i.tag] == TagIdle)
+  `HAL_ASSERT(drain_parked_tag_a, take_drain |-> tag_state_q[pl_pop_tag] == TagParked)
+  `HAL_ASSERT(commit_busy_tag_a, s3_valid_q && s3_kind_q != JobRewrite |->
+                                 tag_state_q[s3_tag_q] == TagBusy)
+  `HAL_ASSERT(post_next_in_order_a, s3_post && 32'(s3_cq_q) < QUEUES && !gap_q[s3_cq_q] |->
+                                    order_q[s3_tag_q] == posted_q[s3_cq_q])
+  `HAL_ASSERT(post_after_last_a, s3_post && 32'(s3_cq_q) < QUEUES |->
+                                 order_q[s3_tag_q] >= posted_q[s3_cq_q])
+`endif
 
   `HAL_COVER(bypass_c, s2_valid_q && bypass)
   `HAL_COVER(park_full_c, s2_valid_q && s2_kind_q == JobNew && full)

@@ -1,6 +1,8 @@
 module hal_tag_ctx
   import hal_pkg::*;
-(
+#(
+    parameter int unsigned TAGS = NUM_TAGS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -109,10 +111,10 @@ module hal_tag_ctx
   tag_t free_list_in;
   logic free_list_in_ready;
   logic free_list_out_valid;
-  logic [TAG_CNT_W-1:0] free_list_count;
+  logic [$clog2(TAGS+1)-1:0] free_list_count;
   logic pop;
 
-  assign init_active = active_q && init_count_q != TAG_CNT_W'(NUM_TAGS);
+  assign init_active = active_q && init_count_q != TAG_CNT_W'(TAGS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,7 +136,7 @@ module hal_tag_ctx
 
   hal_fifo #(
       .data_t(tag_t),
-      .DEPTH (NUM_TAGS)
+      .DEPTH (TAGS)
   ) u_free_list (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -176,7 +178,9 @@ module hal_tag_ctx
     end
   end
 
-  hal_tag_quota u_quota (
+  hal_tag_quota #(
+      .TAGS(TAGS)
+  ) u_quota (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .tags_ready_i     (tags_ready_q),
@@ -398,8 +402,90 @@ module hal_tag_ctx
   `HAL_ASSERT(wr_done_held_a, event_ok(wr_done_valid_i, wr_done_tag_i))
   `HAL_ASSERT(h2d_done_held_a, event_ok(h2d_done_valid_i, h2d_done_tag_i))
   `HAL_ASSERT(no_tag_lost_a, tags_ready_q |-> 32'($countones(held_q)
-                             ) + 32'(free_list_count) == NUM_TAGS)
+                             ) + 32'(free_list_count) == TAGS)
   `HAL_COVER(free_list_empty_c, tags_ready_q && !free_list_out_valid)
+
+  // slots each function holds, from the owner of every allocated tag
+  typedef logic [TAG_CNT_W-1:0] slot_count_t;
+
+  fn_t owner_q[NUM_TAGS];
+  qidx_t queue_q[NUM_TAGS];
+  logic [NUM_TAGS-1:0] allocated_q;
+  logic release_owned_q;
+  fn_t release_owner_q;
+  qidx_t release_queue_q;
+  slot_count_t sq_shadow_q[NUM_QUEUES];
+  slot_count_t [NUM_FN-1:0] reserved_shadow_q;
+  slot_count_t [NUM_FN-1:0] allocated_shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= '0;
+      release_owned_q <= 1'b0;
+      release_owner_q <= '0;
+      reserved_shadow_q <= '0;
+      allocated_shadow_q <= '0;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        sq_shadow_q[q] <= '0;
+      end
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        slot_count_t count;
+        count = sq_shadow_q[q];
+        if (reserve_valid_i && reserve_i.sq == qidx_t'(q)) begin
+          count = count + slot_count_t'(reserve_i.count);
+        end
+        if (unreserve_valid_i && unreserve_i.sq == qidx_t'(q)) begin
+          count = count - slot_count_t'(unreserve_i.count);
+        end
+        if (release_owned_q && release_queue_q == qidx_t'(q)) begin
+          count = count - slot_count_t'(1);
+        end
+        sq_shadow_q[q] <= count;
+      end
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        slot_count_t reserved;
+        slot_count_t allocated;
+        reserved = reserved_shadow_q[f];
+        allocated = allocated_shadow_q[f];
+        if (reserve_valid_i && reserve_i.fn == fn_t'(f)) begin
+          reserved = reserved + slot_count_t'(reserve_i.count);
+        end
+        if (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) begin
+          reserved = reserved - slot_count_t'(unreserve_i.count);
+        end
+        if (ctx_wr_valid_i && ctx_wr_i.cpl.fn == fn_t'(f)) begin
+          reserved  = reserved - slot_count_t'(1);
+          allocated = allocated + slot_count_t'(1);
+        end
+        if (release_owned_q && release_owner_q == fn_t'(f)) begin
+          allocated = allocated - slot_count_t'(1);
+        end
+        reserved_shadow_q[f]  <= reserved;
+        allocated_shadow_q[f] <= allocated;
+      end
+      if (ctx_wr_valid_i) begin
+        allocated_q[ctx_wr_tag_i] <= 1'b1;
+        owner_q[ctx_wr_tag_i] <= ctx_wr_i.cpl.fn;
+        queue_q[ctx_wr_tag_i] <= ctx_wr_i.cpl.sq;
+      end
+      release_owned_q <= free_valid_i && allocated_q[free_tag_i];
+      release_owner_q <= owner_q[free_tag_i];
+      release_queue_q <= queue_q[free_tag_i];
+      if (free_valid_i) begin
+        allocated_q[free_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_quota_checks
+    `HAL_ASSERT(held_matches_tags_a,
+                fn_tags_held_o[f] == reserved_shadow_q[f] + allocated_shadow_q[f])
+  end
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_busy_checks
+    `HAL_ASSERT(busy_matches_tags_a, sq_busy_o[q] == (sq_shadow_q[q] != '0))
+  end
+  `HAL_ASSERT(free_after_write_a, free_valid_i |-> allocated_q[free_tag_i])
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
 module hal_tag_quota
   import hal_pkg::*;
-(
+#(
+    parameter int unsigned TAGS = NUM_TAGS
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -111,7 +113,7 @@ module hal_tag_quota
     end
   end
 
-  assign spare = spare_t'(NUM_TAGS) - spare_t'(claim_total);
+  assign spare = spare_t'(TAGS) - spare_t'(claim_total);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +174,7 @@ module hal_tag_quota
       held_total = held_total + (TAG_CNT_W + FN_W)'(held_q[f]);
       held_sub[f] = held_unreserve[f] + count_t'(held_release[f]);
       held_underflow[f] = held_q[f] + held_add[f] < held_sub[f];
-      held_overflow[f] = 32'(held_q[f]) + 32'(held_add[f]) > NUM_TAGS;
+      held_overflow[f] = 32'(held_q[f]) + 32'(held_add[f]) > TAGS;
       allocated = (allocate_valid_i && allocate_fn_i == fn_t'(f)) ? count_t'(1) : '0;
       unreserved = (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
           count_t'(unreserve_i.count) : '0;
@@ -209,7 +211,7 @@ module hal_tag_quota
   `HAL_ASSERT(held_no_overflow_a, held_overflow == '0)
   `HAL_ASSERT(reserved_no_underflow_a, reserved_underflow == '0)
   `HAL_ASSERT(sq_no_underflow_a, sq_underflow == '0)
-  `HAL_ASSERT(held_total_a, 32'(held_total) <= NUM_TAGS)
+  `HAL_ASSERT(held_total_a, 32'(held_total) <= TAGS)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_stage_checks
     `HAL_ASSERT(below_matches_held_a, below_q[f] == margin_t'(min_q[f]) - margin_t'(held_q[f]))
     `HAL_ASSERT(room_matches_below_a, room_q[f] - below_q[f] == spread_q[f])
