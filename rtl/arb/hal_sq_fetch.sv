@@ -1,6 +1,8 @@
 module hal_sq_fetch
   import hal_pkg::*;
-(
+#(
+    parameter int unsigned BLOCKS = PF_BLOCKS
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              pick_valid_i,
@@ -30,8 +32,8 @@ module hal_sq_fetch
 
   `include "hal_assert.svh"
 
-  localparam int unsigned Blocks = PF_BLOCKS;
-  localparam int unsigned BlockW = PF_BLOCK_W;
+  localparam int unsigned Blocks = BLOCKS;
+  localparam int unsigned BlockW = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
   localparam int unsigned SlotW = $clog2(PF_BLOCK_ENTRIES);
   localparam int unsigned TrackDepth = 64;
   localparam int unsigned OutDepth = 2;
@@ -191,7 +193,9 @@ module hal_sq_fetch
   assign load_valid = (load_retry || queued_valid) && !load_drop;
   assign queued_pop = !load_retry && queued_valid && (load_ready || load_drop);
 
-  hal_sq_fetch_issue u_issue (
+  hal_sq_fetch_issue #(
+      .BLOCK_W(BlockW)
+  ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .load_valid_i   (load_valid),
@@ -370,7 +374,7 @@ module hal_sq_fetch
 
   hal_ram_1r1w #(
       .WIDTH(HOST_DATA_W),
-      .DEPTH(PF_ENTRIES)
+      .DEPTH(Blocks * PF_BLOCK_ENTRIES)
   ) u_prefetch (
       .clk_i          (clk_i),
       .read_enable_i  (deliver_read),
@@ -667,6 +671,13 @@ module hal_sq_fetch
       end
     end
   end
+
+  // reads and deliveries of a block belong to the pick that owns it
+  `HAL_ASSERT(issue_owned_a, issue_valid |-> state_q[issue_block] == BlockFetch)
+  `HAL_ASSERT(land_owned_a, beat_ok |-> state_q[track_head.block] == BlockFetch &&
+              32'(track_head.slot) + 32'(beat_slot_q) < 32'(info_q[track_head.block].count))
+  `HAL_ASSERT(deliver_owned_a, deliver_read |-> state_q[deliver_block_q] == BlockReady &&
+              deliver_done_q < deliver_info_q.count)
 
   `HAL_ASSERT(
       sq_order_a,

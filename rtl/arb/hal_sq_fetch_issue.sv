@@ -1,8 +1,9 @@
 module hal_sq_fetch_issue
   import hal_pkg::*;
 #(
-    localparam int unsigned BlockW = PF_BLOCK_W,
-    localparam int unsigned SlotW  = $clog2(PF_BLOCK_ENTRIES)
+    parameter  int unsigned BLOCK_W = PF_BLOCK_W,
+    localparam int unsigned BlockW  = BLOCK_W,
+    localparam int unsigned SlotW   = $clog2(PF_BLOCK_ENTRIES)
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
