@@ -3,7 +3,7 @@ mode bmc
 depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top sq_fetch_formal hal_pkg.sv ram_1r1w_abstract.sv hal_fifo.sv hal_rr_arb.sv hal_arb_rotate.sv hal_sq_fetch_issue.sv hal_sq_fetch.sv sq_fetch_formal.sv

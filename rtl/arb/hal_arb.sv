@@ -582,6 +582,46 @@ module hal_arb
                            sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_grant,
                            unused_sq_index};
 
+`ifndef SYNTHESIS
+  // entries of each weighted class since its function's last class reload, against the
+  // credit that reload gave it
+  class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] round_used_q;
+  class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] round_credit_q;
+  logic [NUM_FN-1:0][WeightedClasses-1:0] round_within;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_used_q   <= '0;
+      round_credit_q <= '0;
+    end else if (form && sel_limited_q) begin
+      for (int unsigned k = 0; k < WeightedClasses; k++) begin
+        class_credit_t used;
+        used = sel_class_reload_q ? '0 : round_used_q[sel_fn_q][k];
+        if (hal_prio_e'(k + 1) == sel_class_q) begin
+          used = used + class_credit_t'(count);
+          if (sel_class_reload_q) begin
+            round_credit_q[sel_fn_q][k] <= sel_class_credit_q;
+          end
+        end else if (sel_class_reload_q) begin
+          round_credit_q[sel_fn_q][k] <= class_weight_of(
+              arb_feat_i[sel_fn_q].hpw, arb_feat_i[sel_fn_q].mpw, arb_feat_i[sel_fn_q].lpw, k);
+        end
+        round_used_q[sel_fn_q][k] <= used;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      for (int unsigned k = 0; k < WeightedClasses; k++) begin
+        round_within[f][k] = round_used_q[f][k] <= round_credit_q[f][k];
+      end
+    end
+  end
+
+  `HAL_ASSERT(round_within_weight_a, &round_within)
+`endif
+
   `HAL_ASSERT_KNOWN(pick_valid_known_a, pick_valid_o)
   `HAL_ASSERT_KNOWN(sq_rd_valid_known_a, sq_rd_valid_o)
   `HAL_ASSERT(pick_stable_a, pick_valid_o && !pick_ready_i |=> pick_valid_o && $stable(pick_o))
