@@ -2,22 +2,33 @@ Formal proofs
 =============
 
 SymbiYosys checks the blocks whose faults simulation finds least reliably:
-the queue (``hal_fifo``), the round-robin arbiter (``hal_rr_arb``) and the two
-linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``). Each
-block is instantiated small inside a wrapper in ``formal/`` next to a
-reference model written from the block's contract, and the wrapper compares
-the two every cycle. The RTL is read unchanged. ``make formal`` runs
-``formal/run_formal.py``, which runs every ``formal/*.sby`` under
-``build/formal/`` and fails on any result other than PASS, a time-out
-included.
+the queue (``hal_fifo``), the round-robin arbiter (``hal_rr_arb``), the two
+linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``),
+completion posting (``hal_cq_post`` with ``hal_cq_store``), tag ownership
+(``hal_tag_ctx`` with ``hal_tag_quota``), the prefetch blocks of
+``hal_sq_fetch`` and the weighted rounds of ``hal_arb``. Each block is
+instantiated small inside a wrapper in ``formal/`` next to a reference model
+written from the block's contract, and the wrapper compares the two every
+cycle. ``make formal`` runs ``formal/run_formal.py``, which runs every
+``formal/*.sby`` under ``build/formal/`` and fails on any result other than
+PASS, a time-out included.
 
-Every property is written twice in its wrapper. The ``FORMAL`` branch states
-it as an immediate assertion on a named signal, the form the proof reads.
-The other branch states it as concurrent SVA, which ``tb_formal`` runs in the
-simulator and in Verilator through ``formal/tests.list`` with constrained
-random stimulus. The environment constraints are ``assume`` statements in the
-proof and concurrent ``assume property`` checks in simulation, so an illegal
-stimulus from the testbench is reported.
+The RTL is read unchanged. Where a block takes a size from the package, it has
+a parameter whose default is the package value, and only the wrapper sets a
+smaller one: ``QUEUES`` of ``hal_cq_post``, ``TAGS`` of ``hal_tag_ctx`` and
+``hal_tag_quota``, and ``BLOCKS`` of ``hal_sq_fetch``, which passes its block
+index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``.
+
+Every property is written twice. The wrapper's ``FORMAL`` branch states it as
+an immediate assertion on a named signal, the form the proof reads. For the
+first four blocks the wrapper's other branch states it as concurrent SVA,
+which ``tb_formal`` runs in the simulator and in Verilator through
+``formal/tests.list`` with constrained random stimulus, and the environment
+constraints are concurrent ``assume property`` checks there. For the last four
+the concurrent form sits in the unit itself, behind ``ifndef SYNTHESIS`` with
+the other shadow checks, and runs in every unit test of that unit in both
+simulators. Those unit assertions compare against shadow state of their own,
+so they are not copies of the wrapper's model.
 
 Properties
 ----------
@@ -60,11 +71,66 @@ Properties
      - a pop takes the oldest tag of its function
    * - ``hal_tag_list``
      - a non-empty list without a valid head has one in the next cycle
+   * - ``hal_cq_post``
+     - the entries of each CQ are posted in the order their completions were
+       accepted, with none skipped or repeated
+   * - ``hal_cq_post``
+     - a post leaves at least one slot free between tail and head, so no
+       entry is written into a full CQ, and goes to the tail slot
+   * - ``hal_cq_store``
+     - every entry write, a rewrite after a retired write included, carries
+       the entry posted to the slot it addresses
+   * - ``hal_cq_store``
+     - a tag is freed only after a successful write response for its entry
+   * - ``hal_tag_ctx``
+     - a tag is handed out only while free, and held tags plus the free list
+       count always make up every tag
+   * - ``hal_tag_quota``
+     - the slots each function holds equal its reservations plus its tags
+       with a context, and ``sq_busy_o`` is set exactly for SQs with slots
+   * - ``hal_sq_fetch``
+     - a block is allocated only when no pick owns it, and keeps its pick
+       until the last entry is read out of it
+   * - ``hal_sq_fetch``
+     - every landed entry goes to the block of its own pick at its own slot,
+       and each read takes the next entry of the block
+   * - ``hal_sq_fetch``
+     - entries reach the decoder once each, in SQ order
+   * - ``hal_arb``
+     - with one queue backlogged in each weighted class, no class gets more
+       entries in a round than its weight, a round being complete when every
+       class has had its weight
 
 The list environments append a tag only while it is on no list, or in the
 cycle it is popped, so each tag has exactly one owner. A pop is issued only
 to a list that is not empty and allows it. A ``clear_i`` of a list in
 ``hal_cq_list`` drops its tags and any append to it in the same cycle.
+
+The posting environment models the queue state block's read timing and
+forwarding, the context table, the DMA writes and responses (in order, each
+either successful or retired) and the host. The host moves a head doorbell
+only over entries whose write has completed. Each completion carries its CQ
+and a sequence number in the command identifier, so the posted entries and
+the written host slots can be compared with the order of acceptance. Bus
+master enable toggles freely, which parks entries and retires writes. Function
+resets and completions on the admin queues are not driven.
+
+The tag environment takes a tag back only after it has a context, writes a
+context only to a held tag of a function with an unused reservation, and
+reserves at most the headroom. The completion join is replaced by
+``formal/tag_join_idle.sv``, which offers no completion, because it holds no
+tag or quota state.
+
+The fetch environment picks for two SQs of six entries from each SQ's next
+entry, up to three entries at a time. Every host entry holds its own address,
+and reads return in request order with each beat successful or retired. Bus
+master enable toggles freely, which retries retired blocks. SQ deletion,
+function reset and read errors are not driven.
+
+The arbitration environment gives one function three pool SQs, one in each
+weighted class, that never run empty, with weights of 1 to 4 entries per
+class, an arbitration burst of 1 or 2 and a function weight of 1 to 3, held
+for the run. The urgent class and the admin SQ are empty.
 
 The RAM-backed queue is checked with sequence numbers in place of free data.
 Each push carries the count of earlier pushes and each pop must return the
@@ -147,6 +213,26 @@ Simulation of ``tb_formal`` uses the real wrapper and macro models.
 The tag free list sits inside ``hal_tag_ctx`` together with its reset loader
 and cannot be instantiated alone. It is a RAM-backed ``hal_fifo`` of 1,024
 tags, the configuration that ``fifo_ram_65`` checks at a smaller depth.
+
+The new bounded proofs leave these out:
+
+* Posting: a completion that is never posted is not found, because a bounded
+  run cannot show that something never happens. It is found only when a later
+  entry of the same CQ is posted first. Function resets (drops), clears and
+  the admin queues are not driven, and interrupts are not checked beyond
+  their handshake.
+* Tags: the free list at four tags is ``hal_fifo`` in its flop form, while the
+  product's 1,024 tags use the RAM form, which ``fifo_ram_65`` checks. The
+  context copies are written but never read, and the join is idle.
+* Fetch: drops (SQ deletion, function reset, fetch errors) and the unreserve
+  events they cause are not driven. Two blocks hold at most the six entries
+  of one SQ, so a pick never waits for a block held by an older pick of
+  another SQ for long.
+* Arbitration: one function, three SQs and no urgent or admin traffic, so the
+  function round and the class order of several functions are left to
+  ``arb_fn_weights`` and ``arb_wrr_rounds``. Rounds at the smallest weights
+  complete within 16 cycles, and larger weights are checked only over the
+  part of the round that fits in the bound. Weights are held constant.
 
 When an ``abc pdr`` run fails, SymbiYosys cannot convert its counterexample
 into a trace for these wrappers and ends in ERROR, which ``make formal``
