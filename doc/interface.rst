@@ -259,6 +259,16 @@ sequence while every other function keeps running:
    returns to its reset value, every MSI-X mask bit of f is set, and
    ``flr_done_o[f]`` rises and stays high until ``flr_i[f]`` falls.
 
+Every host write of f that is outstanding when the reset begins, MSI-X
+messages included, is answered before the reset ends. An MSI-X message of f
+that the block has formed but not yet issued on the bus when the reset begins
+is either issued and answered before the reset ends or dropped, and its
+pending bit is clear afterwards. When the host write channel stalls, the end
+of the reset (CSTS.RDY falling, or ``flr_done_o[f]`` rising) waits for it.
+No write of f that was requested before the reset, and in particular no
+message to an address that f's MSI-X table held before the reset, is issued
+after that point.
+
 During an FLR, BAR accesses to f complete without effect and read as zero.
 CC.EN written to 1 during a controller reset takes effect when the reset
 finishes. The first BAR access after RDY falls or after ``flr_done_o``
@@ -404,15 +414,22 @@ Create I/O CQ       QID 0, above the CQ grant, or existing     Invalid Queue Ide
                     QSIZE 0 or above 4095                      Invalid Queue Size
                     PC 0                                       Invalid Field in Command
                     IV not below the vector grant              Invalid Interrupt Vector
-                    PRP1 not page aligned                      Invalid Field in Command
+                    PRP1 not page aligned                      Invalid PRP Offset
 Create I/O SQ       QID 0, above the SQ grant, or existing     Invalid Queue Identifier
                     QSIZE 0 or above 4095                      Invalid Queue Size
                     PC 0                                       Invalid Field in Command
                     CQID 0 or not an existing CQ               Completion Queue Invalid
+                    PRP1 not page aligned                      Invalid PRP Offset
 Delete I/O SQ       QID 0 or not existing                      Invalid Queue Identifier
 Delete I/O CQ       QID 0 or not existing                      Invalid Queue Identifier
                     an SQ still uses it                        Invalid Queue Deletion
 =================== ========================================== ==========================
+
+The page of the PRP1 check is the memory page size of the function's CC.MPS
+(4 KiB << CC.MPS), so with CC.MPS = 1 a base of 3000h fails and 6000h passes.
+The status is the one given for a PRP Entry 1 with a nonzero offset in the NVM
+Express Base Specification, Revision 2.1, sections 5.2.1 (Create I/O
+Completion Queue command) and 5.2.2 (Create I/O Submission Queue command).
 
 Delete I/O SQ stops fetching from the queue at once, drops its prefetched
 entries, waits until every command taken from it has completed (including
@@ -765,7 +782,8 @@ Invalid SGL Segment Descriptor      0     0Dh  SGL walk
 Invalid Number of SGL Descriptors   0     0Eh  SGL walk
 Data SGL Length Invalid             0     0Fh  decode check 8, SGL walk
 SGL Descriptor Type Invalid         0     11h  decode check 9, SGL walk
-Invalid PRP Offset                  0     13h  decode checks 10 to 12, walk
+Invalid PRP Offset                  0     13h  decode checks 10 to 12, walk,
+                                               queue creation
 LBA Out of Range                    0     80h  decode check 5
 Completion Queue Invalid            1     00h  Create I/O SQ
 Invalid Queue Identifier            1     01h  queue creation and deletion
