@@ -790,6 +790,7 @@ module hal_top
     .shn_ack_fn_o      (shn_ack_fn),
     .fn_aer_held_o     (fn_aer_held),
     .fn_quiesce_i      (fn_quiesce),
+    .cc_mps_i          (cc_mps),
     .fn_status_i       (fn_status),
     .tags_ready_i      (tags_ready)
   );

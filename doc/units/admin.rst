@@ -69,9 +69,9 @@ Admin commands
 ``hal_admin_cmd`` takes one command at a time. It registers the decoded
 fields, checks them against the grant and the queue state in the next cycle,
 and then issues a queue operation, a feature request, a data move or a
-mailbox push. Create I/O SQ also fails with Invalid Field in Command when
-PRP1 is not 4 KiB aligned, after the CQID check. Only 4 KiB alignment is
-checked, because the unit does not see CC.MPS. A command of a function whose
+mailbox push. The PRP1 alignment of a queue creation is checked against the
+page size of ``cc_mps[fn]``, which the controller keeps stable while the
+function is enabled. A command of a function whose
 ``fn_quiesce`` is set completes at once with Command Abort Requested. The
 valid bits of a created or deleted queue must change within four cycles of
 the accepted queue operation, because the next command is checked after

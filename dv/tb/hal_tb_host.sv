@@ -729,7 +729,7 @@ module hal_tb_host
     else if (!pc) cmd.exp_status = status_generic(SC_INVALID_FIELD);
     else if (vector >= model.fc[fn].vec_count)
       cmd.exp_status = status_specific(SC_INVALID_INT_VECTOR);
-    else if (base % page != 0) cmd.exp_status = status_generic(SC_INVALID_FIELD);
+    else if (base % page != 0) cmd.exp_status = status_generic(SC_PRP_OFFSET_INVALID);
     cmd.exp_dw0 = 0;
     cmd.exp_dw0_valid = 1;
     run(cmd);

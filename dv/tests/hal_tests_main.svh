@@ -109,7 +109,7 @@
     host.create_cq(0, 1, 64, 5);
     expect_status("cq vector above the grant", status_specific(SC_INVALID_INT_VECTOR));
     host.create_cq(0, 1, 64, 1, 1, 1, 'h80);
-    expect_status("cq base not page aligned", status_generic(SC_INVALID_FIELD));
+    expect_status("cq base not page aligned", status_generic(SC_PRP_OFFSET_INVALID));
     host.create_cq(0, 1, 64);
     expect_status("cq 1", STATUS_SUCCESS);
     host.create_cq(0, 1, 64);

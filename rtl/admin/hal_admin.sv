@@ -80,6 +80,7 @@ module hal_admin
     output fn_t                                                    shn_ack_fn_o,
     output logic              [     NUM_FN-1:0][    TAG_CNT_W-1:0] fn_aer_held_o,
     input  logic              [     NUM_FN-1:0]                    fn_quiesce_i,
+    input  logic              [     NUM_FN-1:0][              3:0] cc_mps_i,
     input  hal_fn_status_t    [     NUM_FN-1:0]                    fn_status_i,
     input  logic                                                   tags_ready_i
 );
@@ -298,6 +299,7 @@ module hal_admin
       .sq_busy_i       (sq_busy_i),
       .grant_i         (grant_o),
       .fn_quiesce_i    (fn_quiesce_i),
+      .cc_mps_i        (cc_mps_i),
       .feat_req_valid_o(feat_req_valid_o),
       .feat_req_ready_i(feat_req_ready_i),
       .feat_req_o      (feat_req_o),

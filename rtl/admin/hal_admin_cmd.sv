@@ -1,38 +1,39 @@
 module hal_admin_cmd
   import hal_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            cmd_valid_i,
-    output logic                            cmd_ready_o,
-    input  hal_admin_cmd_t                  cmd_i,
-    output logic                            qop_valid_o,
-    input  logic                            qop_ready_i,
-    output hal_qop_t                        qop_o,
-    input  logic           [NUM_QUEUES-1:0] sq_valid_i,
-    input  logic           [NUM_QUEUES-1:0] cq_valid_i,
-    input  logic           [NUM_QUEUES-1:0] cq_attached_i,
-    input  logic           [NUM_QUEUES-1:0] sq_busy_i,
-    input  hal_grant_t     [    NUM_FN-1:0] grant_i,
-    input  logic           [    NUM_FN-1:0] fn_quiesce_i,
-    output logic                            feat_req_valid_o,
-    input  logic                            feat_req_ready_i,
-    output hal_feat_req_t                   feat_req_o,
-    input  logic                            feat_rsp_valid_i,
-    input  hal_feat_rsp_t                   feat_rsp_i,
-    output logic                            move_valid_o,
-    input  logic                            move_ready_i,
-    output hal_move_req_t                   move_o,
-    output fn_t                             move_fn_o,
-    input  logic                            move_done_i,
-    input  logic                            move_error_i,
-    output logic                            mbx_valid_o,
-    input  logic                            mbx_ready_i,
-    output hal_admin_cmd_t                  mbx_o,
-    output logic                            mbx_aer_o,
-    output logic                            cpl_valid_o,
-    input  logic                            cpl_ready_i,
-    output hal_cpl_req_t                    cpl_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 cmd_valid_i,
+    output logic                                 cmd_ready_o,
+    input  hal_admin_cmd_t                       cmd_i,
+    output logic                                 qop_valid_o,
+    input  logic                                 qop_ready_i,
+    output hal_qop_t                             qop_o,
+    input  logic           [NUM_QUEUES-1:0]      sq_valid_i,
+    input  logic           [NUM_QUEUES-1:0]      cq_valid_i,
+    input  logic           [NUM_QUEUES-1:0]      cq_attached_i,
+    input  logic           [NUM_QUEUES-1:0]      sq_busy_i,
+    input  hal_grant_t     [    NUM_FN-1:0]      grant_i,
+    input  logic           [    NUM_FN-1:0]      fn_quiesce_i,
+    input  logic           [    NUM_FN-1:0][3:0] cc_mps_i,
+    output logic                                 feat_req_valid_o,
+    input  logic                                 feat_req_ready_i,
+    output hal_feat_req_t                        feat_req_o,
+    input  logic                                 feat_rsp_valid_i,
+    input  hal_feat_rsp_t                        feat_rsp_i,
+    output logic                                 move_valid_o,
+    input  logic                                 move_ready_i,
+    output hal_move_req_t                        move_o,
+    output fn_t                                  move_fn_o,
+    input  logic                                 move_done_i,
+    input  logic                                 move_error_i,
+    output logic                                 mbx_valid_o,
+    input  logic                                 mbx_ready_i,
+    output hal_admin_cmd_t                       mbx_o,
+    output logic                                 mbx_aer_o,
+    output logic                                 cpl_valid_o,
+    input  logic                                 cpl_ready_i,
+    output hal_cpl_req_t                         cpl_o
 );
 
   `include "hal_assert.svh"
@@ -40,6 +41,7 @@ module hal_admin_cmd
   localparam int unsigned NumSlots = 8;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned ApstBytes = APST_ENTRIES * 8;
+  localparam int unsigned PageOffsetWidth = MIN_PAGE_SHIFT + MPSMAX;
 
   // queue state must show an accepted operation within this many cycles
   localparam logic [1:0] QopSettle = 2'd3;
@@ -125,6 +127,7 @@ module hal_admin_cmd
   logic [7:0] fid;
   logic hardware_fid;
   kind_e kind;
+  logic [PageOffsetWidth-1:0] page_offset_mask;
 
   assign opcode = cmd_q.sqe.cdw0.opc;
   assign fn = cmd_q.fn;
@@ -139,6 +142,9 @@ module hal_admin_cmd
   assign hardware_fid = fid == FID_ARBITRATION || fid == FID_POWER_MGMT || fid == FID_VWC ||
                         fid == FID_NUM_QUEUES || fid == FID_INT_COALESCING ||
                         fid == FID_INT_VECTOR_CFG || fid == FID_APST || fid == FID_HCTM;
+
+  // queue base offset bits of the function's memory page size
+  assign page_offset_mask = ~({PageOffsetWidth{1'b1}} << (MIN_PAGE_SHIFT + 32'(cc_mps_i[fn])));
 
   always_comb begin
     unique case (opcode)
@@ -191,7 +197,7 @@ module hal_admin_cmd
       size_bad_q <= qsize == '0 || qsize > CAP_MQES;
       pc_bad_q <= !cdw11[0];
       iv_bad_q <= 32'(iv) >= 32'(grant.vec_count);
-      base_bad_q <= cmd_q.sqe.dptr1[MIN_PAGE_SHIFT-1:0] != '0;
+      base_bad_q <= (cmd_q.sqe.dptr1[PageOffsetWidth-1:0] & page_offset_mask) != '0;
       sq_index_q <= qidx_t'(grant.sq_base) + qidx_t'(qid[QIDX_W-1:0]) - qidx_t'(1);
       cq_index_q <= qidx_t'(grant.cq_base) + qidx_t'(qid[QIDX_W-1:0]) - qidx_t'(1);
       cqid_index_q <= qidx_t'(grant.cq_base) + qidx_t'(cqid[QIDX_W-1:0]) - qidx_t'(1);
@@ -226,7 +232,7 @@ module hal_admin_cmd
         end else if (iv_bad_q) begin
           check_status = status_specific(SC_INVALID_INT_VECTOR);
         end else if (base_bad_q) begin
-          check_status = status_generic(SC_INVALID_FIELD);
+          check_status = status_generic(SC_PRP_OFFSET_INVALID);
         end
       end
       KindCreateSq: begin
@@ -239,7 +245,7 @@ module hal_admin_cmd
         end else if (cqid_bad_q || !queue_bit(cq_valid_i, cqid_index_q)) begin
           check_status = status_specific(SC_CQ_INVALID);
         end else if (base_bad_q) begin
-          check_status = status_generic(SC_INVALID_FIELD);
+          check_status = status_generic(SC_PRP_OFFSET_INVALID);
         end
       end
       KindDeleteSq: begin

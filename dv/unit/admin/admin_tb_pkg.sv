@@ -11,6 +11,7 @@ package admin_tb_pkg;
   localparam logic [14:0] InvalidField = 15'h4002;
   localparam logic [14:0] DataTransferError = 15'h0004;
   localparam logic [14:0] AbortRequested = 15'h4007;
+  localparam logic [14:0] PrpOffsetInvalid = 15'h4013;
   localparam logic [14:0] SequenceError = 15'h400C;
   localparam logic [14:0] CqInvalid = 15'h4100;
   localparam logic [14:0] InvalidQueueId = 15'h4101;

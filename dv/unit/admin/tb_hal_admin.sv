@@ -85,6 +85,7 @@ module tb_hal_admin;
   fn_t shn_ack_fn;
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] aer_held;
   logic [NUM_FN-1:0] fn_quiesce;
+  logic [NUM_FN-1:0][3:0] cc_mps;
   hal_fn_status_t [NUM_FN-1:0] fn_status;
   logic tags_ready;
 
@@ -213,6 +214,7 @@ module tb_hal_admin;
       .shn_ack_fn_o     (shn_ack_fn),
       .fn_aer_held_o    (aer_held),
       .fn_quiesce_i     (fn_quiesce),
+      .cc_mps_i         (cc_mps),
       .fn_status_i      (fn_status),
       .tags_ready_i     (tags_ready)
   );
@@ -678,7 +680,7 @@ module tb_hal_admin;
     command("create cq qsize 4096", 13, 0, create_cq(1, 4096, 1, 1, 0, 'h1000), InvalidQueueSize);
     command("create cq pc 0", 14, 0, create_cq(1, 15, 0, 1, 0, 'h1000), InvalidField);
     command("create cq iv 8", 15, 0, create_cq(1, 15, 1, 1, 8, 'h1000), InvalidVector);
-    command("create cq unaligned", 16, 0, create_cq(1, 15, 1, 1, 0, 'h1200), InvalidField);
+    command("create cq unaligned", 16, 0, create_cq(1, 15, 1, 1, 0, 'h1200), PrpOffsetInvalid);
     check("no queue operation for failures", qops.size(), 0);
     command("create cq 1", 17, 0, create_cq(1, 4095, 1, 1, 7, 'h1000), Success);
     expect_qop("create cq 1", QOP_CREATE_CQ, 0, 7);
@@ -693,7 +695,7 @@ module tb_hal_admin;
     command("create sq 9", 32, 0, create_sq(9, 15, 1, 1, 1, 'h8000), InvalidQueueId);
     command("create sq qsize 0", 33, 0, create_sq(1, 0, 1, 1, 1, 'h8000), InvalidQueueSize);
     command("create sq pc 0", 34, 0, create_sq(1, 15, 0, 1, 1, 'h8000), InvalidField);
-    command("create sq unaligned", 35, 0, create_sq(1, 15, 1, 1, 1, 'h8008), InvalidField);
+    command("create sq unaligned", 35, 0, create_sq(1, 15, 1, 1, 1, 'h8008), PrpOffsetInvalid);
     for (int q = 1; q <= 8; q++) begin
       command($sformatf("create sq %0d", q), 40 + q, 0, create_sq(
               q, 63, 1, q % 4, 1 + (q - 1) % 4, 'h100000 * q), Success);
@@ -750,6 +752,32 @@ module tb_hal_admin;
     expect_qop("vf create cq 2", QOP_CREATE_CQ, 21, 11);
     command("vf create sq 4", 63, 1, create_sq(4, 15, 1, 0, 2, 'h4000), Success);
     expect_qop("vf create sq 4", QOP_CREATE_SQ, 11, -1, 21);
+  endtask
+
+  // queue base against the memory page size of the function's cc.mps
+  task automatic test_queue_alignment();
+    cc_mps[0] = 4'd4;
+    cc_mps[1] = 4'd1;
+    command("mps 1 create cq at 4 KiB", 100, 1, create_cq(1, 15, 1, 1, 0, 'h3000),
+            PrpOffsetInvalid);
+    command("mps 1 create cq at 2 KiB", 101, 1, create_cq(1, 15, 1, 1, 0, 'h2800),
+            PrpOffsetInvalid);
+    command("mps 1 create cq pc 0 first", 102, 1, create_cq(1, 15, 0, 1, 0, 'h3000), InvalidField);
+    check("no queue operation for misaligned bases", qops.size(), 0);
+    command("mps 1 create cq at 8 KiB", 103, 1, create_cq(1, 15, 1, 1, 1, 'h6000), Success);
+    expect_qop("mps 1 create cq", QOP_CREATE_CQ, 20, 9);
+    command("mps 1 create sq at 4 KiB", 104, 1, create_sq(1, 15, 1, 0, 1, 'h5000),
+            PrpOffsetInvalid);
+    command("mps 1 create sq cqid first", 105, 1, create_sq(1, 15, 1, 0, 3, 'h5000), CqInvalid);
+    command("mps 1 create sq at 8 KiB", 106, 1, create_sq(1, 15, 1, 0, 1, 'hA000), Success);
+    expect_qop("mps 1 create sq", QOP_CREATE_SQ, 8, -1, 20);
+    cc_mps[1] = 4'd0;
+    command("mps 0 create sq at 4 KiB", 107, 1, create_sq(2, 15, 1, 0, 1, 'h5000), Success);
+    expect_qop("mps 0 create sq", QOP_CREATE_SQ, 9, -1, 20);
+    command("mps 0 create sq at 64 bytes", 108, 1, create_sq(3, 15, 1, 0, 1, 'h7040),
+            PrpOffsetInvalid);
+    check("no queue operation for a misaligned base", qops.size(), 0);
+    cc_mps = '0;
   endtask
 
   // features through the admin path
@@ -1017,6 +1045,7 @@ module tb_hal_admin;
     cq_valid = '0;
     sq_busy = '0;
     fn_quiesce = '0;
+    cc_mps = '0;
     fn_status = '0;
     fn_clear = '0;
     tags_ready = 1'b1;
@@ -1033,6 +1062,7 @@ module tb_hal_admin;
     repeat (1100) @(negedge clk);
     test_configuration();
     test_queues();
+    test_queue_alignment();
     test_features();
     test_mailbox();
     test_events();
