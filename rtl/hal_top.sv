@@ -145,6 +145,7 @@ module hal_top
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] fn_aer_held;
   logic [NUM_FN-1:0] fn_fetch_busy;
   logic [NUM_FN-1:0] fn_dma_busy;
+  logic [NUM_FN-1:0] fn_msix_busy;
   logic [NUM_FN-1:0] fn_h2d_busy;
   logic [NUM_FN-1:0] fn_has_ready;
   logic [NUM_FN-1:0] fn_has_ioq;
@@ -431,6 +432,7 @@ module hal_top
     .fn_aer_held_i        (fn_aer_held),
     .fn_fetch_busy_i      (fn_fetch_busy),
     .fn_dma_busy_i        (fn_dma_busy),
+    .fn_msix_busy_i       (fn_msix_busy),
     .be_abort_valid_o     (be_abort_valid),
     .be_abort_ready_i     (be_abort_ready),
     .be_abort_fn_o        (be_abort_fn),
@@ -697,6 +699,7 @@ module hal_top
     .fn_clear_i        (fn_clear),
     .fn_flr_i          (fn_flr),
     .fn_quiesce_i      (fn_quiesce),
+    .fn_busy_o         (fn_msix_busy),
     .wr_req_valid_o    (dma_wr_req_valid[DMA_WR_MSIX]),
     .wr_req_ready_i    (dma_wr_req_ready[DMA_WR_MSIX]),
     .wr_req_o          (dma_wr_req[DMA_WR_MSIX]),

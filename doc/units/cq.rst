@@ -152,6 +152,13 @@ already seen, which stays until it is taken. The DMA retires that request,
 and the retire response drops it. The arbiter sees a quiesce one cycle after
 it is raised, and a message it picks in that cycle is dropped at the check.
 
+``fn_busy[f]`` is high while a message of function f waits in the output
+queue for the DMA, whether it is at the head or behind another function's
+message. The controller holds the end of a reset of f until it is low, so a
+request shown to a stalled DMA is taken, and retired, while f is still
+quiesced, and a queued message reaches the head and is dropped. Once the DMA
+has taken a request, its own busy count for f covers it until the response.
+
 ``fn_clear`` drops the owed messages and coalescing state of the function's
 vectors by its grant and, with ``fn_flr``, sets their mask bits. The grant is
 read in the cycle of the pulse, the vector range is registered and then
@@ -167,8 +174,9 @@ Limits
 The DMA must answer every message of a quiesced function before the quiesce
 ends, because a retire answered after it makes the message owed again. The
 DMA counts these requests among the function's outstanding writes, which the
-quiesce waits for. A request already shown to the DMA when the quiesce
-starts is sent if the DMA takes it after the quiesce has ended.
+quiesce waits for. While the host write channel stalls, a reset of a function
+with a message in the output queue cannot end, even when the message at the
+head belongs to another function.
 
 Only the first two of the functions cleared in the same cycle are dropped by
 the time ``hal_ctrl`` reports their reset. A third or later one is dropped up to

@@ -80,8 +80,8 @@ CC.EN = 0 while the function is ready (shutting down included), or a rising
 ``flr_i``, starts the quiesce sequence. ``fn_quiesce`` rises in the next
 cycle, ``EVT_CTRL_RESET`` or ``EVT_FLR`` is queued and one ``be_abort`` is
 requested. The sequence waits until every one of these holds: the abort was
-accepted, ``fn_tags_held`` is 0, ``fn_fetch_busy`` and ``fn_dma_busy`` are
-low, the function's events have entered the event FIFO, and no doorbell of
+accepted, ``fn_tags_held`` is 0, ``fn_fetch_busy``, ``fn_dma_busy`` and
+``fn_msix_busy`` are low, the function's events have entered the event FIFO, and no doorbell of
 the function waits in the doorbell register. ``fn_clear`` is then high for
 one cycle (cycle T).
 

@@ -23,12 +23,13 @@ module hal_msix
     input logic                            us_tick_i,
 
     // function state
-    input logic [NUM_FN-1:0] pcie_msix_en_i,
-    input logic [NUM_FN-1:0] pcie_msix_fmask_i,
-    input logic [NUM_FN-1:0] pcie_bme_i,
-    input logic [NUM_FN-1:0] fn_clear_i,
-    input logic [NUM_FN-1:0] fn_flr_i,
-    input logic [NUM_FN-1:0] fn_quiesce_i,
+    input  logic [NUM_FN-1:0] pcie_msix_en_i,
+    input  logic [NUM_FN-1:0] pcie_msix_fmask_i,
+    input  logic [NUM_FN-1:0] pcie_bme_i,
+    input  logic [NUM_FN-1:0] fn_clear_i,
+    input  logic [NUM_FN-1:0] fn_flr_i,
+    input  logic [NUM_FN-1:0] fn_quiesce_i,
+    output logic [NUM_FN-1:0] fn_busy_o,
 
     // message writes
     output logic             wr_req_valid_o,
@@ -49,6 +50,7 @@ module hal_msix
   `include "hal_assert.svh"
 
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned EventDepth = 32;
   localparam int unsigned InitWidth = $clog2(NUM_VECTORS);
   localparam int unsigned OutstandingWidth = $clog2(EventDepth + 1);
@@ -551,6 +553,7 @@ module hal_msix
   logic request_shown_q;
   logic request_quiesced;
   logic request_drop;
+  logic out_pop;
 
   hal_fifo #(
       .data_t(out_t),
@@ -563,7 +566,7 @@ module hal_msix
       .in_ready_o (out_push_ready),
       .in_data_i  (out_push_data),
       .out_valid_o(out_valid),
-      .out_ready_i(req_fire || request_drop),
+      .out_ready_i(out_pop),
       .out_data_o (out_data),
       .count_o    (out_count)
   );
@@ -572,6 +575,7 @@ module hal_msix
   // seen its request, which must then stay until taken
   assign request_quiesced = fn_quiesce_i[out_data.req.fn];
   assign request_drop = out_valid && request_quiesced && !request_shown_q;
+  assign out_pop = req_fire || request_drop;
   assign wr_req_valid_o = out_valid && 32'(beat_count) < OutDepth &&
       (!request_quiesced || request_shown_q);
 
@@ -608,6 +612,26 @@ module hal_msix
   assign wr_beat_o.last = 1'b1;
 
   assign message_busy   = check_valid_q || out_valid || wr_beat_valid_o;
+
+  // messages of each function waiting for the dma. a reset of the function
+  // must not end while one waits, because the dma would send a request it
+  // takes after the reset to an address the new driver has not programmed.
+  logic [NUM_FN-1:0][OutCountWidth-1:0] fn_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fn_queued_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        fn_queued_q[f] <= fn_queued_q[f] + OutCountWidth'(out_push && check_fn == fn_t'(f)) -
+            OutCountWidth'(out_pop && out_data.req.fn == fn_t'(f));
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_fn_busy
+    assign fn_busy_o[f] = fn_queued_q[f] != '0;
+  end
 
   // responses, a message retired during a reset of its function is not owed again
   fn_t response_fn;
@@ -707,6 +731,18 @@ module hal_msix
   end
 
   `HAL_ASSERT(message_claimed_a, out_push |-> claimed_shadow[check_vector_q] != 0)
+
+  // the per-function counts add up to the queue occupancy
+  int unsigned queued_total;
+
+  always_comb begin
+    queued_total = 0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      queued_total += 32'(fn_queued_q[f]);
+    end
+  end
+
+  `HAL_ASSERT(fn_queued_total_a, queued_total == 32'(out_count))
 `endif
 
 endmodule

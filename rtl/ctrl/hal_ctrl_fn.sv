@@ -13,6 +13,7 @@ module hal_ctrl_fn
     input  logic           [TAG_CNT_W-1:0] aer_held_i,
     input  logic                           fetch_busy_i,
     input  logic                           dma_busy_i,
+    input  logic                           msix_busy_i,
     input  logic                           doorbell_held_i,
     input  logic                           shn_ack_i,
     input  logic                           fetch_fatal_i,
@@ -207,8 +208,8 @@ module hal_ctrl_fn
   // quiesce is complete
   logic drained;
 
-  assign drained = tags_held_i == '0 && !fetch_busy_i && !dma_busy_i && !abort_q &&
-      events_q == '0 && !doorbell_held_i;
+  assign drained = tags_held_i == '0 && !fetch_busy_i && !dma_busy_i && !msix_busy_i &&
+      !abort_q && events_q == '0 && !doorbell_held_i;
 
   // controller state
   logic start_reset;

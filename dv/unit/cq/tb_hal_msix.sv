@@ -32,6 +32,7 @@ module tb_hal_msix;
   logic [NUM_FN-1:0] fn_clear;
   logic [NUM_FN-1:0] fn_flr;
   logic [NUM_FN-1:0] fn_quiesce;
+  logic [NUM_FN-1:0] fn_busy;
   logic wr_req_valid;
   logic wr_req_ready;
   hal_dma_wr_req_t wr_req;
@@ -65,6 +66,7 @@ module tb_hal_msix;
       .fn_clear_i       (fn_clear),
       .fn_flr_i         (fn_flr),
       .fn_quiesce_i     (fn_quiesce),
+      .fn_busy_o        (fn_busy),
       .wr_req_valid_o   (wr_req_valid),
       .wr_req_ready_i   (wr_req_ready),
       .wr_req_o         (wr_req),
@@ -579,6 +581,71 @@ module tb_hal_msix;
     expect_messages(1, 5, 1, 100, "vector after the reset");
   endtask
 
+  // the controller's side of a reset: it ends once no message of the function
+  // waits in the block or at the dma
+  task automatic end_reset(int fn, string what);
+    int waited;
+    waited = 0;
+    while ((fn_busy[fn] || requests.size() != 0 || responses.size() != 0) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 1000) fail($sformatf("%s: the function stays busy", what));
+    fn_clear[fn] = 1'b1;
+    @(negedge clk);
+    fn_clear[fn]   = 1'b0;
+    fn_quiesce[fn] = 1'b0;
+  endtask
+
+  // a message waiting for a stalled dma holds the end of its function's reset
+  task automatic test_reset_wait();
+    haddr_t fresh;
+    bit held;
+    set_entry(1, 4, 1'b0);
+    set_entry(1, 5, 1'b0);
+    set_entry(0, 1, 1'b0);
+    req_ready_percent = 0;
+    event_on(1, 4, 1'b1);
+    wait_cycles(20);
+    if (!(wr_req_valid && wr_req.fn == fn_t'(1))) fail("message of function 1 not offered");
+    if (!fn_busy[1]) fail("function 1 not busy with its message offered");
+    @(negedge clk);
+    fn_quiesce[1] = 1'b1;
+    held = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      @(negedge clk);
+      held &= fn_busy[1];
+    end
+    if (!held) fail("function 1 idle while its message waits for the dma");
+    req_ready_percent = 100;
+    end_reset(1, "offered message");
+    // the new driver programs another address, and nothing goes to either
+    fresh = 64'h0000_0002_0000_1000;
+    bar_write(1, 'h2000 + 16 * 4, fresh[31:0]);
+    bar_write(1, 'h2000 + 16 * 4 + 4, fresh[63:32]);
+    expect_messages(1, 4, 0, 200, "offered message after the reset");
+    check_pending(1, 4, 1'b0, "offered message not pending after the reset");
+
+    // a message queued behind another function's message holds the reset too
+    req_ready_percent = 0;
+    event_on(0, 1, 1'b1);
+    wait_cycles(20);
+    event_on(1, 5, 1'b1);
+    wait_cycles(20);
+    if (!(wr_req_valid && wr_req.fn == fn_t'(0))) fail("message of function 0 not offered");
+    if (!fn_busy[1]) fail("function 1 not busy with its message queued");
+    @(negedge clk);
+    fn_quiesce[1] = 1'b1;
+    wait_cycles(100);
+    if (!fn_busy[1]) fail("function 1 idle while its message is queued");
+    req_ready_percent = 100;
+    end_reset(1, "queued message");
+    expect_messages(0, 1, 1, 200, "other function's message");
+    check_pending(1, 5, 1'b0, "queued message not pending after the reset");
+    event_on(1, 5, 1'b1);
+    expect_messages(1, 5, 1, 200, "vector after the reset");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bar_table";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -632,6 +699,7 @@ module tb_hal_msix;
           "flr": test_flr();
           "flr_pair": test_flr_pair();
           "quiesce": test_quiesce();
+          "reset_wait": test_reset_wait();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
       end

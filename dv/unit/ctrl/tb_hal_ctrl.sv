@@ -50,6 +50,7 @@ interface hal_ctrl_tb_if;
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] fn_aer_held;
   logic [NUM_FN-1:0] fn_fetch_busy;
   logic [NUM_FN-1:0] fn_dma_busy;
+  logic [NUM_FN-1:0] fn_msix_busy;
   logic be_abort_valid;
   logic be_abort_ready;
   fn_t be_abort_fn;
@@ -274,6 +275,7 @@ module tb_hal_ctrl;
       vif.fn_aer_held = '0;
       vif.fn_fetch_busy = '0;
       vif.fn_dma_busy = '0;
+      vif.fn_msix_busy = '0;
       vif.shn_ack_valid = 0;
       vif.shn_ack_fn = '0;
       vif.fetch_fatal_valid = 0;
@@ -1168,6 +1170,7 @@ module tb_hal_ctrl;
       vif.fn_tags_held[fn] = 7;
       vif.fn_fetch_busy[fn] = 1;
       vif.fn_dma_busy[fn] = 1;
+      vif.fn_msix_busy[fn] = 1;
       abort_mode = 2;
       bar_write(fn, REG_CC, cc_value(0));
       step(1);
@@ -1199,6 +1202,9 @@ module tb_hal_ctrl;
       check_value(clear_count[fn], 0, "no clear while dma is busy");
       check(vif.fn_status[fn].rdy, "ready until the clear");
       vif.fn_dma_busy[fn] = 0;
+      step(5);
+      check_value(clear_count[fn], 0, "no clear while a message waits for the dma");
+      vif.fn_msix_busy[fn] = 0;
       `WAIT_FOR(vif.fn_clear[fn], 20, "clear")
       step(1);
       check(!vif.fn_clear[fn], "clear lasts one cycle");
@@ -1264,6 +1270,7 @@ module tb_hal_ctrl;
       queue_op(QOP_CREATE_SQ, 16 * fn + 5, fn, 15, 16 * fn + 3);
       vif.fn_tags_held[fn] = 3;
       vif.fn_dma_busy[fn] = 1;
+      vif.fn_msix_busy[fn] = 1;
       abort_mode = 1;
       msix_requests = 0;
 
@@ -1290,6 +1297,9 @@ module tb_hal_ctrl;
       step(10);
       check_value(clear_count[fn], 0, "no clear while dma is busy");
       vif.fn_dma_busy[fn] = 0;
+      step(5);
+      check_value(clear_count[fn], 0, "no clear while a message waits for the dma");
+      vif.fn_msix_busy[fn] = 0;
       `WAIT_FOR(vif.fn_clear[fn], 50, "clear")
       check(vif.fn_flr[fn], "fn_flr high at the clear");
       `WAIT_FOR(vif.flr_done[fn], 10, "flr done")
@@ -1621,6 +1631,7 @@ module tb_hal_ctrl;
       .fn_aer_held_i      (tb_if.fn_aer_held),
       .fn_fetch_busy_i    (tb_if.fn_fetch_busy),
       .fn_dma_busy_i      (tb_if.fn_dma_busy),
+      .fn_msix_busy_i     (tb_if.fn_msix_busy),
       .be_abort_valid_o   (tb_if.be_abort_valid),
       .be_abort_ready_i   (tb_if.be_abort_ready),
       .be_abort_fn_o      (tb_if.be_abort_fn),
