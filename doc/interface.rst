@@ -583,6 +583,8 @@ multiples of 512 bytes except the last of the transfer, with the same lane,
 TKEEP and TUSER.offset rules. Packets of different tags may interleave. Data
 of a tag that has already completed with an error, of a function whose bus
 master enable is clear, or of a function being reset is accepted and dropped.
+Once a packet of a tag has been dropped, every later packet of that tag is
+dropped too, whatever the function's state when it arrives.
 
 Firmware interface
 ------------------
@@ -736,6 +738,22 @@ bad doorbell register or value     write dropped, EVT_BAD_DOORBELL
 inconsistent firmware              write rejected, FW_CFG_ERROR bit
 configuration
 ================================== ============================================
+
+When bus master enable of function f is cleared while f has commands in
+flight, every host request of f that has not been issued by then is retired
+without a bus transaction, until the enable is set again. A command whose PRP
+or SGL list read is retired completes with Data Transfer Error and never
+reaches the back end. Host-to-device data whose host read is retired goes to
+the back end poisoned, and its command completes with Data Transfer Error.
+Device-to-host data of f that arrives from the back end while the enable is
+clear is dropped, and the command completes with Data Transfer Error. From the
+first dropped packet of a command, the rest of its data is dropped even if the
+enable is set again before it arrives, so the host sees none of that
+command's data from packets that arrived after the clear. CQ entries, fetches
+and MSI-X messages of f wait while the enable is clear. When it is set again,
+the held CQ entries are posted, owed messages are sent, fetching resumes, and
+commands that lost no data complete with their back-end status. Other
+functions are not affected.
 
 Concurrent requests
 -------------------
