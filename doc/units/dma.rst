@@ -172,7 +172,10 @@ beat as received. The beats of one packet must be contiguous on the stream.
 The fate of a packet is decided in the cycle after its first beat is
 accepted, from the tag's errored mark and the function's ``pcie_bme_i`` and
 ``fn_quiesce_i`` in that cycle. A forwarded packet gives ``data_inc`` and a
-dropped one ``be_data_err``, once, in that cycle. Since the back end
+dropped one ``be_data_err``, once, in that cycle. A dropped packet also marks
+its tag as errored, so the rest of the tag's data is dropped after bus master
+enable is set again. The chunker keeps a tag's position only from packets that
+reach it, and a later packet would start from a position never written. Since the back end
 completes a tag only after its last beat, ``cpl_o`` of a tag always comes
 after the data events of its packets.
 

@@ -199,4 +199,8 @@ slot_release    walked reads that the back end ends after some packets or whose
                 with complete reads
 d2h_rate        reads in 512-byte packets with every port ready, at host offsets
                 0 and 100h, reporting beats taken per cycle of offered data
+bme_clear       128 KiB list transfers of one function whose requests the DMA
+                retires for 4,000 cycles (walks end with Data Transfer Error,
+                packets go poisoned, read data stops as be_port drops it), while
+                another function runs, then clean transfers of the first one
 =============== =================================================================

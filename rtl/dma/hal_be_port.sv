@@ -224,6 +224,11 @@ module hal_be_port
       if (c1_valid_q && c1_error) begin
         errored_q[c1_cpl_q.tag] <= 1'b1;
       end
+      // a tag that lost a packet loses the rest of its data too, because the
+      // chunker's cursor only follows packets that reach it
+      if (data_err_valid_o) begin
+        errored_q[data_err_tag_o] <= 1'b1;
+      end
     end
   end
 

@@ -166,6 +166,7 @@ module tb_hal_be_port;
   int tag_state[NUM_TAGS];
   int tag_fn[NUM_TAGS];
   bit tag_error[NUM_TAGS];
+  bit lost_packet[NUM_TAGS];
   bit tag_be_abort[NUM_TAGS];
   bit tag_before_abort[NUM_TAGS];
   bit tag_h2d_aborted[NUM_TAGS];
@@ -282,6 +283,7 @@ module tb_hal_be_port;
             tag_fn[t] = f;
             tag_state[t] = Pending;
             tag_error[t] = 1'b0;
+            lost_packet[t] = 1'b0;
             tag_be_abort[t] = 1'b0;
             tag_before_abort[t] = 1'b0;
             tag_h2d_aborted[t] = 1'b0;
@@ -358,6 +360,7 @@ module tb_hal_be_port;
   int first_beat_tag;
   bit first_beat_pending;
   int current_drop;
+  int resumed_after_loss;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -375,8 +378,15 @@ module tb_hal_be_port;
         int t;
         t = first_beat_tag;
         current_drop = tag_error[t] || !bme[tag_fn[t]] || quiesce[tag_fn[t]];
-        if (current_drop) expected_drops++;
-        else expected_forwards++;
+        if (lost_packet[t] && bme[tag_fn[t]] && !quiesce[tag_fn[t]]) resumed_after_loss++;
+        if (current_drop) begin
+          expected_drops++;
+          // the rest of a tag's data goes after one of its packets is dropped
+          tag_error[t]   = 1'b1;
+          lost_packet[t] = 1'b1;
+        end else begin
+          expected_forwards++;
+        end
         first_beat_pending = 1'b0;
         for (int i = 0; i < pending_beats.size(); i++) begin
           if (!current_drop) expect_forward.push_back(pending_beats[i]);
@@ -971,6 +981,7 @@ module tb_hal_be_port;
     max_nlb = 15;
     functions_used = NUM_FN;
     toggle_bme = 1'b0;
+    resumed_after_loss = 0;
     aborts = 1'b0;
     check_round_robin = 1'b0;
     reset_at = 0;
@@ -1012,6 +1023,16 @@ module tb_hal_be_port;
         toggle_bme = 1'b1;
         reset_at   = 4000;
       end
+      "bme_resume": begin
+        // long reads of two functions whose bus master enable toggles mid-stream
+        commands_total = 600;
+        toggle_bme = 1'b1;
+        functions_used = 2;
+        read_percent = 100;
+        max_nlb = 63;
+        error_percent = 0;
+        aborts = 1'b0;
+      end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -1047,7 +1068,12 @@ module tb_hal_be_port;
              expected_forwards, err_events, inc_events);
       errors++;
     end
-    $display("read packets: %0d forwarded, %0d dropped", inc_events, err_events);
+    $display("read packets: %0d forwarded, %0d dropped, %0d after a lost packet", inc_events,
+             err_events, resumed_after_loss);
+    if (scenario == "bme_resume" && resumed_after_loss == 0) begin
+      $error("no packet arrived after its tag lost one with bus master enable set again");
+      errors++;
+    end
     for (int f = 0; f < NUM_FN; f++) begin
       if (wr_beats_in[f] != wr_beats_out[f]) begin
         $error("function %0d: %0d write beats in, %0d out", f, wr_beats_in[f], wr_beats_out[f]);

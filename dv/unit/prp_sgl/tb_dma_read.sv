@@ -88,6 +88,10 @@ module tb_dma_read
         p.req  = req_i;
         p.due  = cycle + 2 + $urandom_range(max_latency_i);
         p.resp = block_hit(read_error_block, req_i.addr, req_i.length) ? DMA_ERROR : DMA_OK;
+        if (retired_fn[req_i.fn]) begin
+          p.resp = DMA_RETIRED;
+          retired_requests++;
+        end
         pending.push_back(p);
         requests <= #1 requests + 1;
       end

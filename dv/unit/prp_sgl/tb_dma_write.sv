@@ -24,6 +24,7 @@ module tb_dma_write
   } response_t;
 
   hal_dma_wr_req_t active[$];
+  bit active_retired[$];
   response_t responses[$];
   longint cycle;
   int beat_index;
@@ -62,6 +63,7 @@ module tb_dma_write
       rsp_o <= #1'0;
       beat_index <= #1 0;
       active.delete();
+      active_retired.delete();
       responses.delete();
     end else begin
       cycle <= #1 cycle + 1;
@@ -70,6 +72,8 @@ module tb_dma_write
           fail($sformatf("write crosses 512 bytes: %h %0d", req_i.addr, req_i.length));
         end
         active.push_back(req_i);
+        active_retired.push_back(retired_fn[req_i.fn]);
+        if (retired_fn[req_i.fn]) retired_requests++;
       end
       if (beat_valid_i && beat_ready_o) begin
         int beats;
@@ -77,16 +81,18 @@ module tb_dma_write
           fail("write beat without a request");
         end else begin
           beats = (int'(active[0].addr % 64) + int'(active[0].length) + 63) / 64;
-          write_beat(active[0], beat_index, beat_i.data);
+          if (!active_retired[0]) write_beat(active[0], beat_index, beat_i.data);
           if (beat_i.last != (beat_index == beats - 1)) fail("write beat last flag");
           if (beat_index == beats - 1) begin
             response_t r;
             r.rsp.cookie = active[0].cookie;
             r.rsp.resp = block_hit(write_error_block, active[0].addr, active[0].length) ?
                 DMA_ERROR : DMA_OK;
+            if (active_retired[0]) r.rsp.resp = DMA_RETIRED;
             r.due = cycle + 1 + $urandom_range(max_latency_i);
             responses.push_back(r);
             void'(active.pop_front());
+            void'(active_retired.pop_front());
             beat_index <= #1 0;
           end else begin
             beat_index <= #1 beat_index + 1;

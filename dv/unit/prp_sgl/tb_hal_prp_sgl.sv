@@ -264,6 +264,11 @@ module tb_hal_prp_sgl;
   int read_stop[NUM_TAGS];
   bit read_ended[NUM_TAGS];
   bit free_sent[NUM_TAGS];
+  // commands of the function whose bus master enable is cleared under them
+  bit bme_tag[NUM_TAGS];
+  int bme_fn = -1;
+  int bme_walk_errors;
+  int bme_poisoned;
   int read_active[$];
   int commands_done;
   int credits_returned;
@@ -317,7 +322,9 @@ module tb_hal_prp_sgl;
             break;
           end
         end
-        if (be_wr.poison != block_hit(read_error_block, c.addr, c.length)) begin
+        if (be_wr.poison != block_hit(
+                read_error_block, c.addr, c.length
+            ) && !(bme_tag[t] && be_wr.poison)) begin
           fail($sformatf("tag %0d poison %0d at offset %0d", t, be_wr.poison, c.offset));
         end
         packet_bytes[t] += 64;
@@ -326,6 +333,7 @@ module tb_hal_prp_sgl;
             fail($sformatf("tag %0d packet at %0d has the wrong beat count", t, c.offset));
           end
           if (be_wr.poison) poisoned[t]++;
+          if (be_wr.poison && bme_tag[t]) bme_poisoned++;
           packet_bytes[t] = 0;
           next_chunk[t]++;
           credit_due.push_back(int'(cycle) + 1 + $urandom_range(20));
@@ -449,7 +457,9 @@ module tb_hal_prp_sgl;
         t = read_active[pick];
         left = int'(ctx_mem[t].length) - read_next[t];
         length = 512 * (1 + $urandom_range(read_packet_max[t] - 1));
-        if (read_stop[t] >= 0 && packets_sent[t] >= read_stop[t]) begin
+        // be_port drops the rest of a tag's data from its first dropped packet
+        if ((read_stop[t] >= 0 && packets_sent[t] >= read_stop[t]) ||
+            (bme_tag[t] && retired_fn[ctx_mem[t].fn])) begin
           // the back end ends the command here, or be_port drops the rest
           read_active.delete(pick);
           read_ended[t] = 1;
@@ -727,6 +737,7 @@ module tb_hal_prp_sgl;
       read_stop[tag] = stop_after;
       read_ended[tag] = 0;
       free_sent[tag] = 0;
+      bme_tag[tag] = int'(c.fn) == bme_fn;
       if (status == 0) mark_data(tag, write);
 
       if (is_walk(c)) begin
@@ -744,7 +755,9 @@ module tb_hal_prp_sgl;
                  ));
           end
         end else if (disp_seen[tag] != 1 || cpl_seen[tag] != 0) begin
-          fail($sformatf("tag %0d walk should dispatch, got status %h", tag, cpl_status[tag].sc));
+          if (!bme_tag[tag] || cpl_status[tag].sc != SC_DATA_TRANSFER_ERROR)
+            fail($sformatf("tag %0d walk should dispatch, got status %h", tag, cpl_status[tag].sc));
+          else bme_walk_errors++;
           status = -1;
         end
       end
@@ -785,8 +798,13 @@ module tb_hal_prp_sgl;
                  wr_done_seen[tag]
                  ));
           end
-          if (read_next[tag] == int'(c.length)) check_read_data(tag);
-          else check_partial_data(tag, read_next[tag]);
+          if (bme_tag[tag]) begin
+            // host bytes of retired writes are not written
+          end else if (read_next[tag] == int'(c.length)) begin
+            check_read_data(tag);
+          end else begin
+            check_partial_data(tag, read_next[tag]);
+          end
         end
       end
       free_queue.push_back(tag_t'(tag));
@@ -1045,6 +1063,32 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  // bus master enable of function 5 cleared under 128 KiB list transfers and
+  // set again, while function 6 runs; then function 5 runs clean transfers
+  task automatic bme_clear_test();
+    int unsigned retired_before;
+    retired_before = retired_requests;
+    bme_walk_errors = 0;
+    bme_poisoned = 0;
+    bme_fn = 5;
+    for (int i = 0; i < 8; i++) begin
+      launch(prp_buffer(5, i % 2, 131072, 0, 'h200, 0), 8);
+      launch(prp_buffer(6, i % 2, 65536, 0, 'h100, 0), 8);
+    end
+    repeat (1500) @(posedge clk);
+    retired_fn[5] = 1;
+    for (int i = 0; i < 4; i++) launch(prp_buffer(5, i % 2, 131072, 0, 'h40, 'h100), 8);
+    repeat (4000) @(posedge clk);
+    retired_fn[5] = 0;
+    drain();
+    bme_fn = -1;
+    $display("function 5: %0d requests retired, %0d walks ended, %0d packets poisoned",
+             retired_requests - retired_before, bme_walk_errors, bme_poisoned);
+    if (bme_walk_errors == 0 || bme_poisoned == 0) fail("the clear hit no walk or no write");
+    for (int i = 0; i < 4; i++) launch(prp_buffer(5, i % 2, 131072, 0, 'h200, 0), 8);
+    drain();
+  endtask
+
   // device-to-host rate with every port ready: beats taken per cycle of
   // offered read data, for 512-byte packets at two host alignments
   bit rate_window;
@@ -1136,6 +1180,7 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "quota") quota_test();
     if (test_name == "all" || test_name == "slot_release") slot_release_test();
     if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
+    if (test_name == "all" || test_name == "bme_clear") bme_clear_test();
 
     final_checks();
     if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin

@@ -20,6 +20,9 @@ package tb_prp_sgl_pkg;
   // 512-byte blocks that answer with an error
   bit read_error_block[longint unsigned];
   bit write_error_block[longint unsigned];
+  // functions whose bus master enable is clear: the dma retires their requests
+  bit retired_fn[NUM_FN];
+  int unsigned retired_requests;
   int unsigned write_count[longint unsigned];
 
   int errors;
