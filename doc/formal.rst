@@ -230,9 +230,11 @@ The new bounded proofs leave these out:
   another SQ for long.
 * Arbitration: one function, three SQs and no urgent or admin traffic, so the
   function round and the class order of several functions are left to
-  ``arb_fn_weights`` and ``arb_wrr_rounds``. Rounds at the smallest weights
-  complete within 16 cycles, and larger weights are checked only over the
-  part of the round that fits in the bound. Weights are held constant.
+  ``arb_fn_weights`` and ``arb_wrr_rounds``. A separate run that asserted
+  that no round ends found a complete round at cycle 16, so short rounds fit
+  in the bound several times, while a round of the largest weights (12
+  entries at a burst of 1) is checked only over its first part. Weights are
+  held constant.
 
 When an ``abc pdr`` run fails, SymbiYosys cannot convert its counterexample
 into a trace for these wrappers and ends in ERROR, which ``make formal``

@@ -192,11 +192,13 @@ test accepts any packet count up to the whole transfer. Both are caught by
 
 Rows 3 (``simple_done_q`` of ``hal_admin_mbx``) and 4 (``seen_q`` of
 ``hal_admin_move``) change the reset value of a flop that is loaded on every
-clock from the access inputs, and ``hal_admin_fw_if`` starts no access before
-the second clock after reset. The flops are therefore equal from the first
-clock on, before any access reaches them, and ``admin_first_access`` passes
-on both planted copies. They need an equivalence proof, which has not been
-run.
+clock from the access inputs. At the ports of ``hal_admin`` they cannot be
+seen, because ``hal_admin_fw_if`` starts no access before the second clock
+after reset, and ``admin_first_access`` passes on both planted copies. At the
+ports of the two blocks they can. Row 3 asserts ``access_done_o`` in the first
+cycle after reset without an access, and row 4 ignores an access offered in
+that cycle and then never completes it. ``admin_access_handshake`` catches
+both, so row 4 no longer needs its waiver.
 
 Row 22 (``open_q`` of ``hal_msix``) is waived in ``dv/mutants/waivers.list``.
 The flop is reloaded on every clock from the function state, and no vector is
