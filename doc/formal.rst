@@ -152,48 +152,83 @@ Results
      - flops, ``DEPTH`` 3, 4-bit data
      - abc pdr
      - proved
-     - 11 s
+     - 3 s
    * - ``fifo_4``
      - flops, ``DEPTH`` 4, 4-bit data
      - abc pdr
      - proved
-     - 14 s
+     - 4 s
    * - ``fifo_ram_65``
      - RAM, ``DEPTH`` 65, 64-bit data
      - abc bmc3
      - no failure in 15 cycles
-     - 139 s
+     - 131 s
    * - ``arb_4``
      - N 4
      - abc pdr
      - proved
-     - 5 s
+     - 3 s
    * - ``arb_5``
      - N 5
      - abc pdr
      - proved
-     - 74 s
+     - 58 s
    * - ``cq_list``
      - 2 lists, tags 0 to 3
      - abc bmc3
      - no failure in 12 cycles
-     - 125 s
+     - 130 s
    * - ``tag_list``
      - functions 0 and 1, tags 0 to 3
      - abc bmc3
      - no failure in 11 cycles
-     - 95 s
+     - 22 s
+   * - ``cq_post``
+     - ``QUEUES`` 2 of 3 slots each, functions 0 and 1, tags 0 to 3
+     - smtbmc bitwuzla
+     - no failure in 15 cycles
+     - 234 s
+   * - ``tag_ctx``
+     - ``TAGS`` 4, functions 0 and 1, SQs 0 and 1
+     - smtbmc bitwuzla
+     - no failure in 15 cycles
+     - 40 s
+   * - ``sq_fetch``
+     - ``BLOCKS`` 2, SQs 0 and 1 of 6 entries, picks of 1 to 3 entries
+     - smtbmc bitwuzla
+     - no failure in 15 cycles
+     - 83 s
+   * - ``arb_wrr``
+     - function 1, one SQ per weighted class, class weights 1 to 4
+     - smtbmc bitwuzla
+     - no failure in 30 cycles
+     - 136 s
 
-Run times are wall-clock times of one run of ``formal/run_formal.py``, the
-command of ``make formal``, with the proofs in parallel on eight cores. A
-second run on the same machine took up to twice as long.
+Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
+2``, the command of ``make formal`` limited to two proofs at a time, on a
+shared machine. The whole run took 7 minutes 12 seconds. Earlier runs of
+single proofs on the same machine took up to twice as long under load.
 
 The flop queue and the arbiter are proved for all depths of execution. The
-other three are bounded. The bounded runs slow by about a factor of two with
-every cycle added, so their depths were set to keep each run within a few
-minutes. At 15 cycles the RAM queue never fills, so its full condition is
-left to simulation, where ``tb_formal`` holds it full for several thousand
-cycles.
+other nine are bounded. The bounded runs slow by about a factor of two with
+every cycle added, so their depths were set to keep the whole run within
+about eight minutes on two cores. At 15 cycles the RAM queue never fills, so
+its full condition is left to simulation, where ``tb_formal`` holds it full
+for several thousand cycles.
+
+The new bounded proofs use smtbmc, which keeps the 1,024-entry RAMs of the
+tag-indexed tables as arrays, where abc would have to expand them into
+flops. Bitwuzla was the fastest of the solvers tried on ``cq_post`` and
+``sq_fetch``. On ``cq_post`` it reached cycle 13 in under a minute, where
+yices needed about six minutes and btormc about eight.
+
+Each new proof was checked against a planted fault in a copy of the RTL
+under ``build/``, and each one failed within its bound: the posting proof
+when new completions no longer wait behind parked ones (at cycle 8), the tag
+proof when released tags are not subtracted from the held count (cycle 13),
+and the arbitration proof when the high class gets one entry more than its
+weight (cycle 8). The fetch proof failed at cycle 11 on a harness error while
+it was written, which showed deliveries within its bound.
 
 Limits
 ------
