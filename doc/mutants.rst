@@ -65,7 +65,9 @@ Rows are found by file and old text. The line number only picks among equal
 lines. The table is committed before its rows are run. A later draw removes a
 row only when its line is gone or it did not build (the row stays as a
 ``#removed`` comment so that it is never drawn again), and it draws new rows
-only to refill the share of that unit and kind. Rows are never rewritten.
+only to refill the share of that unit and kind. Rows are never rewritten,
+except that a row's line number follows its line when another change moves
+it, with the same old and new text.
 
 Running
 -------
@@ -147,44 +149,45 @@ after an abort (3 in one simulator, 4 in the other).
 Results
 -------
 
-The table below is the run of ``python3 dv/mutants/run.py --enabled`` with the
-default simulator on the current RTL. Every unit is enabled. It ended with
-28 passed and 2 failed. Row 22 is waived and counts as passed.
+The table below is the run of ``python3 dv/mutants/run.py --enabled --jobs 2``
+with the default simulator on the current RTL. Every unit is enabled. It
+ended with 30 passed and 0 failed and took 5 minutes 39 seconds. Row 22 is
+waived and counts as passed.
 
-== ======= ===================== ======= ===================== ======== ======================
-id unit    file                  kind    operator              status   caught by
-== ======= ===================== ======= ===================== ======== ======================
-1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed   admin_admin
-2  admin   hal_power.sv:132      control or-to-and             killed   admin_power
-3  admin   hal_admin_mbx.sv:194  control zero-to-one           survived none
-4  admin   hal_admin_move.sv:173 data    zero-to-one           survived none
-5  admin   hal_admin_cmd.sv:198  data    plus-to-minus         killed   admin_admin
-6  prp_sgl hal_prp_walk.sv:286   control ne-to-eq              killed   prp_sgl_prp_sweep
-7  prp_sgl hal_h2d_mover.sv:548  control invert-if             killed   prp_sgl_abort_bound
-8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed   prp_sgl_prp_sweep
-9  prp_sgl hal_h2d_mover.sv:591  data    zero-to-one           killed   prp_sgl_prp_sweep
-10 prp_sgl hal_h2d_mover.sv:542  data    one-to-zero           killed   prp_sgl_abort_bound
-12 ctrl    hal_ctrl.sv:524       control eq-to-ne              killed   ctrl_fatal
-13 ctrl    hal_ctrl.sv:494       data    zero-to-one           killed   ctrl_enable
-15 dma     hal_dma_rd.sv:358     control zero-to-one           killed   dma_reset
-16 dma     hal_dma_wr.sv:193     control and-to-or             killed   dma_wr_bulk_order
-17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed   be_port_random
-18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed   dma_write_rate
-19 cq      hal_cq_list.sv:118    control and-to-or             killed   cq_stress
-20 cq      hal_cq_list.sv:112    control invert-if             killed   cq_stress
-22 cq      hal_msix.sv:325       data    zero-to-one           waived   none
-23 arb     hal_arb.sv:412        control or-to-and             killed   arb_pick_hold
-24 arb     hal_sq_fetch.sv:450   control zero-to-one           killed   sq_fetch_basic
-25 arb     hal_arb.sv:421        data    minus-one-to-plus-one killed   arb_fn_weights
-26 arb     hal_arb.sv:518        data    minus-one-to-plus-one killed   arb_stress
-27 decode  hal_decode.sv:242     control ne-to-eq              killed   decode_random
-28 decode  hal_tag_join.sv:133   control or-to-and             killed   tags_traffic
-32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed   ctrl_rst_mid_traffic
-33 cq      hal_cq_post.sv:128    data    plus-to-minus         killed   cq_stress
-34 decode  hal_decode.sv:116     data    zero-to-one           killed   decode_reset_handshake
-35 decode  hal_tag_quota.sv:57   data    next-to-current       killed   tags_traffic
-36 ctrl    hal_qstate.sv:365     control eq-to-ne              killed   ctrl_doorbell
-== ======= ===================== ======= ===================== ======== ======================
+== ======= ===================== ======= ===================== ====== ======================
+id unit    file                  kind    operator              status caught by
+== ======= ===================== ======= ===================== ====== ======================
+1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed admin_admin
+2  admin   hal_power.sv:132      control or-to-and             killed admin_power
+3  admin   hal_admin_mbx.sv:194  control zero-to-one           killed admin_access_handshake
+4  admin   hal_admin_move.sv:173 data    zero-to-one           killed admin_access_handshake
+5  admin   hal_admin_cmd.sv:204  data    plus-to-minus         killed admin_admin
+6  prp_sgl hal_prp_walk.sv:302   control ne-to-eq              killed prp_sgl_prp_sweep
+7  prp_sgl hal_h2d_mover.sv:547  control invert-if             killed prp_sgl_abort_bound
+8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed prp_sgl_prp_sweep
+9  prp_sgl hal_h2d_mover.sv:593  data    zero-to-one           killed prp_sgl_prp_sweep
+10 prp_sgl hal_h2d_mover.sv:541  data    one-to-zero           killed prp_sgl_abort_bound
+12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
+13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
+15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
+16 dma     hal_dma_wr.sv:193     control and-to-or             killed dma_wr_bulk_order
+17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
+18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed dma_write_rate
+19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
+20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
+22 cq      hal_msix.sv:337       data    zero-to-one           waived none
+23 arb     hal_arb.sv:458        control or-to-and             killed arb_pick_hold
+24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
+25 arb     hal_arb.sv:477        data    minus-one-to-plus-one killed arb_fn_weights
+26 arb     hal_arb.sv:574        data    minus-one-to-plus-one killed arb_stress
+27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
+28 decode  hal_tag_join.sv:133   control or-to-and             killed tags_traffic
+32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed ctrl_rst_mid_traffic
+33 cq      hal_cq_post.sv:131    data    plus-to-minus         killed cq_stress
+34 decode  hal_decode.sv:116     data    zero-to-one           killed decode_reset_handshake
+35 decode  hal_tag_quota.sv:59   data    next-to-current       killed tags_traffic
+36 ctrl    hal_qstate.sv:365     control eq-to-ne              killed ctrl_doorbell
+== ======= ===================== ======= ===================== ====== ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
 test accepts any packet count up to the whole transfer. Both are caught by
