@@ -28,7 +28,9 @@ constraints are concurrent ``assume property`` checks there. For the last four
 the concurrent form sits in the unit itself, behind ``ifndef SYNTHESIS`` with
 the other shadow checks, and runs in every unit test of that unit in both
 simulators. Those unit assertions compare against shadow state of their own,
-so they are not copies of the wrapper's model.
+so they are not copies of the wrapper's model, and they also allow what the
+proof environment does not drive, such as drops, error responses and changed
+weights.
 
 Properties
 ----------
@@ -105,6 +107,26 @@ The list environments append a tag only while it is on no list, or in the
 cycle it is popped, so each tag has exactly one owner. A pop is issued only
 to a list that is not empty and allows it. A ``clear_i`` of a list in
 ``hal_cq_list`` drops its tags and any append to it in the same cycle.
+
+The concurrent forms in the units are these assertions:
+
+* ``hal_cq_post``: ``post_next_in_order_a`` and ``post_after_last_a`` (order
+  per CQ, none skipped or repeated), ``accept_idle_tag_a``,
+  ``drain_parked_tag_a`` and ``commit_busy_tag_a`` (each tag's job is in
+  exactly one place) and the existing ``never_post_full_a``. That a post goes
+  to the tail slot is checked only by the proof.
+* ``hal_cq_store``: ``rewrite_same_entry_a`` and ``free_when_finished_a``.
+* ``hal_tag_ctx``: ``held_matches_tags_a``, ``busy_matches_tags_a`` and
+  ``free_after_write_a``, with the existing ``no_double_allocation_a``,
+  ``no_double_free_a`` and ``no_tag_lost_a``.
+* ``hal_sq_fetch``: ``issue_owned_a``, ``land_owned_a`` and
+  ``deliver_owned_a``, with the existing ``alloc_free_a`` and
+  ``sq_order_a``.
+* ``hal_arb``: ``round_within_weight_a``, which bounds the entries of each
+  class between two class reloads of a function by the credit the reload
+  gave. The round's end, when every class has had its weight, is checked only
+  by the proof, because the unit cannot tell a backlogged class from an idle
+  one.
 
 The posting environment models the queue state block's read timing and
 forwarding, the context table, the DMA writes and responses (in order, each

@@ -316,6 +316,40 @@ module hal_cq_store
     end
   end
 
+  // each tag's posted entry, which a rewrite must repeat, and whether it may be freed
+  logic [NUM_TAGS-1:0] posted_shadow;
+  logic [NUM_TAGS-1:0] finished_shadow;
+  haddr_t post_addr_shadow[NUM_TAGS];
+  logic [15:0] post_cid_shadow[NUM_TAGS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_shadow   <= '0;
+      finished_shadow <= '0;
+    end else begin
+      if (entry_post_i) begin
+        posted_shadow[entry_tag_i] <= 1'b1;
+        post_addr_shadow[entry_tag_i] <= entry_i.req.addr;
+        post_cid_shadow[entry_tag_i] <= entry_i.cqe.cid;
+      end
+      if (rsp_free) begin
+        finished_shadow[rsp_tag_q] <= 1'b1;
+      end
+      if (drop_valid_i) begin
+        finished_shadow[entry_tag_i] <= 1'b1;
+      end
+      if (free_valid_o) begin
+        posted_shadow[free_tag_o]   <= 1'b0;
+        finished_shadow[free_tag_o] <= 1'b0;
+      end
+    end
+  end
+
+  `HAL_ASSERT(rewrite_same_entry_a, entry_valid_i && !entry_post_i |-> posted_shadow[entry_tag_i] &&
+              entry_i.req.addr == post_addr_shadow[entry_tag_i] &&
+              entry_i.cqe.cid == post_cid_shadow[entry_tag_i])
+  `HAL_ASSERT(free_when_finished_a, free_valid_o |-> finished_shadow[free_tag_o] ||
+              (rsp_free && free_tag_o == rsp_tag_q))
   `HAL_ASSERT(response_expected_a, rsp_valid_q |-> writing_shadow[rsp_tag_q])
   `HAL_ASSERT(irq_after_response_a,
               irq_push |-> rsp_valid_q && rsp_resp_q == DMA_OK && writing_shadow[rsp_tag_q])
