@@ -152,7 +152,9 @@ Results
 The table below is the run of ``python3 dv/mutants/run.py --enabled --jobs 2``
 with the default simulator on the current RTL. Every unit is enabled. It
 ended with 30 passed and 0 failed and took 5 minutes 39 seconds. Row 22 is
-waived and counts as passed.
+waived and counts as passed. The four ``cq`` rows were run again with
+``--unit cq`` after assertions were added to ``hal_cq_store``, with the same
+results.
 
 == ======= ===================== ======= ===================== ====== ======================
 id unit    file                  kind    operator              status caught by
