@@ -308,28 +308,31 @@ fetches per round and 10,000-command shares  ``arb_shares_wrr``               ex
 Runs
 ----
 
-The tests below were run in the simulator, one seed each, on the design as it
-stood when the testbench was first completed. No test has yet run in
-Verilator, because the Verilator build of the testbench with the whole design
-had not finished, so no coverage has been measured either. ``random_mixed``
-ran with seed 1 only, and ``perf_seq_write`` and ``create_delete_checks`` ran
-on an earlier state of the design than the others.
+Every test of ``dv/tests.list`` was run by ``make test`` (``JOBS=4``) after the
+testbench became classes, one seed each, in the simulator and in Verilator.
 
 =================================== ==========================================
 result                              tests
 =================================== ==========================================
-passed                              every test not named below
-failed                              ``bme_clear_inflight`` (no completion after
-                                    bus master enable returns),
-                                    ``coalesce_timing`` (2.28 us late at TIME
+passed in the simulator             every test not named below
+failed in the simulator             ``coalesce_timing`` (2.87 us late at TIME
                                     1)
-measured                            ``coalesce_timing`` 2.28 us at TIME 1 and
-                                    1.76 us at TIME 2, ``perf_seq_write`` 56.8 bytes per cycle,
-                                    ``perf_rand_read`` 1.21 commands per 100
-                                    cycles, ``perf_flood_latency`` +3.2%,
-                                    ``walk_flood_latency`` +11.7%,
-                                    ``rd_limit_fairness`` +5.1%,
+measured in the simulator           ``coalesce_timing`` 2.87 us at TIME 1 and
+                                    0.98 us at TIME 2, ``perf_seq_write``
+                                    56.8 bytes per cycle, ``perf_rand_read``
+                                    1.19 commands per 100 cycles,
+                                    ``perf_flood_latency`` +3.2%,
+                                    ``walk_flood_latency`` +10.0%,
+                                    ``rd_limit_fairness`` +10.6%,
                                     ``arb_shares_wrr`` 625 of 625 rounds exact
                                     and shares exactly ideal
-not run to completion               ``random_mixed`` seeds 2 to 4
 =================================== ==========================================
+
+Verilator differs from the simulator in two ways that the testbench allows
+for. It starts every variable at a random two-state value, so ``hal_tb``
+drives ``rst_ni`` high at time 0 and low one step later to give the
+asynchronous reset an edge, and its check of quiet outputs during reset
+starts at the second clock edge. It may also run processes of one time step
+in another order, so a BAR or firmware request posted at the clock edge where
+reset ends is kept for the first cycle after reset rather than flushed with
+the requests of the reset.
