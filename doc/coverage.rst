@@ -82,32 +82,36 @@ uncovered until a test is added.
 Results
 -------
 
-The table below was measured with ``dv/coverage/run.py`` over the 94 unit
-tests only, because the top-level testbench (``hal_tb``) could not be built
-in Verilator. Its test process compiles to one C++ function of about 830,000
-lines, and the compiler ran out of memory at 9.5 GB. No top-level test has
-run in Verilator, so ``hal_top.sv`` is not in the table and ``make coverage``
-fails until that testbench builds. Every unit test passed. The exclusions
-remove 26 lines of the RAM wrappers.
+The table below was measured by ``make coverage`` over the data of one
+``make test`` run (``JOBS=4``) of all 156 tests of ``dv/tests.list``, the 48
+top-level tests included, on the merged design. Every test wrote its data
+file, and every test passed except ``coalesce_timing``, a known issue whose
+data is counted. The exclusions remove 26 lines of the RAM wrappers. Line and
+branch coverage are above 90% in every unit except the branches of
+``admin``, and above 90% in total.
 
 ========== ===================== =====================
 Unit       Lines                 Branches
 ========== ===================== =====================
-admin      1307 of 1394 (93.8%)  606 of 712 (85.1%)
-arb        485 of 492 (98.6%)    226 of 231 (97.8%)
-common     129 of 129 (100%)     48 of 48 (100%)
-cq         426 of 426 (100%)     189 of 189 (100%)
-ctrl       686 of 698 (98.3%)    291 of 314 (92.7%)
-decode     304 of 304 (100%)     128 of 128 (100%)
-dma        421 of 425 (99.1%)    212 of 214 (99.1%)
-prp_sgl    848 of 894 (94.9%)    355 of 382 (92.9%)
-total      4606 of 4762 (96.7%)  2055 of 2218 (92.7%)
+admin      1326 of 1397 (94.9%)  631 of 712 (88.6%)
+arb        505 of 512 (98.6%)    236 of 241 (97.9%)
+common     134 of 134 (100%)     50 of 50 (100%)
+cq         480 of 480 (100%)     223 of 223 (100%)
+ctrl       679 of 689 (98.5%)    299 of 306 (97.7%)
+decode     349 of 349 (100%)     148 of 148 (100%)
+dma        423 of 427 (99.1%)    214 of 216 (99.1%)
+prp_sgl    867 of 909 (95.4%)    362 of 386 (93.8%)
+total      4763 of 4897 (97.3%)  2163 of 2282 (94.8%)
 ========== ===================== =====================
 
-Of the 63 cover points, 52 were reached. The following were not:
+The target still fails, because 10 of the 63 cover points and one of the 88
+cover group bins were never hit. The cover points not reached are
 ``slots_full_c`` and ``resume_c`` (``hal_admin_cmd``), ``read_write_race_c``
 (``hal_admin_fw_if``), ``cmd_fifo_full_c`` and ``both_completions_c``
 (``hal_admin_mbx``), ``fw_waits_for_mover_c`` (``hal_admin_move``),
-``restore_two_c`` (``hal_features_ivc``), ``clear_queued_c`` and
-``quiesce_drop_check_c`` (``hal_msix``), ``sweep_and_event_c``
-(``hal_msix_coalesce``) and ``all_ids_used_c`` (``hal_dma_wr``).
+``restore_two_c`` (``hal_features_ivc``), ``quiesce_drop_check_c``
+(``hal_msix``), ``sweep_and_event_c`` (``hal_msix_coalesce``) and
+``all_ids_used_c`` (``hal_dma_wr``). The cover group bin not hit is
+``io_commands.opcode_by_pointer`` for a Read whose first descriptor is an SGL
+segment or last segment, because no top-level test yet builds a Read with an
+SGL segment list.

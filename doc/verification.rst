@@ -326,7 +326,15 @@ measured in the simulator           ``coalesce_timing`` 2.87 us at TIME 1 and
                                     ``rd_limit_fairness`` +10.6%,
                                     ``arb_shares_wrr`` 625 of 625 rounds exact
                                     and shares exactly ideal
+passed in Verilator                 every test not named below
+failed in Verilator                 ``coalesce_timing`` (2.24 us late at TIME
+                                    1, 1.77 us at TIME 2)
 =================================== ==========================================
+
+The whole ``make -k lint test elab coverage`` with ``JOBS=4`` took 55 minutes
+on the shared 8-core machine at a load average between 25 and 60. Its
+coverage step failed on the cover points and the cover group bin listed in
+the coverage document.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
