@@ -1,6 +1,7 @@
 module hal_d2h_chunker
   import hal_pkg::*;
   import hal_prp_sgl_pkg::*;
+  import hal_d2h_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -51,113 +52,19 @@ module hal_d2h_chunker
 
   `include "hal_assert.svh"
 
-  typedef enum logic [2:0] {
-    PacketIdle,
-    PacketContext,
-    PacketSegment,
-    PacketSegmentData,
-    PacketStream
-  } packet_state_e;
-
-  typedef struct packed {
-    logic [SEG_NUM_W-1:0] index;
-    seg_len_t offset;
-  } position_t;
-
-  typedef struct packed {
-    logic marker;
-    logic [CHUNK_BUF_W-1:0] buffer;
-    haddr_t addr;
-    logic [CHUNK_LEN_W-1:0] length;
-    tag_t tag;
-    fn_t fn;
-    logic decrement;
-    logic release_slot;
-    logic [SEG_SLOT_W-1:0] slot;
-  } staged_t;
-
   localparam int unsigned StagedDepth = 2 * CHUNK_BUFFERS;
 
-  packet_state_e state_q;
-  tag_t tag_q;
-  hal_ctx_data_t ctx_q;
-  logic has_slot_q;
-  logic [SEG_SLOT_W-1:0] slot_q;
-  logic drop_q;
-  seg_len_t base_q;
-  seg_len_t next_q;
-  position_t position_q;
-  haddr_t seg_addr_q;
-  seg_len_t seg_left_q;
-  seg_len_t xfer_left_q;
-  logic open_q;
-  logic [CHUNK_BUF_W-1:0] buffer_q;
-  haddr_t chunk_addr_q;
-  seg_len_t chunk_start_q;
-  logic [CHUNK_LEN_W:0] chunk_span_q;
-  logic [CHUNK_BUFFERS-1:0] buffer_busy_q;
-  position_t saved_position;
-  logic staged_ready;
-
-  // packet setup
-  logic packet_start;
-
-  assign packet_start   = state_q == PacketIdle && rd_beat_valid_i;
-  assign ctx_rd_valid_o = packet_start;
-  assign ctx_rd_tag_o   = rd_beat_i.tag;
-  assign lookup_tag_o   = tag_q;
-
-  // segment cursors per tag
-  logic position_write;
-  position_t position_write_data;
-
-  hal_ram_1r1w #(
-      .WIDTH($bits(position_t)),
-      .DEPTH(NUM_TAGS)
-  ) u_positions (
-      .clk_i          (clk_i),
-      .read_enable_i  (packet_start),
-      .read_address_i (rd_beat_i.tag),
-      .read_data_o    (saved_position),
-      .write_enable_i (position_write),
-      .write_address_i(tag_q),
-      .write_data_i   (position_write_data)
-  );
-
-  // current beat
-  typedef logic [CHUNK_LEN_W:0] span_t;
-
+  // stream input
+  logic expect_first_q;
+  logic probe_ready;
+  logic probe_follow;
+  logic beat_push_ready;
   logic [LANE_W-1:0] top_lane;
-  logic [LANE_W-1:0] beat_top;
-  span_t base_from_start;
-  span_t beat_span;
-  span_t chunk_span;
-  span_t piece_span;
-  logic [LANE_W-1:0] chunk_top;
-  seg_len_t piece_end;
-  seg_len_t base_next;
-  seg_len_t beat_end;
-  seg_len_t chunk_end;
-  logic beat_done;
-  logic chunk_done;
-  logic packet_end;
-  logic [LANE_W:0] first_lane;
-  logic [LANE_W:0] last_lane;
-  lane_mask_t source_mask;
-  logic [8:0] lane0_host;
-  logic [CHUNK_BUFFERS-1:0] buffer_free;
-  logic [CHUNK_BUF_W-1:0] free_buffer;
-  logic open;
-  logic write;
-  logic drop_beat;
-  logic close;
-  logic push_marker;
-  seg_len_t chunk_length;
-  seg_len_t seg_left_after;
-  seg_len_t xfer_left_after;
-  logic segment_exhausted;
-  logic segment_end;
-  logic transfer_end;
+  d2h_beat_t beat_in;
+  logic beat_valid;
+  d2h_beat_t beat;
+  logic beat_pop;
+  logic [$clog2(D2H_BEATS+1)-1:0] beat_fill;
 
   always_comb begin
     top_lane = '0;
@@ -167,6 +74,168 @@ module hal_d2h_chunker
       end
     end
   end
+
+  assign rd_beat_ready_o = beat_push_ready && (!expect_first_q || probe_ready);
+
+  assign beat_in = '{
+          data: rd_beat_i.data,
+          lanes: rd_beat_i.last ? (LANE_W + 1)'(top_lane) + (LANE_W + 1)'(1) :
+              (LANE_W + 1)'(HOST_STRB_W),
+          tag: rd_beat_i.tag,
+          offset: rd_beat_i.offset,
+          first: expect_first_q,
+          follow: probe_follow,
+          last: rd_beat_i.last
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_first_q <= 1'b1;
+    end else if (rd_beat_valid_i && rd_beat_ready_o) begin
+      expect_first_q <= rd_beat_i.last;
+    end
+  end
+
+  hal_fifo #(
+      .data_t(d2h_beat_t),
+      .DEPTH (D2H_BEATS)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_beat_valid_i && rd_beat_ready_o),
+      .in_ready_o (beat_push_ready),
+      .in_data_i  (beat_in),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_pop),
+      .out_data_o (beat),
+      .count_o    (beat_fill)
+  );
+
+  // packet setup
+  logic end_valid_q;
+  tag_t end_tag_q;
+  logic end_write_q;
+  d2h_cursor_t end_cursor_q;
+  logic ahead_valid;
+  logic [SEG_RAM_ADDR_W-1:0] ahead_row;
+  logic ahead_grant;
+  logic setup_valid;
+  logic setup_pop;
+  d2h_setup_t setup;
+
+  hal_d2h_setup u_setup (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .probe_valid_i        (rd_beat_valid_i && expect_first_q && beat_push_ready),
+      .probe_tag_i          (rd_beat_i.tag),
+      .probe_offset_i       (rd_beat_i.offset),
+      .probe_ready_o        (probe_ready),
+      .probe_follow_o       (probe_follow),
+      .end_valid_i          (end_valid_q),
+      .end_tag_i            (end_tag_q),
+      .end_write_i          (end_write_q),
+      .end_cursor_i         (end_cursor_q),
+      .ctx_rd_valid_o       (ctx_rd_valid_o),
+      .ctx_rd_tag_o         (ctx_rd_tag_o),
+      .ctx_i                (ctx_i),
+      .lookup_tag_o         (lookup_tag_o),
+      .lookup_hit_i         (lookup_hit_i),
+      .lookup_slot_i        (lookup_slot_i),
+      .seg_read_valid_o     (seg_read_valid_o),
+      .seg_read_ready_i     (seg_read_ready_i),
+      .seg_read_row_o       (seg_read_row_o),
+      .seg_read_data_valid_i(seg_read_data_valid_i),
+      .seg_read_seg_i       (seg_read_seg_i),
+      .ahead_valid_i        (ahead_valid),
+      .ahead_row_i          (ahead_row),
+      .ahead_grant_o        (ahead_grant),
+      .setup_valid_o        (setup_valid),
+      .setup_ready_i        (setup_pop),
+      .setup_o              (setup)
+  );
+
+  // packet state of the stream stage
+  logic state_valid_q;
+  fn_t fn_q;
+  hal_form_e form_q;
+  seg_len_t length_q;
+  logic drop_q;
+  logic has_slot_q;
+  logic [SEG_SLOT_W-1:0] slot_q;
+  d2h_cursor_t cursor_q;
+  d2h_seg_t current_q;
+  d2h_seg_t next_q;
+  logic next_valid_q;
+  seg_len_t chunk_start_q;
+  seg_len_t chunk_end_q;
+  logic chunk_open_q;
+  logic [CHUNK_BUF_W-1:0] buffer_q;
+  seg_len_t base_q;
+  seg_len_t position_q;
+  logic partial_q;
+  logic ahead_pending_q;
+  logic [CHUNK_BUFFERS-1:0] buffer_busy_q;
+
+  // values of this cycle, from the setup at a packet's first beat
+  logic fresh;
+  logic load;
+  logic drop;
+  fn_t fn;
+  seg_len_t length;
+  logic has_slot;
+  logic [SEG_SLOT_W-1:0] slot;
+  d2h_cursor_t cursor;
+  d2h_seg_t current;
+  d2h_seg_t next;
+  logic next_valid;
+  seg_len_t chunk_start;
+  seg_len_t chunk_end;
+  seg_len_t beat_base;
+  seg_len_t position;
+  logic misplaced;
+
+  assign fresh = beat.first && !partial_q;
+  assign load = fresh && !beat.follow;
+  assign fn = load ? setup.fn : fn_q;
+  assign length = load ? setup.length : length_q;
+  assign has_slot = load ? setup.has_slot : has_slot_q;
+  assign slot = load ? setup.slot : slot_q;
+  assign cursor = load ? setup.cursor : cursor_q;
+  assign current = load ? setup.current : current_q;
+  assign next = load ? setup.next : next_q;
+  assign next_valid = load ? setup.next_valid : next_valid_q;
+  assign chunk_start = fresh ? seg_len_t'(beat.offset) : chunk_start_q;
+  assign chunk_end = load ? setup.chunk_end : chunk_end_q;
+  assign beat_base = fresh ? seg_len_t'({beat.offset[XFER_OFF_W-1:LANE_W], LANE_W'(0)}) : base_q;
+  assign position = fresh ? seg_len_t'(beat.offset) : position_q;
+
+  // a packet that follows its tag must start inside the open chunk's range
+  assign misplaced = fresh && beat.follow &&
+      (seg_len_t'(beat.offset) < chunk_start_q || seg_len_t'(beat.offset) >= chunk_end_q);
+  assign drop = (load ? setup.drop : drop_q) || misplaced;
+
+  // pieces: the part of the beat inside the open chunk, one per cycle
+  seg_len_t beat_end;
+  seg_len_t piece_end;
+  seg_len_t next_chunk_end;
+  d2h_seg_t after_current;
+  logic chunk_done;
+  logic beat_done;
+  logic excess;
+  logic drop_beat;
+  logic segment_switch;
+  logic close;
+  logic transfer_end;
+  logic [CHUNK_BUFFERS-1:0] buffer_free;
+  logic [CHUNK_BUF_W-1:0] free_buffer;
+  logic [CHUNK_BUF_W-1:0] write_buffer;
+  logic staged_ready;
+  logic setup_ok;
+  logic write;
+  logic skip;
+  logic packet_end;
+  logic push_marker;
 
   always_comb begin
     free_buffer = '0;
@@ -178,212 +247,208 @@ module hal_d2h_chunker
     end
   end
 
-  // piece bounds are taken relative to the chunk start in a few bits, so the
-  // beat's keep and last reach the segment counters through one short add.
-  assign beat_top = rd_beat_i.last ? top_lane : LANE_W'(HOST_STRB_W - 1);
-  assign base_from_start = span_t'(base_q) - span_t'(chunk_start_q);
-  assign chunk_span = chunk_span_q;
-  assign chunk_top = LANE_W'(chunk_start_q) + LANE_W'(chunk_span_q) - LANE_W'(base_q) - LANE_W'(1);
-  assign beat_span = base_from_start + span_t'(beat_top) + span_t'(1);
-  assign beat_done = beat_span <= chunk_span;
-  assign chunk_done = chunk_span <= beat_span;
-  assign piece_span = beat_done ? beat_span : chunk_span;
-  assign base_next = base_q + seg_len_t'(HOST_STRB_W);
-  assign beat_end = (beat_top == LANE_W'(HOST_STRB_W - 1)) ? base_next :
-      {base_q[SEG_LEN_W-1:LANE_W], beat_top + LANE_W'(1)};
-  assign chunk_end = chunk_start_q + seg_len_t'(chunk_span_q);
-  assign piece_end = beat_done ? beat_end : chunk_end;
-  assign first_lane = (LANE_W + 1)'(next_q - base_q);
-  assign last_lane = {1'b0, beat_done ? beat_top : chunk_top};
-  assign source_mask = lane_range(first_lane, last_lane);
-  assign lane0_host = chunk_addr_q[8:0] + 9'(base_q) - 9'(chunk_start_q);
+  assign beat_end = beat_base + seg_len_t'(beat.lanes);
+  assign chunk_done = chunk_end <= beat_end;
+  assign beat_done = beat_end <= chunk_end;
+  assign piece_end = chunk_done ? chunk_end : beat_end;
+  assign excess = position >= length;
+  assign drop_beat = drop || excess;
+  assign transfer_end = chunk_end == length;
+  assign segment_switch = chunk_done && chunk_end == current.limit && !transfer_end;
+  assign after_current = segment_switch ? next : current;
+  assign next_chunk_end = chunk_limit(chunk_end, after_current, length);
+  assign close = chunk_done || (beat_done && beat.last);
+  assign write_buffer = chunk_open_q ? buffer_q : free_buffer;
 
-  assign drop_beat = state_q == PacketStream && rd_beat_valid_i &&
-      (drop_q || xfer_left_q == '0) && (!rd_beat_i.last || staged_ready);
-  assign open = state_q == PacketStream && rd_beat_valid_i && !drop_q && xfer_left_q != '0 &&
-      !open_q && buffer_free != '0;
-  assign write = state_q == PacketStream && rd_beat_valid_i && open_q && staged_ready;
+  assign setup_ok = !load || setup_valid;
+  assign write = beat_valid && setup_ok && !drop_beat && (chunk_open_q || buffer_free != '0) &&
+      (!close || staged_ready) && (!segment_switch || next_valid);
+  assign skip = beat_valid && setup_ok && drop_beat && (!beat.last || staged_ready);
+  assign beat_pop = skip || (write && beat_done);
+  assign packet_end = beat_pop && beat.last;
+  assign push_marker = skip && beat.last;
+  assign setup_pop = (write || skip) && load;
 
-  assign packet_end = (write && beat_done && rd_beat_i.last) || (drop_beat && rd_beat_i.last);
-  assign close = write && (chunk_done || (beat_done && rd_beat_i.last));
-  assign push_marker = drop_beat && rd_beat_i.last;
-  assign rd_beat_ready_o = drop_beat || (write && beat_done);
+  // read-ahead of the segment after the next one
+  seg_len_t ahead_limit;
 
-  assign chunk_length = seg_len_t'(piece_span);
-  assign seg_left_after = seg_left_q - chunk_length;
-  assign xfer_left_after = xfer_left_q - chunk_length;
-  assign segment_end = seg_left_q == chunk_length;
-  assign transfer_end = xfer_left_q == chunk_length;
-  assign segment_exhausted = close && segment_end && !transfer_end;
+  assign ahead_valid = state_valid_q && !drop_q && slot_form(form_q) && !next_valid_q &&
+      !ahead_pending_q && current_q.limit < length_q;
+  assign ahead_row = slot_row(slot_q, form_q, cursor_q.index + SEG_NUM_W'(1));
+  assign ahead_limit = current_q.limit;
 
-  // staging buffers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_valid_q <= 1'b0;
+      fn_q <= '0;
+      form_q <= FORM_NONE;
+      length_q <= '0;
+      drop_q <= 1'b0;
+      has_slot_q <= 1'b0;
+      slot_q <= '0;
+      cursor_q <= '0;
+      current_q <= '0;
+      next_q <= '0;
+      next_valid_q <= 1'b0;
+      chunk_start_q <= '0;
+      chunk_end_q <= '0;
+      chunk_open_q <= 1'b0;
+      buffer_q <= '0;
+      base_q <= '0;
+      position_q <= '0;
+      partial_q <= 1'b0;
+      ahead_pending_q <= 1'b0;
+    end else begin
+      ahead_pending_q <= ahead_grant && !setup_pop;
+      if (setup_pop) begin
+        state_valid_q <= 1'b1;
+        form_q <= setup.form;
+      end
+      if (write || skip) begin
+        fn_q <= fn;
+        length_q <= length;
+        has_slot_q <= has_slot;
+        slot_q <= slot;
+        drop_q <= drop;
+        if (write && segment_switch) begin
+          cursor_q.index <= cursor.index + SEG_NUM_W'(1);
+          cursor_q.start <= current.limit;
+          current_q <= next;
+          next_valid_q <= 1'b0;
+        end else begin
+          cursor_q <= cursor;
+          current_q <= current;
+          next_q <= next;
+          next_valid_q <= next_valid;
+        end
+        chunk_end_q <= chunk_end;
+        chunk_start_q <= chunk_start;
+      end
+      if (ahead_pending_q && !setup_pop) begin
+        next_q <= offset_segment(seg_read_seg_i, ahead_limit);
+        next_valid_q <= 1'b1;
+      end
+      if (write) begin
+        partial_q <= !beat_done;
+        chunk_open_q <= !close;
+        buffer_q <= write_buffer;
+        if (close) begin
+          chunk_start_q <= piece_end;
+        end
+        if (chunk_done) begin
+          chunk_end_q <= next_chunk_end;
+        end
+      end
+      if (skip) begin
+        partial_q <= 1'b0;
+      end
+      if (beat_pop) begin
+        base_q <= beat_base + seg_len_t'(BEAT_BYTES);
+        position_q <= beat_base + seg_len_t'(BEAT_BYTES);
+      end else if (write) begin
+        base_q <= beat_base;
+        position_q <= piece_end;
+      end
+    end
+  end
+
+  // cursor write at the packet end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_valid_q  <= 1'b0;
+      end_tag_q    <= '0;
+      end_write_q  <= 1'b0;
+      end_cursor_q <= '0;
+    end else begin
+      end_valid_q <= packet_end;
+      if (packet_end) begin
+        end_tag_q   <= beat.tag;
+        end_write_q <= !drop;
+        end_cursor_q <= segment_switch && write ?
+            '{index: cursor.index + SEG_NUM_W'(1), start: current.limit} : cursor;
+      end
+    end
+  end
+
+  // buffer writes, one cycle after the piece
+  logic write_q;
+  logic [CHUNK_BUF_W-1:0] write_buffer_q;
+  logic [ROW_W-1:0] write_row_q;
+  logic [LANE_W-1:0] write_split_q;
+  beat_data_t write_data_q;
+  lane_mask_t write_mask_q;
+  logic [8:0] lane0_host;
+  lane_mask_t source_mask;
+  logic [LANE_W-1:0] piece_last;
+
+  assign lane0_host = beat_base[8:0] + current.delta[8:0];
+  assign piece_last = LANE_W'(piece_end - seg_len_t'(1));
+  assign source_mask = lane_range({1'b0, position[LANE_W-1:0]}, {1'b0, piece_last});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      write_buffer_q <= write_buffer;
+      write_row_q <= lane0_host[8:6];
+      write_split_q <= lane0_host[LANE_W-1:0];
+      write_data_q <= rotate_bytes(beat.data, lane0_host[LANE_W-1:0]);
+      write_mask_q <= rotate_lanes(source_mask, lane0_host[LANE_W-1:0]);
+    end
+  end
+
+  logic [CHUNK_BUF_W-1:0] drain_buffer;
   logic [ROW_W-1:0] drain_row;
   beat_data_t drain_data[CHUNK_BUFFERS];
-  logic [CHUNK_BUF_W-1:0] drain_buffer;
-  beat_data_t rotated;
-  lane_mask_t rotated_mask;
-
-  assign rotated = rotate_bytes(rd_beat_i.data, lane0_host[LANE_W-1:0]);
-  assign rotated_mask = rotate_lanes(source_mask, lane0_host[LANE_W-1:0]);
 
   for (genvar b = 0; b < CHUNK_BUFFERS; b++) begin : g_buffers
     hal_chunk_buffer u_buffer (
         .clk_i      (clk_i),
-        .write_i    (write && buffer_q == CHUNK_BUF_W'(b)),
-        .row_i      (lane0_host[8:6]),
-        .split_i    (lane0_host[LANE_W-1:0]),
-        .data_i     (rotated),
-        .mask_i     (rotated_mask),
+        .write_i    (write_q && write_buffer_q == CHUNK_BUF_W'(b)),
+        .row_i      (write_row_q),
+        .split_i    (write_split_q),
+        .data_i     (write_data_q),
+        .mask_i     (write_mask_q),
         .read_row_i (drain_row),
         .read_data_o(drain_data[b])
     );
   end
 
-  // packet state
-  seg_t context_seg;
-  logic [SEG_NUM_W-1:0] next_index;
-
-  assign context_seg = context_segment(ctx_q, position_q.index);
-  assign seg_read_valid_o = state_q == PacketSegment && !drop_q && !segment_in_context(
-      ctx_q.form, position_q.index
-  );
-  assign seg_read_row_o = slot_row(slot_q, ctx_q.form, position_q.index);
-  assign next_index = position_q.index + SEG_NUM_W'(1);
-
-  always_comb begin
-    position_write = packet_end && !drop_q;
-    position_write_data = position_q;
-    if (close) begin
-      position_write_data.offset = position_q.offset + chunk_length;
-      if (segment_exhausted) begin
-        position_write_data.index  = next_index;
-        position_write_data.offset = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= PacketIdle;
-      tag_q <= '0;
-      ctx_q <= '0;
-      has_slot_q <= 1'b0;
-      slot_q <= '0;
-      drop_q <= 1'b0;
-      base_q <= '0;
-      next_q <= '0;
-      position_q <= '0;
-      seg_addr_q <= '0;
-      seg_left_q <= '0;
-      xfer_left_q <= '0;
-      open_q <= 1'b0;
-      buffer_q <= '0;
-      chunk_addr_q <= '0;
-      chunk_start_q <= '0;
-      chunk_span_q <= '0;
-    end else begin
-      case (state_q)
-        PacketIdle: begin
-          if (packet_start) begin
-            state_q <= PacketContext;
-            tag_q   <= rd_beat_i.tag;
-            next_q  <= seg_len_t'(rd_beat_i.offset);
-            base_q  <= seg_len_t'({rd_beat_i.offset[XFER_OFF_W-1:LANE_W], LANE_W'(0)});
-          end
-        end
-        PacketContext: begin
-          ctx_q <= ctx_i;
-          has_slot_q <= lookup_hit_i;
-          slot_q <= lookup_slot_i;
-          position_q <= (next_q == '0) ? '0 : saved_position;
-          xfer_left_q <= (next_q < ctx_i.length) ? ctx_i.length - next_q : '0;
-          drop_q <= ctx_i.dir != DIR_D2H || ctx_i.form == FORM_NONE || next_q >= ctx_i.length ||
-              (slot_form(
-              ctx_i.form
-          ) && !lookup_hit_i);
-          state_q <= PacketSegment;
-        end
-        PacketSegment: begin
-          if (drop_q) begin
-            state_q <= PacketStream;
-          end else if (segment_in_context(ctx_q.form, position_q.index)) begin
-            seg_addr_q <= context_seg.addr + haddr_t'(position_q.offset);
-            seg_left_q <= context_seg.length - position_q.offset;
-            state_q <= PacketStream;
-          end else if (seg_read_ready_i) begin
-            state_q <= PacketSegmentData;
-          end
-        end
-        PacketSegmentData: begin
-          if (seg_read_data_valid_i) begin
-            seg_addr_q <= seg_read_seg_i.addr + haddr_t'(position_q.offset);
-            seg_left_q <= seg_read_seg_i.length - position_q.offset;
-            state_q <= PacketStream;
-          end
-        end
-        default: begin
-          if (open) begin
-            open_q <= 1'b1;
-            buffer_q <= free_buffer;
-            chunk_addr_q <= seg_addr_q;
-            chunk_start_q <= next_q;
-            chunk_span_q <= (CHUNK_LEN_W + 1)'(min_len(
-                min_len(
-                    seg_left_q, xfer_left_q
-                ),
-                seg_len_t'(CHUNK_BYTES) - seg_len_t'(seg_addr_q[8:0])
-            ));
-          end
-          if (write) begin
-            next_q <= piece_end;
-          end
-          if (rd_beat_ready_o) begin
-            base_q <= base_next;
-          end
-          if (close) begin
-            open_q <= 1'b0;
-            seg_addr_q <= seg_addr_q + haddr_t'(chunk_length);
-            seg_left_q <= seg_left_after;
-            xfer_left_q <= xfer_left_after;
-            position_q <= position_write_data;
-          end
-          if (packet_end) begin
-            state_q <= PacketIdle;
-          end else if (segment_exhausted) begin
-            state_q <= PacketSegment;
-          end
-        end
-      endcase
-    end
-  end
-
-  // chunks ready to write
+  // closed chunks
   logic staged_valid;
-  staged_t staged_head;
+  d2h_staged_t staged_head;
   logic staged_pop;
-  staged_t staged_in;
+  d2h_staged_t staged_in;
   logic [$clog2(StagedDepth+1)-1:0] staged_count;
+  logic release_valid;
+  logic [CHUNK_BUF_W-1:0] release_buffer;
 
   assign staged_in = '{
           marker: push_marker,
-          buffer: buffer_q,
-          addr: chunk_addr_q,
-          length: CHUNK_LEN_W'(chunk_length),
-          tag: tag_q,
-          fn: ctx_q.fn,
+          buffer: write_buffer,
+          addr: current.delta + haddr_t'(chunk_start),
+          length: CHUNK_LEN_W'(piece_end - chunk_start),
+          tag: beat.tag,
+          fn: fn,
           decrement: packet_end,
-          release_slot: !push_marker && transfer_end && has_slot_q,
-          slot: slot_q
+          release_slot: !push_marker && has_slot && chunk_done && transfer_end,
+          slot: slot
       };
 
   hal_fifo #(
-      .data_t(staged_t),
+      .data_t(d2h_staged_t),
       .DEPTH (StagedDepth)
   ) u_staged (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (close || push_marker),
+      .in_valid_i ((write && close) || push_marker),
       .in_ready_o (staged_ready),
       .in_data_i  (staged_in),
       .out_valid_o(staged_valid),
@@ -392,140 +457,70 @@ module hal_d2h_chunker
       .count_o    (staged_count)
   );
 
-  // drain, request then beats
-  typedef enum logic [1:0] {
-    DrainIdle,
-    DrainRequest,
-    DrainBeats
-  } drain_state_e;
-
-  drain_state_e drain_q;
-  logic [ROW_W:0] drain_beat_q;
-  logic [ROW_W:0] drain_beats;
-  logic drain_last;
-  logic [LANE_W:0] drain_first;
-  logic [LANE_W:0] drain_final;
-  lane_mask_t drain_mask;
-  logic request_accept;
-  logic beat_accept;
-
-  assign drain_buffer = staged_head.buffer;
-  assign drain_beats = beat_count(staged_head.addr[LANE_W-1:0], staged_head.length);
-  assign drain_last = drain_beat_q == drain_beats - (ROW_W + 1)'(1);
-  assign drain_row = staged_head.addr[8:6] + ROW_W'(drain_beat_q);
-  assign drain_first = (drain_beat_q == '0) ? (LANE_W + 1)'(staged_head.addr[LANE_W-1:0]) : '0;
-  assign drain_final = drain_last ? final_lane(
-      staged_head.addr[LANE_W-1:0], staged_head.length[LANE_W-1:0]
-  ) : (LANE_W + 1)'(HOST_STRB_W - 1);
-  assign drain_mask = lane_range(drain_first, drain_final);
-
-  assign wr_req_valid_o = drain_q == DrainRequest;
-  assign wr_req_o = '{
-          addr: staged_head.addr,
-          length: staged_head.length,
-          fn: staged_head.fn,
-          cookie: DMA_COOKIE_W'(staged_head.tag)
-      };
-  assign wr_beat_valid_o = drain_q == DrainBeats;
-
-  always_comb begin
-    for (int unsigned l = 0; l < HOST_STRB_W; l++) begin
-      wr_beat_o.data[l*8+:8] = drain_mask[l] ? drain_data[drain_buffer][l*8+:8] : 8'h00;
-    end
-    wr_beat_o.last = drain_last;
-  end
-
-  assign request_accept = wr_req_valid_o && wr_req_ready_i;
-  assign beat_accept = wr_beat_valid_o && wr_beat_ready_i;
-  assign staged_pop = (drain_q == DrainIdle && staged_valid && staged_head.marker) ||
-      (beat_accept && drain_last);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q <= DrainIdle;
-      drain_beat_q <= '0;
-    end else begin
-      case (drain_q)
-        DrainIdle: begin
-          if (staged_valid && !staged_head.marker) begin
-            drain_q <= DrainRequest;
-          end
-        end
-        DrainRequest: begin
-          if (wr_req_ready_i) begin
-            drain_q <= DrainBeats;
-            drain_beat_q <= '0;
-          end
-        end
-        default: begin
-          if (beat_accept) begin
-            drain_beat_q <= drain_beat_q + (ROW_W + 1)'(1);
-            if (drain_last) begin
-              drain_q <= DrainIdle;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_busy_q <= '0;
     end else begin
       for (int unsigned b = 0; b < CHUNK_BUFFERS; b++) begin
-        if (open && free_buffer == CHUNK_BUF_W'(b)) begin
+        if (write && !chunk_open_q && free_buffer == CHUNK_BUF_W'(b)) begin
           buffer_busy_q[b] <= 1'b1;
-        end else if (beat_accept && drain_last && drain_buffer == CHUNK_BUF_W'(b)) begin
+        end else if (release_valid && release_buffer == CHUNK_BUF_W'(b)) begin
           buffer_busy_q[b] <= 1'b0;
         end
       end
     end
   end
 
-  // events
-  assign data_dec_valid_o = (request_accept && staged_head.decrement) ||
-      (drain_q == DrainIdle && staged_valid && staged_head.marker);
-  assign data_dec_tag_o = staged_head.tag;
-  assign wr_issue_valid_o = request_accept;
-  assign wr_issue_tag_o = staged_head.tag;
-  assign free_valid_o = request_accept && staged_head.release_slot;
-  assign free_slot_o = staged_head.slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_done_valid_o <= 1'b0;
-      wr_done_tag_o <= '0;
-      error_valid_o <= 1'b0;
-      error_tag_o <= '0;
-    end else begin
-      wr_done_valid_o <= wr_rsp_valid_i;
-      wr_done_tag_o <= tag_t'(wr_rsp_i.cookie);
-      error_valid_o <= wr_rsp_valid_i && wr_rsp_i.resp != DMA_OK;
-      error_tag_o <= tag_t'(wr_rsp_i.cookie);
-    end
-  end
+  hal_d2h_drain u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .staged_valid_i  (staged_valid),
+      .staged_pop_o    (staged_pop),
+      .staged_i        (staged_head),
+      .read_buffer_o   (drain_buffer),
+      .read_row_o      (drain_row),
+      .read_data_i     (drain_data[drain_buffer]),
+      .release_valid_o (release_valid),
+      .release_buffer_o(release_buffer),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_req_o        (wr_req_o),
+      .wr_beat_valid_o (wr_beat_valid_o),
+      .wr_beat_ready_i (wr_beat_ready_i),
+      .wr_beat_o       (wr_beat_o),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_i        (wr_rsp_i),
+      .data_dec_valid_o(data_dec_valid_o),
+      .data_dec_tag_o  (data_dec_tag_o),
+      .wr_issue_valid_o(wr_issue_valid_o),
+      .wr_issue_tag_o  (wr_issue_tag_o),
+      .wr_done_valid_o (wr_done_valid_o),
+      .wr_done_tag_o   (wr_done_tag_o),
+      .error_valid_o   (error_valid_o),
+      .error_tag_o     (error_tag_o),
+      .free_valid_o    (free_valid_o),
+      .free_slot_o     (free_slot_o)
+  );
 
   // checks
-  `HAL_ASSERT(req_stable_a, wr_req_valid_o && !wr_req_ready_i |=> $stable(wr_req_o))
-  `HAL_ASSERT(req_hold_a, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o)
-  `HAL_ASSERT(beat_hold_a, wr_beat_valid_o && !wr_beat_ready_i |=> wr_beat_valid_o && $stable
-                           (wr_beat_o.last) && $stable(drain_row))
-  `HAL_ASSERT_KNOWN(req_valid_known_a, wr_req_valid_o)
-  `HAL_ASSERT_KNOWN(beat_valid_known_a, wr_beat_valid_o)
   `HAL_ASSERT_KNOWN(ready_known_a, rd_beat_ready_o)
-  `HAL_ASSERT(
-      req_boundary_a,
-      wr_req_valid_o |-> 32'(wr_req_o.addr[8:0]) + 32'(wr_req_o.length) <= CHUNK_BYTES && wr_req_o.length != '0)
-  `HAL_ASSERT(no_excess_data_a, !drop_beat)
-  `HAL_ASSERT(piece_nonempty_a, write |-> piece_end > next_q)
-  `HAL_ASSERT(chunk_bound_a, write |-> piece_end - chunk_start_q <= seg_len_t'(CHUNK_BYTES))
-  `HAL_ASSERT(
-      segment_nonzero_a,
-      state_q == PacketSegmentData && seg_read_data_valid_i |-> seg_read_seg_i.length > position_q.offset)
-  `HAL_ASSERT(staged_room_a, close |-> staged_ready)
+  `HAL_ASSERT(no_excess_data_a, !skip)
+  `HAL_ASSERT(setup_tag_a, beat_valid && load && setup_valid |-> setup.tag == beat.tag)
+  `HAL_ASSERT(fresh_closed_a, beat_valid && fresh |-> !chunk_open_q)
+  `HAL_ASSERT(follow_contiguous_a, beat_valid && fresh && beat.follow && !drop_q |->
+                                   seg_len_t'(beat.offset) == chunk_start_q)
+  `HAL_ASSERT(piece_nonempty_a, write |-> piece_end > position && position >= chunk_start)
+  `HAL_ASSERT(chunk_bound_a, write |-> piece_end - chunk_start <= seg_len_t'(CHUNK_BYTES))
+  `HAL_ASSERT(chunk_in_segment_a, write |-> chunk_end <= current.limit && chunk_end <= length)
+  `HAL_ASSERT(ahead_data_a, ahead_pending_q |-> seg_read_data_valid_i)
+  `HAL_ASSERT(switch_ready_a, write && segment_switch |-> next_valid)
   `HAL_ASSERT(staged_bound_a, 32'(staged_count) <= StagedDepth)
+  `HAL_ASSERT(beat_bound_a, 32'(beat_fill) <= D2H_BEATS)
+  `HAL_ASSERT(written_before_read_a,
+              write_q && wr_beat_valid_o |-> write_buffer_q != drain_buffer)
   `HAL_COVER(all_buffers_busy_c, buffer_busy_q == '1)
-  `HAL_COVER(two_chunks_in_beat_c, close && !beat_done)
+  `HAL_COVER(two_chunks_in_beat_c, write && close && !beat_done)
+  `HAL_COVER(switch_in_packet_c, write && segment_switch && !beat.last)
+  `HAL_COVER(switch_wait_c, beat_valid && setup_ok && !drop_beat && segment_switch && !next_valid)
 
 endmodule

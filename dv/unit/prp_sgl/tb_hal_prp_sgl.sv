@@ -1151,12 +1151,11 @@ module tb_hal_prp_sgl;
     wait (rst_n === 1'b1);
     while (cycle < watchdog_limit) @(posedge clk);
     $display("walks %p", u_dut.u_walk.walk_q);
-    $display("h2d fetch %0d d2h state %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.state_q);
-    $display(
-        "d2h open %0d next %0d base %0d span %0d xleft %0d sleft %0d busy %b drain %0d rdv %0d staged %0d",
-        u_dut.u_d2h.open_q, u_dut.u_d2h.next_q, u_dut.u_d2h.base_q, u_dut.u_d2h.chunk_span_q,
-        u_dut.u_d2h.xfer_left_q, u_dut.u_d2h.seg_left_q, u_dut.u_d2h.buffer_busy_q,
-        u_dut.u_d2h.drain_q, be_rd_valid, u_dut.u_d2h.staged_valid);
+    $display("h2d fetch %0d d2h beats %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.beat_fill);
+    $display("d2h open %0d chunk %0d to %0d position %0d busy %b rdv %0d staged %0d",
+             u_dut.u_d2h.chunk_open_q, u_dut.u_d2h.chunk_start_q, u_dut.u_d2h.chunk_end_q,
+             u_dut.u_d2h.position_q, u_dut.u_d2h.buffer_busy_q, be_rd_valid,
+             u_dut.u_d2h.staged_valid);
     $fatal(1, "watchdog: %0d cycles, %0d commands done, %0d running", cycle, commands_done,
            running);
   end
