@@ -567,6 +567,11 @@ TKEEP and TUSER.offset rules. Packets of different tags may interleave. Data
 of a tag that has already completed with an error, of a function whose bus
 master enable is clear, or of a function being reset is accepted and dropped.
 
+While the host write path is ready, the block takes read data at one beat
+per cycle in steady state, for packets of 512 bytes or more interleaved
+between any tags, when the host address of every data byte has the same
+position in its 64-byte beat as the byte's transfer offset.
+
 Firmware interface
 ------------------
 

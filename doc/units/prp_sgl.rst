@@ -130,18 +130,78 @@ packet.
 Device-to-host chunker
 ----------------------
 
-At the first beat of a packet the context and the tag's segment cursor
-(segment index and offset, a 1,024 x 24-bit ``hal_ram_1r1w``; a packet at
-offset 0 starts at segment 0) are read, then the segment. Bytes are rotated
-to host alignment into one of four 512-byte chunk buffers (flops), and a beat
-that spans two chunks is written over two cycles. Opening a chunk costs one
-cycle. A full buffer is written as one request followed by its beats,
-``wr_issue`` and, for the last chunk of a packet, ``data_dec`` are reported
-at the request, and ``wr_done`` one cycle after the response. The cookie is
-the tag. Data beyond the transfer length, and a packet of a tag without
-device-to-host data, is consumed without a write, reports ``data_dec`` at the
-packet end and fails the ``no_excess_data_a`` assertion, because the back end
-must never send it.
+The chunker moves one beat of read data per cycle in steady state, with
+packets of any tags interleaved. Beats enter a seven-entry input FIFO
+(``hal_d2h_chunker``), and the first beat of each packet starts its setup
+(``hal_d2h_setup``) as it enters, so the setup of the next packet runs while
+the packets ahead of it stream. The stream stage takes the setup with the
+packet's first beat at the head of the FIFO. Closed chunks wait in an
+eight-entry FIFO for the drain (``hal_d2h_drain``), which writes them to the
+host.
+
+A segment is kept in transfer-offset terms, as the difference between host
+address and transfer offset and the offset at which the segment ends. The
+host address of any byte of the segment is then its offset plus that
+difference, and the rotation to host alignment is fixed for the segment.
+
+Setup
+~~~~~
+
+============ ==================================================================
+stage        work
+============ ==================================================================
+first beat   context read, cursor read, entry in the packet list
+a            slot lookup of the tag
+b            context, cursor and drop decision registered
+c            slot read of the current segment, or the segment from the context
+d            current segment registered, slot read of the next segment
+e            next segment and first chunk end, setup pushed (4 entries)
+============ ==================================================================
+
+The cursor of a tag (a 1,024 x 24-bit ``hal_ram_1r1w``) holds the index and
+the start offset of the segment that contains the tag's next byte. A packet
+at offset 0 starts at segment 0 and does not read it. A packet is dropped
+when the context has no device-to-host data, the offset is at or beyond the
+transfer length, a list form has no slot, or the cursor's segment does not
+contain the packet's first byte.
+
+A packet whose tag is that of the packet directly ahead, at a nonzero
+offset, takes no setup. It continues from the stream stage's state, which
+holds that packet's cursor, segments and chunk end, so the stale cursor in
+memory is never read for it. The packet list holds the tags of the four
+packets between their first beat and their cursor write. Any other packet
+of a tag in that list waits at the input until the cursor write of the
+earlier packet. Two setups start at least two cycles apart, so the slot
+reads of stages c and d never meet.
+
+Stream stage
+~~~~~~~~~~~~
+
+The stream stage holds the current and the next segment of the packet. It
+writes one piece per cycle, the bytes of the head beat that fall in the open
+chunk, rotated to host alignment, into one of four 512-byte chunk buffers
+(flops). The write reaches the buffer one cycle later. The chunk end is the
+nearest of the 512-byte host boundary, the segment end and the transfer end.
+The chunk also ends at the packet end. Its successor's end is computed in
+the same cycle from registers only, and a chunk takes a free buffer at its
+first piece, so opening a chunk costs no cycle. At a segment end the next
+segment becomes current, and the segment after it is read from the slot
+(read-ahead) in one of the following cycles not used by a setup. The cursor
+is written one cycle after the last beat of a packet.
+
+Data beyond the transfer length, and a packet that is dropped, is consumed
+without a write, reports ``data_dec`` at the packet end and fails the
+``no_excess_data_a`` assertion, because the back end must never send it.
+
+Drain
+~~~~~
+
+Each chunk goes out as one write request followed by its beats. The request
+of a chunk may be accepted while the beats of the chunk before it are still
+being sent, so requests cost no cycle of the write channel. ``wr_issue`` and,
+for the last chunk of a packet, ``data_dec`` are reported when the request
+is accepted, and ``wr_done`` one cycle after the response. The cookie is the
+tag. A buffer is free again after the last beat of its chunk.
 
 Admin mover
 -----------
@@ -160,13 +220,19 @@ error, once its writes are answered.
 Limits
 ------
 
-* The chunker takes one cycle to open each chunk and two cycles for a beat
-  that crosses a chunk end, and each packet start adds three to four cycles.
-  It therefore falls short of one beat per cycle for packets of 512 bytes.
-  With every port ready, the ``d2h_rate`` test measures 0.62 beats per cycle
-  of offered data at host offset 0 and 0.57 at offset 100h.
-* Every write request is followed by its beats, and the next request waits
-  for the last beat.
+* The chunker moves one beat per cycle in steady state. A beat that holds
+  bytes of two chunks takes two cycles, and such a chunk also needs one more
+  beat on the host. With the host write channel always ready and eight tags
+  in 512-byte packets, the ``d2h_rate`` test measures 1.00 beats per cycle of
+  offered data for PRP lists at host offset 0 and 100h and 0.98 for SGLs at
+  host offset 0 and 100h.
+* A segment end reached less than three cycles after the previous one waits
+  for the read-ahead.
+* A packet of a tag that has another packet in flight, not directly ahead of
+  it, waits for that packet's cursor write.
+* At most four packets are between their first beat and their cursor write,
+  and packet setups start at least two cycles apart, which limits the rate
+  only for packets of one or two beats.
 
 Testbench
 ---------
@@ -197,6 +263,7 @@ slot_release    walked reads that the back end ends after some packets or whose
                 data is dropped whole, first with one slot for their function
                 so that each walk needs the slot of the one before, then mixed
                 with complete reads
-d2h_rate        reads in 512-byte packets with every port ready, at host offsets
-                0 and 100h, reporting beats taken per cycle of offered data
+d2h_rate        reads of eight tags in 512-byte packets with every port ready, PRP
+                lists and SGLs at host offsets 0 and 100h, beats taken per cycle
+                of offered data, failing below 0.95
 =============== =================================================================

@@ -269,7 +269,7 @@ module hal_d2h_chunker
   assign push_marker = skip && beat.last;
   assign setup_pop = (write || skip) && load;
 
-  // read-ahead of the segment after the next one
+  // read-ahead of the next segment
   seg_len_t ahead_limit;
 
   assign ahead_valid = state_valid_q && !drop_q && slot_form(form_q) && !next_valid_q &&

@@ -1046,7 +1046,9 @@ module tb_hal_prp_sgl;
   endtask
 
   // device-to-host rate with every port ready: beats taken per cycle of
-  // offered read data, for 512-byte packets at two host alignments
+  // offered read data, eight tags in 512-byte packets
+  localparam int RateTags = 8;
+
   bit rate_window;
   longint rate_beats;
   longint rate_cycles;
@@ -1058,12 +1060,42 @@ module tb_hal_prp_sgl;
     end
   end
 
-  task automatic d2h_rate_run(int prp1_offset, string label);
+  // one Last Segment of data blocks at host_offset in their pages, whole beats long
+  function automatic hal_ctx_data_t sgl_rate_buffer(int fn, int length, int host_offset);
+    hal_ctx_data_t c;
+    longint unsigned list;
+    int left;
+    int blocks;
+    c = '0;
+    c.fn = fn_t'(fn);
+    c.dir = DIR_D2H;
+    c.length = XFER_LEN_W'(length);
+    c.form = FORM_SGL_WALK;
+    list = alloc_pages(1, 0);
+    left = length;
+    blocks = 0;
+    while (left > 0) begin
+      int block;
+      block = 64 * (1 + $urandom_range((4096 - host_offset) / 64 - 1));
+      if (block > left || blocks == 31) block = left;
+      put_descriptor(list + 16 * blocks, alloc_pages((host_offset + block + 4095) / 4096, 0) +
+                     host_offset, block, 8'h00);
+      left -= block;
+      blocks++;
+    end
+    mark_list(list, 16 * blocks);
+    c.dptr1 = list;
+    c.dptr2 = {4'd3, 28'd0, 32'(16 * blocks)};
+    return c;
+  endfunction
+
+  task automatic d2h_rate_run(bit sgl, int host_offset, string label);
     rate_beats  = 0;
     rate_cycles = 0;
     rate_window = 1;
-    for (int i = 0; i < 24; i++) begin
-      launch(prp_buffer(i % NUM_FN, 0, 16384, 0, prp1_offset, 0), 1);
+    for (int i = 0; i < RateTags; i++) begin
+      launch(sgl ? sgl_rate_buffer(i, 32768, host_offset) :
+                 prp_buffer(i, 0, 32768, 0, host_offset, 0), 1);
     end
     drain();
     rate_window = 0;
@@ -1072,14 +1104,17 @@ module tb_hal_prp_sgl;
     end else begin
       $display("d2h rate %s: %0d beats in %0d cycles, %0d.%02d beats per cycle", label, rate_beats,
                rate_cycles, rate_beats / rate_cycles, (100 * rate_beats / rate_cycles) % 100);
+      if (100 * rate_beats < 95 * rate_cycles) fail($sformatf("d2h rate %s below 0.95", label));
     end
   endtask
 
   task automatic d2h_rate_test();
     ready_percent = 100;
     max_latency   = 4;
-    d2h_rate_run(0, "aligned");
-    d2h_rate_run('h100, "offset 100h");
+    d2h_rate_run(0, 0, "PRP offset 0");
+    d2h_rate_run(0, 'h100, "PRP offset 100h");
+    d2h_rate_run(1, 0, "SGL offset 0");
+    d2h_rate_run(1, 'h100, "SGL offset 100h");
   endtask
 
   // end of test checks
