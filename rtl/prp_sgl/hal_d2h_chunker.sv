@@ -60,6 +60,7 @@ module hal_d2h_chunker
   logic probe_follow;
   logic beat_push_ready;
   logic [LANE_W-1:0] top_lane;
+  logic [LANE_W:0] beat_lanes;
   d2h_beat_t beat_in;
   logic beat_valid;
   d2h_beat_t beat;
@@ -77,10 +78,12 @@ module hal_d2h_chunker
 
   assign rd_beat_ready_o = beat_push_ready && (!expect_first_q || probe_ready);
 
+  assign beat_lanes = rd_beat_i.last ? {1'b0, top_lane} + (LANE_W + 1)'(1) :
+      (LANE_W + 1)'(HOST_STRB_W);
+
   assign beat_in = '{
           data: rd_beat_i.data,
-          lanes: rd_beat_i.last ? (LANE_W + 1)'(top_lane) + (LANE_W + 1)'(1) :
-              (LANE_W + 1)'(HOST_STRB_W),
+          lanes: beat_lanes,
           tag: rd_beat_i.tag,
           offset: rd_beat_i.offset,
           first: expect_first_q,
@@ -270,10 +273,11 @@ module hal_d2h_chunker
   assign setup_pop = (write || skip) && load;
 
   // read-ahead of the next segment
+  logic ahead_needed;
   seg_len_t ahead_limit;
 
-  assign ahead_valid = state_valid_q && !drop_q && slot_form(form_q) && !next_valid_q &&
-      !ahead_pending_q && current_q.limit < length_q;
+  assign ahead_needed = !next_valid_q && !ahead_pending_q && current_q.limit < length_q;
+  assign ahead_valid = state_valid_q && !drop_q && slot_form(form_q) && ahead_needed;
   assign ahead_row = slot_row(slot_q, form_q, cursor_q.index + SEG_NUM_W'(1));
   assign ahead_limit = current_q.limit;
 
@@ -321,7 +325,7 @@ module hal_d2h_chunker
           next_q <= next;
           next_valid_q <= next_valid;
         end
-        chunk_end_q <= chunk_end;
+        chunk_end_q   <= chunk_end;
         chunk_start_q <= chunk_start;
       end
       if (ahead_pending_q && !setup_pop) begin
@@ -353,6 +357,16 @@ module hal_d2h_chunker
   end
 
   // cursor write at the packet end
+  d2h_cursor_t end_cursor;
+
+  always_comb begin
+    end_cursor = cursor;
+    if (write && segment_switch) begin
+      end_cursor.index = cursor.index + SEG_NUM_W'(1);
+      end_cursor.start = current.limit;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_valid_q  <= 1'b0;
@@ -362,10 +376,9 @@ module hal_d2h_chunker
     end else begin
       end_valid_q <= packet_end;
       if (packet_end) begin
-        end_tag_q   <= beat.tag;
+        end_tag_q <= beat.tag;
         end_write_q <= !drop;
-        end_cursor_q <= segment_switch && write ?
-            '{index: cursor.index + SEG_NUM_W'(1), start: current.limit} : cursor;
+        end_cursor_q <= end_cursor;
       end
     end
   end
@@ -381,8 +394,8 @@ module hal_d2h_chunker
   lane_mask_t source_mask;
   logic [LANE_W-1:0] piece_last;
 
-  assign lane0_host = beat_base[8:0] + current.delta[8:0];
-  assign piece_last = LANE_W'(piece_end - seg_len_t'(1));
+  assign lane0_host  = beat_base[8:0] + current.delta[8:0];
+  assign piece_last  = LANE_W'(piece_end - seg_len_t'(1));
   assign source_mask = lane_range({1'b0, position[LANE_W-1:0]}, {1'b0, piece_last});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,8 +520,9 @@ module hal_d2h_chunker
   `HAL_ASSERT(no_excess_data_a, !skip)
   `HAL_ASSERT(setup_tag_a, beat_valid && load && setup_valid |-> setup.tag == beat.tag)
   `HAL_ASSERT(fresh_closed_a, beat_valid && fresh |-> !chunk_open_q)
-  `HAL_ASSERT(follow_contiguous_a, beat_valid && fresh && beat.follow && !drop_q |->
-                                   seg_len_t'(beat.offset) == chunk_start_q)
+  `HAL_ASSERT(
+      follow_contiguous_a,
+      beat_valid && fresh && beat.follow && !drop_q |-> seg_len_t'(beat.offset) == chunk_start_q)
   `HAL_ASSERT(piece_nonempty_a, write |-> piece_end > position && position >= chunk_start)
   `HAL_ASSERT(chunk_bound_a, write |-> piece_end - chunk_start <= seg_len_t'(CHUNK_BYTES))
   `HAL_ASSERT(chunk_in_segment_a, write |-> chunk_end <= current.limit && chunk_end <= length)
@@ -516,8 +530,7 @@ module hal_d2h_chunker
   `HAL_ASSERT(switch_ready_a, write && segment_switch |-> next_valid)
   `HAL_ASSERT(staged_bound_a, 32'(staged_count) <= StagedDepth)
   `HAL_ASSERT(beat_bound_a, 32'(beat_fill) <= D2H_BEATS)
-  `HAL_ASSERT(written_before_read_a,
-              write_q && wr_beat_valid_o |-> write_buffer_q != drain_buffer)
+  `HAL_ASSERT(written_before_read_a, write_q && wr_beat_valid_o |-> write_buffer_q != drain_buffer)
   `HAL_COVER(all_buffers_busy_c, buffer_busy_q == '1)
   `HAL_COVER(two_chunks_in_beat_c, write && close && !beat_done)
   `HAL_COVER(switch_in_packet_c, write && segment_switch && !beat.last)

@@ -12,11 +12,11 @@ module hal_d2h_drain
     input  d2h_staged_t staged_i,
 
     // chunk buffers
-    output logic [CHUNK_BUF_W-1:0] read_buffer_o,
-    output logic [      ROW_W-1:0] read_row_o,
-    input  beat_data_t             read_data_i,
-    output logic                   release_valid_o,
-    output logic [CHUNK_BUF_W-1:0] release_buffer_o,
+    output logic       [CHUNK_BUF_W-1:0] read_buffer_o,
+    output logic       [      ROW_W-1:0] read_row_o,
+    input  beat_data_t                   read_data_i,
+    output logic                         release_valid_o,
+    output logic       [CHUNK_BUF_W-1:0] release_buffer_o,
 
     // host writes
     output logic             wr_req_valid_o,
@@ -135,7 +135,7 @@ module hal_d2h_drain
     end
   end
 
-  assign release_valid_o  = burst_pop;
+  assign release_valid_o = burst_pop;
   assign release_buffer_o = burst.buffer;
 
   // events

@@ -71,7 +71,7 @@ package hal_d2h_pkg;
     logic [8:0] host_lane;
     seg_len_t boundary;
     host_lane = start[8:0] + seg.delta[8:0];
-    boundary = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(host_lane);
+    boundary  = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(host_lane);
     return min_len(min_len(seg.limit, length), boundary);
   endfunction
 

@@ -71,7 +71,7 @@ module hal_d2h_setup
     end
     for (int unsigned e = 0; e < D2H_PACKETS; e++) begin
       probe_match[e] = flight_valid_q[e] && flight_tag_q[e] == probe_tag_i;
-      end_match[e] = flight_valid_q[e] && flight_tag_q[e] == end_tag_i;
+      end_match[e]   = flight_valid_q[e] && flight_tag_q[e] == end_tag_i;
     end
     end_clear = '0;
     for (int e = D2H_PACKETS - 1; e >= 0; e--) begin
@@ -88,8 +88,7 @@ module hal_d2h_setup
   // write, because the saved cursor is stale until then.
   assign probe_follow_o = last_valid_q && last_tag_q == probe_tag_i && probe_offset_i != '0;
   assign probe_hazard = probe_offset_i != '0 && probe_match != '0;
-  assign probe_ready_o = flight_valid_q != '1 &&
-      (probe_follow_o || (!probe_hazard && !a_valid_q));
+  assign probe_ready_o = flight_valid_q != '1 && (probe_follow_o || (!probe_hazard && !a_valid_q));
   assign start = probe_valid_i && probe_ready_o;
   assign setup_start = start && !probe_follow_o;
 
@@ -161,6 +160,12 @@ module hal_d2h_setup
   logic b_has_slot_q;
   logic [SEG_SLOT_W-1:0] b_slot_q;
   d2h_cursor_t b_cursor_q;
+  logic a_list_form;
+  logic a_drop;
+
+  assign a_list_form = slot_form(ctx_i.form);
+  assign a_drop = ctx_i.dir != DIR_D2H || ctx_i.form == FORM_NONE || a_offset_q >= ctx_i.length ||
+      (a_list_form && !lookup_hit_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +183,7 @@ module hal_d2h_setup
         b_tag_q <= a_tag_q;
         b_offset_q <= a_offset_q;
         b_ctx_q <= ctx_i;
-        b_drop_q <= ctx_i.dir != DIR_D2H || ctx_i.form == FORM_NONE ||
-            a_offset_q >= ctx_i.length || (slot_form(ctx_i.form) && !lookup_hit_i);
+        b_drop_q <= a_drop;
         b_has_slot_q <= lookup_hit_i;
         b_slot_q <= lookup_slot_i;
         b_cursor_q <= (a_offset_q == '0) ? '0 : saved_cursor;
@@ -333,11 +337,14 @@ module hal_d2h_setup
 
   // segment port, setup reads first
   logic setup_read;
+  logic [SEG_RAM_ADDR_W-1:0] c_row;
+  logic [SEG_RAM_ADDR_W-1:0] d_row;
 
   assign setup_read = c_read || d_read;
   assign seg_read_valid_o = setup_read || ahead_valid_i;
-  assign seg_read_row_o = c_read ? slot_row(b_slot_q, b_ctx_q.form, b_cursor_q.index) :
-      (d_read ? slot_row(c_slot_q, c_ctx_q.form, c_next_index) : ahead_row_i);
+  assign c_row = slot_row(b_slot_q, b_ctx_q.form, b_cursor_q.index);
+  assign d_row = slot_row(c_slot_q, c_ctx_q.form, c_next_index);
+  assign seg_read_row_o = c_read ? c_row : (d_read ? d_row : ahead_row_i);
   assign ahead_grant_o = ahead_valid_i && !setup_read && seg_read_ready_i;
 
   // checks

@@ -1076,10 +1076,11 @@ module tb_hal_prp_sgl;
     blocks = 0;
     while (left > 0) begin
       int block;
+      longint unsigned data;
       block = 64 * (1 + $urandom_range((4096 - host_offset) / 64 - 1));
       if (block > left || blocks == 31) block = left;
-      put_descriptor(list + 16 * blocks, alloc_pages((host_offset + block + 4095) / 4096, 0) +
-                     host_offset, block, 8'h00);
+      data = alloc_pages((host_offset + block + 4095) / 4096, 0) + host_offset;
+      put_descriptor(list + 16 * blocks, data, block, 8'h00);
       left -= block;
       blocks++;
     end
@@ -1094,8 +1095,10 @@ module tb_hal_prp_sgl;
     rate_cycles = 0;
     rate_window = 1;
     for (int i = 0; i < RateTags; i++) begin
-      launch(sgl ? sgl_rate_buffer(i, 32768, host_offset) :
-                 prp_buffer(i, 0, 32768, 0, host_offset, 0), 1);
+      hal_ctx_data_t c;
+      if (sgl) c = sgl_rate_buffer(i, 32768, host_offset);
+      else c = prp_buffer(i, 0, 32768, 0, host_offset, 0);
+      launch(c, 1);
     end
     drain();
     rate_window = 0;
