@@ -222,7 +222,8 @@ module hal_d2h_chunker
   seg_len_t beat_end;
   seg_len_t piece_end;
   seg_len_t next_chunk_end;
-  d2h_seg_t after_current;
+  seg_len_t end_in_current;
+  seg_len_t end_in_next;
   logic chunk_done;
   logic beat_done;
   logic excess;
@@ -258,8 +259,9 @@ module hal_d2h_chunker
   assign drop_beat = drop || excess;
   assign transfer_end = chunk_end == length;
   assign segment_switch = chunk_done && chunk_end == current.limit && !transfer_end;
-  assign after_current = segment_switch ? next : current;
-  assign next_chunk_end = chunk_limit(chunk_end, after_current, length);
+  assign end_in_current = chunk_limit(chunk_end, current);
+  assign end_in_next = chunk_limit(chunk_end, next);
+  assign next_chunk_end = segment_switch ? end_in_next : end_in_current;
   assign close = chunk_done || (beat_done && beat.last);
   assign write_buffer = chunk_open_q ? buffer_q : free_buffer;
 
@@ -329,7 +331,7 @@ module hal_d2h_chunker
         chunk_start_q <= chunk_start;
       end
       if (ahead_pending_q && !setup_pop) begin
-        next_q <= offset_segment(seg_read_seg_i, ahead_limit);
+        next_q <= offset_segment(seg_read_seg_i, ahead_limit, length_q);
         next_valid_q <= 1'b1;
       end
       if (write) begin

@@ -7,7 +7,8 @@ package hal_d2h_pkg;
   localparam int unsigned D2H_PACKET_W = 2;
   localparam int unsigned D2H_BEATS = 8;
 
-  // a segment in transfer-offset terms: host address = offset + delta
+  // a segment in transfer-offset terms: host address = offset + delta, and
+  // the limit is the offset after its last byte within the transfer
   typedef struct packed {
     haddr_t   delta;
     seg_len_t limit;
@@ -59,20 +60,27 @@ package hal_d2h_pkg;
     logic [SEG_SLOT_W-1:0] slot;
   } d2h_staged_t;
 
-  function automatic d2h_seg_t offset_segment(seg_t seg, seg_len_t start);
+  // The upper address bits take their borrow through a mux, so the long
+  // carry chain runs beside the low subtract rather than after it. The limit
+  // is cut to the transfer length, so a chunk end needs one compare less.
+  function automatic d2h_seg_t offset_segment(seg_t seg, seg_len_t start, seg_len_t length);
     d2h_seg_t result;
-    result.delta = seg.addr - haddr_t'(start);
-    result.limit = start + seg.length;
+    logic [SEG_LEN_W:0] low;
+    logic [HOST_ADDR_W-SEG_LEN_W-1:0] high;
+    low = {1'b0, seg.addr[SEG_LEN_W-1:0]} - {1'b0, start};
+    high = seg.addr[HOST_ADDR_W-1:SEG_LEN_W];
+    result.delta = {low[SEG_LEN_W] ? high - 1'b1 : high, low[SEG_LEN_W-1:0]};
+    result.limit = min_len(start + seg.length, length);
     return result;
   endfunction
 
-  // a chunk ends at a 512-byte host boundary, the segment end or the transfer end
-  function automatic seg_len_t chunk_limit(seg_len_t start, d2h_seg_t seg, seg_len_t length);
+  // a chunk ends at a 512-byte host boundary or at the segment's limit
+  function automatic seg_len_t chunk_limit(seg_len_t start, d2h_seg_t seg);
     logic [8:0] host_lane;
     seg_len_t boundary;
     host_lane = start[8:0] + seg.delta[8:0];
     boundary  = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(host_lane);
-    return min_len(min_len(seg.limit, length), boundary);
+    return min_len(seg.limit, boundary);
   endfunction
 
 endpackage

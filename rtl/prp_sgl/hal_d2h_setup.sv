@@ -286,7 +286,7 @@ module hal_d2h_setup
         d_has_slot_q <= c_has_slot_q;
         d_slot_q <= c_slot_q;
         d_cursor_q <= c_cursor_q;
-        d_current_q <= offset_segment(c_current_seg, c_cursor_q.start);
+        d_current_q <= offset_segment(c_current_seg, c_cursor_q.start, c_ctx_q.length);
         d_next_context_q <= segment_in_context(c_ctx_q.form, c_next_index);
         d_context_seg_q <= context_segment(c_ctx_q, c_next_index);
       end
@@ -313,9 +313,9 @@ module hal_d2h_setup
         slot: d_slot_q,
         cursor: d_cursor_q,
         current: d_current_q,
-        next: offset_segment(d_next_seg, d_current_q.limit),
+        next: offset_segment(d_next_seg, d_current_q.limit, d_length_q),
         next_valid: d_read_q || d_next_context_q,
-        chunk_end: chunk_limit(d_offset_q, d_current_q, d_length_q)
+        chunk_end: chunk_limit(d_offset_q, d_current_q)
     };
   end
 
