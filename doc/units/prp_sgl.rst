@@ -131,7 +131,7 @@ Device-to-host chunker
 ----------------------
 
 The chunker moves one beat of read data per cycle in steady state, with
-packets of any tags interleaved. Beats enter a seven-entry input FIFO
+packets of any tags interleaved. Beats enter an eight-entry input FIFO
 (``hal_d2h_chunker``), and the first beat of each packet starts its setup
 (``hal_d2h_setup``) as it enters, so the setup of the next packet runs while
 the packets ahead of it stream. The stream stage takes the setup with the

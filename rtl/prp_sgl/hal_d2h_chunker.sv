@@ -447,7 +447,7 @@ module hal_d2h_chunker
   assign staged_in = '{
           marker: push_marker,
           buffer: write_buffer,
-          addr: current.delta + haddr_t'(chunk_start),
+          addr: host_address(current.delta, chunk_start),
           length: CHUNK_LEN_W'(piece_end - chunk_start),
           tag: beat.tag,
           fn: fn,

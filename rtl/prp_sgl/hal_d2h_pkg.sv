@@ -60,8 +60,8 @@ package hal_d2h_pkg;
     logic [SEG_SLOT_W-1:0] slot;
   } d2h_staged_t;
 
-  // The upper address bits take their borrow through a mux, so the long
-  // carry chain runs beside the low subtract rather than after it. The limit
+  // The upper address bits take their borrow through a mux, so their long
+  // chain runs beside the low subtract rather than after it. The limit
   // is cut to the transfer length, so a chunk end needs one compare less.
   function automatic d2h_seg_t offset_segment(seg_t seg, seg_len_t start, seg_len_t length);
     d2h_seg_t result;
@@ -72,6 +72,15 @@ package hal_d2h_pkg;
     result.delta = {low[SEG_LEN_W] ? high - 1'b1 : high, low[SEG_LEN_W-1:0]};
     result.limit = min_len(start + seg.length, length);
     return result;
+  endfunction
+
+  // host address of an offset, with the same carry select as above
+  function automatic haddr_t host_address(haddr_t delta, seg_len_t offset);
+    logic [SEG_LEN_W:0] low;
+    logic [HOST_ADDR_W-SEG_LEN_W-1:0] high;
+    low  = {1'b0, delta[SEG_LEN_W-1:0]} + {1'b0, offset};
+    high = delta[HOST_ADDR_W-1:SEG_LEN_W];
+    return {low[SEG_LEN_W] ? high + 1'b1 : high, low[SEG_LEN_W-1:0]};
   endfunction
 
   // a chunk ends at a 512-byte host boundary or at the segment's limit
