@@ -186,8 +186,9 @@ The chunk also ends at the packet end. Its successor's end is computed in
 the same cycle from registers only, and a chunk takes a free buffer at its
 first piece, so opening a chunk costs no cycle. At a segment end the next
 segment becomes current, and the segment after it is read from the slot
-(read-ahead) in one of the following cycles not used by a setup. The cursor
-is written one cycle after the last beat of a packet.
+(read-ahead) in one of the following cycles not used by a setup, because
+setup reads go first. The cursor is written one cycle after the last beat of
+a packet.
 
 Data beyond the transfer length, and a packet that is dropped, is consumed
 without a write, reports ``data_dec`` at the packet end and fails the
@@ -224,8 +225,8 @@ Limits
   bytes of two chunks takes two cycles, and such a chunk also needs one more
   beat on the host. With the host write channel always ready and eight tags
   in 512-byte packets, the ``d2h_rate`` test measures 1.00 beats per cycle of
-  offered data for PRP lists at host offset 0 and 100h and 0.98 for SGLs at
-  host offset 0 and 100h.
+  offered data for PRP lists at host offset 0 and 100h, and 0.97 to 0.98 for
+  SGLs at host offset 0 and 100h with data blocks of random whole beats.
 * A segment end reached less than three cycles after the previous one waits
   for the read-ahead.
 * A packet of a tag that has another packet in flight, not directly ahead of

@@ -169,6 +169,7 @@ module hal_d2h_chunker
   d2h_cursor_t cursor_q;
   d2h_seg_t current_q;
   d2h_seg_t next_q;
+  seg_len_t next_chunk_end_q;
   logic next_valid_q;
   seg_len_t chunk_start_q;
   seg_len_t chunk_end_q;
@@ -191,6 +192,7 @@ module hal_d2h_chunker
   d2h_cursor_t cursor;
   d2h_seg_t current;
   d2h_seg_t next;
+  seg_len_t next_first_end;
   logic next_valid;
   seg_len_t chunk_start;
   seg_len_t chunk_end;
@@ -207,6 +209,7 @@ module hal_d2h_chunker
   assign cursor = load ? setup.cursor : cursor_q;
   assign current = load ? setup.current : current_q;
   assign next = load ? setup.next : next_q;
+  assign next_first_end = load ? setup.next_chunk_end : next_chunk_end_q;
   assign next_valid = load ? setup.next_valid : next_valid_q;
   assign chunk_start = fresh ? seg_len_t'(beat.offset) : chunk_start_q;
   assign chunk_end = load ? setup.chunk_end : chunk_end_q;
@@ -223,7 +226,6 @@ module hal_d2h_chunker
   seg_len_t piece_end;
   seg_len_t next_chunk_end;
   seg_len_t end_in_current;
-  seg_len_t end_in_next;
   logic chunk_done;
   logic beat_done;
   logic excess;
@@ -259,9 +261,11 @@ module hal_d2h_chunker
   assign drop_beat = drop || excess;
   assign transfer_end = chunk_end == length;
   assign segment_switch = chunk_done && chunk_end == current.limit && !transfer_end;
-  assign end_in_current = chunk_limit(chunk_end, current);
-  assign end_in_next = chunk_limit(chunk_end, next);
-  assign next_chunk_end = segment_switch ? end_in_next : end_in_current;
+  // A chunk that ends inside its segment ends at a host boundary, so the
+  // next one ends 512 bytes later at most. The first chunk end of the next
+  // segment is computed when that segment is loaded.
+  assign end_in_current = min_len(current.limit, chunk_end + seg_len_t'(CHUNK_BYTES));
+  assign next_chunk_end = segment_switch ? next_first_end : end_in_current;
   assign close = chunk_done || (beat_done && beat.last);
   assign write_buffer = chunk_open_q ? buffer_q : free_buffer;
 
@@ -295,6 +299,7 @@ module hal_d2h_chunker
       cursor_q <= '0;
       current_q <= '0;
       next_q <= '0;
+      next_chunk_end_q <= '0;
       next_valid_q <= 1'b0;
       chunk_start_q <= '0;
       chunk_end_q <= '0;
@@ -325,6 +330,7 @@ module hal_d2h_chunker
           cursor_q <= cursor;
           current_q <= current;
           next_q <= next;
+          next_chunk_end_q <= next_first_end;
           next_valid_q <= next_valid;
         end
         chunk_end_q   <= chunk_end;
@@ -332,6 +338,7 @@ module hal_d2h_chunker
       end
       if (ahead_pending_q && !setup_pop) begin
         next_q <= offset_segment(seg_read_seg_i, ahead_limit, length_q);
+        next_chunk_end_q <= first_chunk_end(seg_read_seg_i, ahead_limit, length_q);
         next_valid_q <= 1'b1;
       end
       if (write) begin
@@ -518,6 +525,10 @@ module hal_d2h_chunker
   );
 
   // checks
+  seg_len_t switch_end;
+
+  assign switch_end = chunk_limit(chunk_end, next);
+
   `HAL_ASSERT_KNOWN(ready_known_a, rd_beat_ready_o)
   `HAL_ASSERT(no_excess_data_a, !skip)
   `HAL_ASSERT(setup_tag_a, beat_valid && load && setup_valid |-> setup.tag == beat.tag)
@@ -530,6 +541,10 @@ module hal_d2h_chunker
   `HAL_ASSERT(chunk_in_segment_a, write |-> chunk_end <= current.limit && chunk_end <= length)
   `HAL_ASSERT(ahead_data_a, ahead_pending_q |-> seg_read_data_valid_i)
   `HAL_ASSERT(switch_ready_a, write && segment_switch |-> next_valid)
+  `HAL_ASSERT(
+      host_boundary_a,
+      write && chunk_done && chunk_end < current.limit |-> 9'(chunk_end[8:0] + current.delta[8:0]) == '0)
+  `HAL_ASSERT(first_end_a, write && segment_switch |-> next_first_end == switch_end)
   `HAL_ASSERT(staged_bound_a, 32'(staged_count) <= StagedDepth)
   `HAL_ASSERT(beat_bound_a, 32'(beat_fill) <= D2H_BEATS)
   `HAL_ASSERT(written_before_read_a, write_q && wr_beat_valid_o |-> write_buffer_q != drain_buffer)

@@ -32,6 +32,7 @@ package hal_d2h_pkg;
     d2h_cursor_t cursor;
     d2h_seg_t current;
     d2h_seg_t next;
+    seg_len_t next_chunk_end;
     logic next_valid;
     seg_len_t chunk_end;
   } d2h_setup_t;
@@ -90,6 +91,13 @@ package hal_d2h_pkg;
     host_lane = start[8:0] + seg.delta[8:0];
     boundary  = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(host_lane);
     return min_len(seg.limit, boundary);
+  endfunction
+
+  // end of the first chunk of a segment that starts at offset start
+  function automatic seg_len_t first_chunk_end(seg_t seg, seg_len_t start, seg_len_t length);
+    seg_len_t boundary;
+    boundary = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(seg.addr[8:0]);
+    return min_len(min_len(start + seg.length, length), boundary);
   endfunction
 
 endpackage

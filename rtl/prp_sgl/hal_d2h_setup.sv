@@ -314,6 +314,7 @@ module hal_d2h_setup
         cursor: d_cursor_q,
         current: d_current_q,
         next: offset_segment(d_next_seg, d_current_q.limit, d_length_q),
+        next_chunk_end: first_chunk_end(d_next_seg, d_current_q.limit, d_length_q),
         next_valid: d_read_q || d_next_context_q,
         chunk_end: chunk_limit(d_offset_q, d_current_q)
     };

@@ -1118,6 +1118,15 @@ module tb_hal_prp_sgl;
     d2h_rate_run(0, 'h100, "PRP offset 100h");
     d2h_rate_run(1, 0, "SGL offset 0");
     d2h_rate_run(1, 'h100, "SGL offset 100h");
+    // short transfers at any offset: one-beat packets between the packets of
+    // other tags, and beats that hold bytes of two chunks
+    ready_percent = 85;
+    for (int i = 0; i < 64; i++) begin
+      hal_ctx_data_t c;
+      c = prp_buffer(i % NUM_FN, 0, 64 * (1 + $urandom_range(23)), 0, 4 * $urandom_range(1023), 0);
+      launch(c, 2);
+    end
+    drain();
   endtask
 
   // end of test checks
