@@ -140,8 +140,8 @@ eight-entry FIFO for the drain (``hal_d2h_drain``), which writes them to the
 host.
 
 A segment is kept in transfer-offset terms, as the difference between host
-address and transfer offset and the offset at which the segment ends. The
-host address of any byte of the segment is then its offset plus that
+address and transfer offset, and the offset at which the segment ends, cut to
+the transfer length. The host address of any byte of the segment is then its offset plus that
 difference, and the rotation to host alignment is fixed for the segment.
 
 Setup
@@ -182,9 +182,11 @@ writes one piece per cycle, the bytes of the head beat that fall in the open
 chunk, rotated to host alignment, into one of four 512-byte chunk buffers
 (flops). The write reaches the buffer one cycle later. The chunk end is the
 nearest of the 512-byte host boundary, the segment end and the transfer end.
-The chunk also ends at the packet end. Its successor's end is computed in
-the same cycle from registers only, and a chunk takes a free buffer at its
-first piece, so opening a chunk costs no cycle. At a segment end the next
+The chunk also ends at the packet end. A chunk that ends inside its segment
+ends at a host boundary, so its successor ends 512 bytes later or at the
+segment end. The first chunk end of the next segment is computed when that
+segment is loaded. A chunk takes a free buffer at its first piece, so
+opening a chunk costs no cycle. At a segment end the next
 segment becomes current, and the segment after it is read from the slot
 (read-ahead) in one of the following cycles not used by a setup, because
 setup reads go first. The cursor is written one cycle after the last beat of

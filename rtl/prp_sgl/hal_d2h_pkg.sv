@@ -93,11 +93,19 @@ package hal_d2h_pkg;
     return min_len(seg.limit, boundary);
   endfunction
 
-  // end of the first chunk of a segment that starts at offset start
+  // End of the first chunk of a segment that starts at offset start. The
+  // three compares run side by side because the segment comes straight from
+  // the slot memory.
   function automatic seg_len_t first_chunk_end(seg_t seg, seg_len_t start, seg_len_t length);
+    seg_len_t segment_end;
     seg_len_t boundary;
+    logic end_first;
+    logic boundary_first;
+    segment_end = start + seg.length;
     boundary = start + seg_len_t'(CHUNK_BYTES) - seg_len_t'(seg.addr[8:0]);
-    return min_len(min_len(start + seg.length, length), boundary);
+    end_first = segment_end <= boundary && segment_end <= length;
+    boundary_first = boundary <= length;
+    return end_first ? segment_end : (boundary_first ? boundary : length);
   endfunction
 
 endpackage
