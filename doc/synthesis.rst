@@ -83,14 +83,18 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    183,470  -180         ``rd_beat_i`` to ``u_d2h.seg_addr_q``
+hal_prp_sgl    200,681  -213         ``walk_ctx_i`` to ``u_walk.walk_q``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
 hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ============== ======== ============ =============================================
 
-``hal_prp_sgl`` still misses the clock in the device-to-host chunker, where
-the segment cursor is updated from the incoming read beat. It is listed in
-``known_issues.list``, so ``make synth-units`` fails until that path is
-shortened in the RTL. ``make synth`` of the whole design was last run before
+``hal_prp_sgl`` still misses the clock in the walker, from the context read
+to a walk entry. An earlier run of this tree also showed the host-to-device
+mover's cursor pick at -306 ps. The device-to-host chunker updates its
+cursor from registers, and its worst path has 313 ps of slack in the same
+netlist (the read-ahead segment into ``u_d2h.next_q``), found with the same
+synthesis script and an added report of the chunker's paths. The unit is
+listed in ``known_issues.list``, so ``make synth-units`` fails until the
+walker and mover paths are shortened in the RTL. ``make synth`` of the whole design was last run before
 the unit fixes above (904,597 cells, worst slack -334 ps in the DMA read
 order FIFO, a path since rebuilt) and has not been run again.

@@ -261,7 +261,7 @@ module hal_d2h_chunker
   assign drop_beat = drop || excess;
   assign transfer_end = chunk_end == length;
   assign segment_switch = chunk_done && chunk_end == current.limit && !transfer_end;
-  // A chunk that ends inside its segment ends at a host boundary, so the
+  // a chunk that ends inside its segment ends at a host boundary, so the
   // next one ends 512 bytes later at most. The first chunk end of the next
   // segment is computed when that segment is loaded.
   assign end_in_current = min_len(current.limit, chunk_end + seg_len_t'(CHUNK_BYTES));

@@ -61,7 +61,7 @@ package hal_d2h_pkg;
     logic [SEG_SLOT_W-1:0] slot;
   } d2h_staged_t;
 
-  // The upper address bits take their borrow through a mux, so their long
+  // the upper address bits take their borrow through a mux, so their long
   // chain runs beside the low subtract rather than after it. The limit
   // is cut to the transfer length, so a chunk end needs one compare less.
   function automatic d2h_seg_t offset_segment(seg_t seg, seg_len_t start, seg_len_t length);
@@ -93,7 +93,7 @@ package hal_d2h_pkg;
     return min_len(seg.limit, boundary);
   endfunction
 
-  // End of the first chunk of a segment that starts at offset start. The
+  // end of the first chunk of a segment that starts at offset start. The
   // three compares run side by side because the segment comes straight from
   // the slot memory.
   function automatic seg_len_t first_chunk_end(seg_t seg, seg_len_t start, seg_len_t length);
