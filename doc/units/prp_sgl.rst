@@ -140,9 +140,10 @@ eight-entry FIFO for the drain (``hal_d2h_drain``), which writes them to the
 host.
 
 A segment is kept in transfer-offset terms, as the difference between host
-address and transfer offset, and the offset at which the segment ends, cut to
-the transfer length. The host address of any byte of the segment is then its offset plus that
-difference, and the rotation to host alignment is fixed for the segment.
+address and transfer offset, and the offset at which the segment ends, cut
+to the transfer length. The host address of any byte of the segment is then
+its offset plus that difference, and the rotation to host alignment is fixed
+for the segment.
 
 Setup
 ~~~~~
@@ -188,11 +189,10 @@ The chunk also ends at the packet end. A chunk that ends inside its segment
 ends at a host boundary, so its successor ends 512 bytes later or at the
 segment end. The first chunk end of the next segment is computed when that
 segment is loaded. A chunk takes a free buffer at its first piece, so
-opening a chunk costs no cycle. At a segment end the next
-segment becomes current, and the segment after it is read from the slot
-(read-ahead) in one of the following cycles not used by a setup, because
-setup reads go first. The cursor is written one cycle after the last beat of
-a packet.
+opening a chunk costs no cycle. At a segment end the next segment becomes
+current, and the segment after it is read from the slot (read-ahead) in one
+of the following cycles not used by a setup, because setup reads go first.
+The cursor is written one cycle after the last beat of a packet.
 
 Data beyond the transfer length, and a packet that is dropped, is consumed
 without a write, reports ``data_dec`` at the packet end and fails the
@@ -270,5 +270,6 @@ slot_release    walked reads that the back end ends after some packets or whose
                 with complete reads
 d2h_rate        reads of eight tags in 512-byte packets with every port ready, PRP
                 lists and SGLs at host offsets 0 and 100h, beats taken per cycle
-                of offered data, failing below 0.95
+                of offered data, failing below 0.95, then 64 reads of up to 1.5
+                KiB at random offsets (one-beat packets between other tags)
 =============== =================================================================
