@@ -272,4 +272,8 @@ d2h_rate        reads of eight tags in 512-byte packets with every port ready, P
                 lists and SGLs at host offsets 0 and 100h, beats taken per cycle
                 of offered data, failing below 0.95, then 64 reads of up to 1.5
                 KiB at random offsets (one-beat packets between other tags)
+bme_clear       128 KiB list transfers of one function whose requests the DMA
+                retires for 4,000 cycles (walks end with Data Transfer Error,
+                packets go poisoned, read data stops as be_port drops it), while
+                another function runs, then clean transfers of the first one
 =============== =================================================================
