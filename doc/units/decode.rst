@@ -120,7 +120,8 @@ only its reader's fields: ``hal_ctx_cpl_t`` for the completion engine,
 ``hal_ctx_be_t`` for the back-end port and ``hal_ctx_data_t`` for the walker,
 the host-to-device mover and the device-to-host chunker. A read returns its
 data exactly one cycle later. A read in the cycle of the write to the same
-tag returns the old data.
+tag returns the old data. The data comes from the macro outputs late in that
+cycle, so the walker and the admin mover register it before their own logic.
 
 Completion join
 ---------------

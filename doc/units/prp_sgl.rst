@@ -74,9 +74,29 @@ functions with a pending walk that may allocate a slot (or are quiesced),
 whenever one of the 8 walk entries is free. The walker uses a registered copy
 of ``fn_quiesce_i``. A walk that starts in the first cycle of a quiesce ends
 with Internal Error at its setup and frees its slot. The context is read in
-the start cycle. Each walk has at most one list read outstanding, and reads of all
+the start cycle and registered, and the walk is set up from the register one
+cycle later. Each walk has at most one list read outstanding, and reads of all
 walks return in issue order through one FIFO. One PRP entry or SGL
 descriptor is processed per cycle.
+
+The walker is pipelined for the clock as follows. Each stage adds one cycle
+to the walk that passes through it, and none lowers the rate.
+
+============== ============================================================
+stage          operation
+============== ============================================================
+setup          the context is registered before the setup rules. Starts
+               are at most one every two cycles, so one register suffices.
+pick           a walk that needs a list read is picked round robin and
+               its address and remaining bytes are copied. The read is
+               issued from the copy in the next cycle, while the next walk
+               is picked, so one read can be issued per cycle.
+list data      the walk whose read returns is copied into a working
+               register when its read leaves the FIFO, and entries are
+               applied to that register. It is written back to the walk
+               table in the cycle after the read ends, which is the cycle
+               in which the next read is taken from the FIFO.
+============== ============================================================
 
 A PRP list read covers the entries still needed, up to the end of the list
 page and the next 512-byte boundary. The last entry of a list page is a chain
@@ -112,7 +132,12 @@ Host-to-device mover
 ``h2d_start`` appends the tag to its function's write-data list. Each
 function with a loaded cursor is picked round robin, one chunk per two
 cycles in total, and a chunk read is issued only while the credit count is
-nonzero. The count starts at zero, adds ``credit_count_i`` and drops by one
+nonzero. The pick copies the cursor, and the chunk length, the read and the
+cursor update are worked out from the copy in the next cycle. The cursor
+cannot change in between, because only the issue stage writes a loaded
+cursor. The second segment of ``FORM_PRP2_PAGE`` takes its length from the
+cursor's remaining byte count, which equals the transfer length less the
+first segment when segment 0 is used up. The count starts at zero, adds ``credit_count_i`` and drops by one
 per chunk read, so every packet takes exactly one credit. Up to 64 chunks are
 in flight. Read data is rotated from host alignment to transfer-offset
 alignment, and every beat of a packet carries the transfer offset of the
@@ -150,7 +175,8 @@ The admin mover runs one move at a time. It reads the context through the
 walk context port (ahead of the walker), treats PRP2 as a page when
 ``total`` fits PRP1 and one page and as a list otherwise, and reads the list
 entry of each page through the admin read client, following chains from
-PRP2. Toward the host, each chunk is staged in a 512-byte buffer from the
+PRP2. The entry is chosen in one cycle and its address is added in the
+next. Toward the host, each chunk is staged in a 512-byte buffer from the
 buffer rows and then written. From the host, bytes are assembled into whole
 rows, and the last partial row of a move is written with zeros after its
 last byte. ``move_done`` reports an error for a PRP offset error or any

@@ -52,6 +52,7 @@ module hal_admin_mover
     MoveContext,
     MovePlan,
     MoveListStep,
+    MoveListAddress,
     MoveListRequest,
     MoveListBeat,
     MoveChunk,
@@ -65,6 +66,7 @@ module hal_admin_mover
   } move_state_e;
 
   localparam int unsigned OutstandingW = 4;
+  localparam int unsigned EntryShift = 3;
   localparam logic [12:0] EntryBytes = 13'd8;
 
   move_state_e state_q;
@@ -108,6 +110,7 @@ module hal_admin_mover
   logic [XFER_LEN_W-1:0] list_left_q;
   logic [PAGE_W-1:0] page_left_q;
   logic chain_q;
+  logic [XFER_LEN_W-1:0] entry_index_q;
   haddr_t entry_addr_q;
   logic [63:0] entry;
   logic [PAGE_W-1:0] entry_page_left;
@@ -264,6 +267,7 @@ module hal_admin_mover
       list_left_q <= '0;
       page_left_q <= '0;
       chain_q <= 1'b0;
+      entry_index_q <= '0;
       entry_addr_q <= '0;
       chunk_addr_q <= '0;
       chunk_length_q <= '0;
@@ -312,15 +316,20 @@ module hal_admin_mover
             end
           end
         end
+        // the entry is picked, then its address is added in a cycle of its own
         MoveListStep: begin
           if (list_index_q < XFER_LEN_W'(page_left_q) - XFER_LEN_W'(1) ||
               list_left_q <= XFER_LEN_W'(page_left_q)) begin
             chain_q <= 1'b0;
-            entry_addr_q <= list_addr_q + (haddr_t'(list_index_q) << 3);
+            entry_index_q <= list_index_q;
           end else begin
             chain_q <= 1'b1;
-            entry_addr_q <= list_addr_q + (haddr_t'(page_left_q) << 3) - haddr_t'(EntryBytes);
+            entry_index_q <= XFER_LEN_W'(page_left_q) - XFER_LEN_W'(1);
           end
+          state_q <= MoveListAddress;
+        end
+        MoveListAddress: begin
+          entry_addr_q <= list_addr_q + (haddr_t'(entry_index_q) << EntryShift);
           state_q <= MoveListRequest;
         end
         MoveListRequest: begin

@@ -94,6 +94,8 @@ module hal_h2d_mover
 
   typedef logic [$clog2(H2D_CHUNKS+1)-1:0] chunk_count_t;
 
+  localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
+
   cursor_t cursor_q[NUM_FN];
   cursor_t cursor_d[NUM_FN];
   logic [NUM_TAGS-1:0] active_q;
@@ -171,9 +173,11 @@ module hal_h2d_mover
         loaded.left = '0;
       end
     end
-    segment = context_segment(ctx_i, loaded.index);
-    loaded.addr = segment.addr;
-    loaded.segment_left = segment.length;
+    // The second context segment is what is left of the transfer after the
+    // first, so the cursor's count is taken rather than subtracting again.
+    segment = first_segment(ctx_i);
+    loaded.addr = (loaded.index == '0) ? segment.addr : ctx_i.dptr2;
+    loaded.segment_left = (loaded.index == '0) ? segment.length : fetching.left;
     if (loaded.left == '0 || segment_in_context(loaded.form, loaded.index)) begin
       loaded.state = CursorReady;
     end else begin
@@ -216,7 +220,7 @@ module hal_h2d_mover
     end
   end
 
-  // chunk issue, a pick stage then an issue stage
+  // chunk issue, a pick stage then an issue stage from a copy of the cursor
   logic [NUM_FN-1:0] discard;
   logic [NUM_FN-1:0] pick_request;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -230,10 +234,14 @@ module hal_h2d_mover
   fn_t stage_fn_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // the issue stage reads every cursor field but the state and form
-  cursor_t staged;
+  cursor_t stage_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage_discard;
+  logic [CHUNK_LEN_W:0] to_boundary;
   logic [CHUNK_LEN_W-1:0] chunk_length;
+  logic chunk_last;
+  logic segment_end;
+  haddr_t next_addr;
   logic issue;
   logic stage_done;
   logic req_valid_q;
@@ -266,18 +274,33 @@ module hal_h2d_mover
 
   assign pick = pick_any && !stage_valid_q && chunks_count < chunk_count_t'(H2D_CHUNKS - 1);
 
-  assign staged = cursor_q[stage_fn_q];
-  assign stage_discard = discard[stage_fn_q];
+  assign stage_discard = aborted_q[stage_q.tag] || fn_quiesce_i[stage_fn_q] || stage_q.left == '0;
+
+  // chunk length, the least of segment, transfer and boundary, by parallel compares
+  logic segment_first;
+  logic reaches_boundary;
+
+  assign to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) - (CHUNK_LEN_W + 1)'(stage_q.addr[ChunkShift-1:0]);
+  assign segment_first = stage_q.segment_left <= stage_q.left;
+  assign reaches_boundary = stage_q.segment_left >= seg_len_t'(to_boundary) &&
+      stage_q.left >= seg_len_t'(to_boundary);
+  assign chunk_last = stage_q.left <= seg_len_t'(to_boundary) && stage_q.left <= stage_q.segment_left;
+  assign segment_end = stage_q.segment_left <= seg_len_t'(to_boundary) && segment_first;
 
   always_comb begin
-    logic [CHUNK_LEN_W:0] to_boundary;
-    /* verilator lint_off UNUSEDSIGNAL */
-    seg_len_t length;
-    /* verilator lint_on UNUSEDSIGNAL */
-    to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) - (CHUNK_LEN_W + 1)'(staged.addr[8:0]);
-    length = min_len(min_len(staged.segment_left, staged.left), seg_len_t'(to_boundary));
-    chunk_length = length[CHUNK_LEN_W-1:0];
+    if (reaches_boundary) begin
+      chunk_length = CHUNK_LEN_W'(to_boundary);
+    end else if (segment_first) begin
+      chunk_length = CHUNK_LEN_W'(stage_q.segment_left);
+    end else begin
+      chunk_length = CHUNK_LEN_W'(stage_q.left);
+    end
   end
+
+  // a chunk that stops short of the boundary ends its segment or transfer
+  assign next_addr = reaches_boundary ?
+      {stage_q.addr[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1), ChunkShift'(0)} :
+      {stage_q.addr[HOST_ADDR_W-1:ChunkShift], stage_q.addr[ChunkShift-1:0] + chunk_length[ChunkShift-1:0]};
 
   assign issue = stage_valid_q && !stage_discard && credit_q != '0 &&
       (!req_valid_q || rd_req_ready_i);
@@ -295,6 +318,12 @@ module hal_h2d_mover
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      stage_q <= cursor_q[pick_fn];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -307,7 +336,7 @@ module hal_h2d_mover
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      req_q.addr <= staged.addr;
+      req_q.addr <= stage_q.addr;
       req_q.length <= chunk_length;
       req_q.fn <= stage_fn_q;
     end
@@ -318,14 +347,14 @@ module hal_h2d_mover
 
   assign pushed = '{
           marker: stage_discard,
-          tag: staged.tag,
+          tag: stage_q.tag,
           fn: stage_fn_q,
-          offset: staged.offset,
+          offset: stage_q.offset,
           length: chunk_length,
-          host_lane: staged.addr[LANE_W-1:0],
-          done: stage_discard || seg_len_t'(chunk_length) == staged.left,
-          has_slot: staged.has_slot,
-          slot: staged.slot
+          host_lane: stage_q.addr[LANE_W-1:0],
+          done: stage_discard || chunk_last,
+          has_slot: stage_q.has_slot,
+          slot: stage_q.slot
       };
 
   hal_fifo #(
@@ -365,15 +394,15 @@ module hal_h2d_mover
     end
 
     if (stage_done) begin
-      if (stage_discard || seg_len_t'(chunk_length) == staged.left) begin
+      if (stage_discard || chunk_last) begin
         cursor_d[stage_fn_q].state = CursorIdle;
       end else begin
-        cursor_d[stage_fn_q].addr = staged.addr + haddr_t'(chunk_length);
-        cursor_d[stage_fn_q].offset = staged.offset + XFER_OFF_W'(chunk_length);
-        cursor_d[stage_fn_q].left = staged.left - seg_len_t'(chunk_length);
-        cursor_d[stage_fn_q].segment_left = staged.segment_left - seg_len_t'(chunk_length);
-        if (staged.segment_left == seg_len_t'(chunk_length)) begin
-          cursor_d[stage_fn_q].index = staged.index + SEG_NUM_W'(1);
+        cursor_d[stage_fn_q].addr = next_addr;
+        cursor_d[stage_fn_q].offset = stage_q.offset + XFER_OFF_W'(chunk_length);
+        cursor_d[stage_fn_q].left = stage_q.left - seg_len_t'(chunk_length);
+        cursor_d[stage_fn_q].segment_left = stage_q.segment_left - seg_len_t'(chunk_length);
+        if (segment_end) begin
+          cursor_d[stage_fn_q].index = stage_q.index + SEG_NUM_W'(1);
           cursor_d[stage_fn_q].state = CursorSegment;
         end
       end
@@ -584,6 +613,20 @@ module hal_h2d_mover
       slot_found_a,
       fetch_q == FetchContext && fetching.state == CursorLoad && ctx_i.dir == DIR_H2D && slot_form(
       ctx_i.form) |-> lookup_hit_i)
+  `HAL_ASSERT(stage_copy_a, stage_valid_q |-> cursor_q[stage_fn_q] == stage_q)
+`ifndef SYNTHESIS
+  // the second context segment as the package works it out
+  logic context_fetch;
+  logic in_context;
+  seg_t context_expected;
+
+  assign in_context = segment_in_context(fetching.form, fetching.index);
+  assign context_fetch = fetch_q == FetchContext && fetching.state == CursorSegment && in_context;
+  assign context_expected = context_segment(ctx_i, fetching.index);
+`endif
+  `HAL_ASSERT(
+      second_segment_a,
+      context_fetch |-> loaded.addr == context_expected.addr && loaded.segment_left == context_expected.length)
   `HAL_ASSERT(segment_nonzero_a,
               fetch_q == FetchSlotData && seg_read_data_valid_i |-> seg_read_seg_i.length != '0)
   // registered so that the check reads the table before the start lands

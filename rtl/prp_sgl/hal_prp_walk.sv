@@ -58,6 +58,7 @@ module hal_prp_walk
     WalkIdle,
     WalkInit,
     WalkRead,
+    WalkIssue,
     WalkWait,
     WalkDone
   } walk_state_e;
@@ -90,6 +91,7 @@ module hal_prp_walk
   } list_read_t;
 
   localparam int unsigned MaxDescriptors = 64;
+  localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
   localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
 
   walk_t walk_q[NUM_WALKS];
@@ -125,6 +127,9 @@ module hal_prp_walk
   walk_idx_t free_walk;
   logic init_valid_q;
   walk_idx_t init_walk_q;
+  logic setup_valid_q;
+  walk_idx_t setup_walk_q;
+  hal_ctx_data_t ctx_q;
 
   assign walk_ready_o  = 1'b1;
   assign reuse_valid_o = walk_valid_i;
@@ -176,22 +181,45 @@ module hal_prp_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cooldown_q   <= 1'b0;
-      init_valid_q <= 1'b0;
-      init_walk_q  <= '0;
+      cooldown_q    <= 1'b0;
+      init_valid_q  <= 1'b0;
+      init_walk_q   <= '0;
+      setup_valid_q <= 1'b0;
+      setup_walk_q  <= '0;
     end else begin
-      cooldown_q   <= start;
-      init_valid_q <= start;
-      init_walk_q  <= free_walk;
+      cooldown_q    <= start;
+      init_valid_q  <= start;
+      init_walk_q   <= free_walk;
+      setup_valid_q <= init_valid_q;
+      setup_walk_q  <= init_walk_q;
     end
   end
 
-  // list read issue
+  // The context is registered before the setup rules, because the read data
+  // comes from a macro late in the cycle.
+  always_ff @(posedge clk_i) begin
+    if (init_valid_q) begin
+      ctx_q <= ctx_i;
+    end
+  end
+
+  // list read issue, a pick stage then an issue stage
   walk_mask_t read_request;
   walk_idx_t read_walk;
   logic read_any;
+  logic pick;
   logic issue;
+  logic stage_valid_q;
+  walk_idx_t stage_walk_q;
+  fn_t stage_fn_q;
+  haddr_t stage_addr_q;
+  logic [31:0] stage_left_q;
+  logic [CHUNK_LEN_W:0] to_boundary;
+  logic reaches_boundary;
   logic [CHUNK_LEN_W-1:0] issue_length;
+  logic [HOST_ADDR_W-ChunkShift-1:0] next_block;
+  haddr_t next_read_addr;
+  logic [31:0] next_read_left;
   logic req_valid_q;
   hal_dma_rd_req_t req_q;
   logic reads_ready;
@@ -212,24 +240,45 @@ module hal_prp_walk
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (read_request),
-      .advance_i    (issue),
+      .advance_i    (pick),
       .grant_o      (read_grant),
       .grant_index_o(read_walk),
       .grant_valid_o(read_any)
   );
 
-  always_comb begin
-    logic [CHUNK_LEN_W:0] to_boundary;
-    to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
-        (CHUNK_LEN_W + 1)'(walk_q[read_walk].read_addr[8:0]);
-    if (walk_q[read_walk].read_left < 32'(to_boundary)) begin
-      issue_length = CHUNK_LEN_W'(walk_q[read_walk].read_left);
-    end else begin
-      issue_length = CHUNK_LEN_W'(to_boundary);
+  // The picked walk moves to WalkIssue and its address is copied, so that
+  // the read length and the next address are worked out from registers.
+  assign issue = stage_valid_q && (!req_valid_q || rd_req_ready_i) && reads_ready;
+  assign pick  = read_any && (!stage_valid_q || issue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (pick) begin
+      stage_valid_q <= 1'b1;
+    end else if (issue) begin
+      stage_valid_q <= 1'b0;
     end
   end
 
-  assign issue = read_any && (!req_valid_q || rd_req_ready_i) && reads_ready;
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      stage_walk_q <= read_walk;
+      stage_fn_q   <= walk_q[read_walk].fn;
+      stage_addr_q <= walk_q[read_walk].read_addr;
+      stage_left_q <= walk_q[read_walk].read_left;
+    end
+  end
+
+  // a read that reaches the boundary leaves the address on it
+  assign to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
+      (CHUNK_LEN_W + 1)'(stage_addr_q[ChunkShift-1:0]);
+  assign reaches_boundary = stage_left_q >= 32'(to_boundary);
+  assign issue_length = reaches_boundary ? CHUNK_LEN_W'(to_boundary) : CHUNK_LEN_W'(stage_left_q);
+  assign next_block = stage_addr_q[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1);
+  assign next_read_addr = reaches_boundary ? {next_block, ChunkShift'(0)} :
+      {stage_addr_q[HOST_ADDR_W-1:ChunkShift], stage_addr_q[ChunkShift-1:0] + stage_left_q[ChunkShift-1:0]};
+  assign next_read_left = reaches_boundary ? stage_left_q - 32'(to_boundary) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,9 +292,9 @@ module hal_prp_walk
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      req_q.addr <= walk_q[read_walk].read_addr;
+      req_q.addr <= stage_addr_q;
       req_q.length <= issue_length;
-      req_q.fn <= walk_q[read_walk].fn;
+      req_q.fn <= stage_fn_q;
     end
   end
 
@@ -261,9 +310,7 @@ module hal_prp_walk
       .flush_i(1'b0),
       .in_valid_i(issue),
       .in_ready_o(reads_ready),
-      .in_data_i(
-      '{walk: read_walk, lane: walk_q[read_walk].read_addr[LANE_W-1:0], length: issue_length}
-      ),
+      .in_data_i('{walk: stage_walk_q, lane: stage_addr_q[LANE_W-1:0], length: issue_length}),
       .out_valid_o(reads_valid),
       .out_ready_i(reads_pop),
       .out_data_o(reads_head),
@@ -275,7 +322,9 @@ module hal_prp_walk
   walk_idx_t entry_walk_q;
   logic [LANE_W-1:0] entry_lane_q;
   logic [CHUNK_LEN_W-1:0] entry_left_q;
-  walk_t current;
+  walk_t current_q;
+  walk_t closed;
+  logic wb_valid_q;
   logic sgl;
   logic [4:0] entry_bytes;
   logic skip_beat;
@@ -296,11 +345,10 @@ module hal_prp_walk
   logic read_end;
   logic beat_end;
 
-  assign current = walk_q[entry_walk_q];
-  assign sgl = current.form == FORM_SGL_WALK;
+  assign sgl = current_q.form == FORM_SGL_WALK;
   assign entry_bytes = sgl ? 5'd16 : 5'd8;
   assign beat_error = rd_beat_i.resp != DMA_OK;
-  assign skip_beat = beat_error || current.error != '0 || current.finished || quiesce_q[current.fn];
+  assign skip_beat = beat_error || current_q.error != '0 || current_q.finished || quiesce_q[current_q.fn];
   assign beat_qwords = rd_beat_i.data;
   assign beat_descriptors = rd_beat_i.data;
   assign prp_entry = beat_qwords[entry_lane_q[LANE_W-1:3]];
@@ -327,15 +375,15 @@ module hal_prp_walk
     logic last_in_segment;
     logic [3:0] kind;
 
-    updated = current;
+    updated = current_q;
     store = 1'b0;
     store_seg = '0;
-    page = page_bytes(current.mps);
+    page = page_bytes(current_q.mps);
     entry_page_offset = PAGE_W'(prp_entry) & (page - PAGE_W'(1));
     new_page_entries = (page - entry_page_offset) >> 3;
     region_entries = '0;
     block_length = '0;
-    last_in_segment = current.segment_left == 32'd16;
+    last_in_segment = current_q.segment_left == 32'd16;
     kind = descriptor.sgl_id[7:4];
 
     if (beat_error) begin
@@ -345,13 +393,13 @@ module hal_prp_walk
     end else if (skip_beat) begin
       store = 1'b0;
     end else if (!sgl) begin
-      if (current.entries_left > (SEG_NUM_W + 1)'(1) && current.page_entries_left == PAGE_W'(1)) begin
+      if (current_q.entries_left > (SEG_NUM_W + 1)'(1) && current_q.page_entries_left == PAGE_W'(1)) begin
         // chain to the next list page
         if (prp_entry[2:0] != '0) begin
           updated.error = SC_PRP_OFFSET_INVALID;
         end else begin
-          region_entries = (PAGE_W'(current.entries_left) < new_page_entries) ?
-              current.entries_left : (SEG_NUM_W + 1)'(new_page_entries);
+          region_entries = (PAGE_W'(current_q.entries_left) < new_page_entries) ?
+              current_q.entries_left : (SEG_NUM_W + 1)'(new_page_entries);
           updated.read_addr = prp_entry;
           updated.read_left = 32'(region_entries) << 3;
           updated.page_entries_left = new_page_entries;
@@ -361,38 +409,38 @@ module hal_prp_walk
       end else begin
         store = 1'b1;
         store_seg.addr = prp_entry;
-        store_seg.length = min_len(current.remaining, seg_len_t'(page));
-        updated.remaining = current.remaining - store_seg.length;
-        updated.entries_left = current.entries_left - (SEG_NUM_W + 1)'(1);
-        updated.page_entries_left = current.page_entries_left - PAGE_W'(1);
-        updated.stored = current.stored + (SEG_NUM_W + 1)'(1);
+        store_seg.length = min_len(current_q.remaining, seg_len_t'(page));
+        updated.remaining = current_q.remaining - store_seg.length;
+        updated.entries_left = current_q.entries_left - (SEG_NUM_W + 1)'(1);
+        updated.page_entries_left = current_q.page_entries_left - PAGE_W'(1);
+        updated.stored = current_q.stored + (SEG_NUM_W + 1)'(1);
         updated.finished = updated.entries_left == '0;
       end
     end else begin
-      updated.segment_left = current.segment_left - 32'd16;
-      updated.descriptors  = current.descriptors + 8'd1;
-      if (32'(current.descriptors) >= MaxDescriptors) begin
+      updated.segment_left = current_q.segment_left - 32'd16;
+      updated.descriptors  = current_q.descriptors + 8'd1;
+      if (32'(current_q.descriptors) >= MaxDescriptors) begin
         updated.error = SC_INVALID_SGL_COUNT;
       end else if (kind == SGL_TYPE_DATA_BLOCK && descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
-        block_length = (descriptor.length < 32'(current.remaining)) ?
-            seg_len_t'(descriptor.length) : current.remaining;
+        block_length = (descriptor.length < 32'(current_q.remaining)) ?
+            seg_len_t'(descriptor.length) : current_q.remaining;
         if (block_length != '0) begin
-          if (current.stored == MaxEntries) begin
+          if (current_q.stored == MaxEntries) begin
             updated.error = SC_INVALID_SGL_COUNT;
           end else begin
             store = 1'b1;
             store_seg.addr = descriptor.address;
             store_seg.length = block_length;
-            updated.stored = current.stored + (SEG_NUM_W + 1)'(1);
-            updated.remaining = current.remaining - block_length;
+            updated.stored = current_q.stored + (SEG_NUM_W + 1)'(1);
+            updated.remaining = current_q.remaining - block_length;
           end
         end
         updated.finished = updated.remaining == '0 && updated.error == '0;
         if (last_in_segment && !updated.finished && updated.error == '0) begin
-          updated.error = current.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
+          updated.error = current_q.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
         end
       end else if (kind == SGL_TYPE_SEGMENT || kind == SGL_TYPE_LAST_SEGMENT) begin
-        if (!last_in_segment || current.last_segment || descriptor.length == '0 ||
+        if (!last_in_segment || current_q.last_segment || descriptor.length == '0 ||
             descriptor.length[3:0] != '0 || descriptor.address[3:0] != '0) begin
           updated.error = SC_INVALID_SGL_SEGMENT;
         end else begin
@@ -408,7 +456,7 @@ module hal_prp_walk
   end
 
   assign seg_write_valid_o = entry_valid_q && rd_beat_valid_i && store;
-  assign seg_write_row_o = {current.slot, current.stored[SEG_IDX_W-1:0]};
+  assign seg_write_row_o = {current_q.slot, current_q.stored[SEG_IDX_W-1:0]};
   assign seg_write_seg_o = store_seg;
 
   assign advance = entry_valid_q && rd_beat_valid_i && (!store || seg_write_ready_i);
@@ -436,6 +484,39 @@ module hal_prp_walk
     end
   end
 
+  // walk state at the end of its read
+  always_comb begin
+    closed = updated;
+    if (quiesce_q[current_q.fn] && updated.error == '0) begin
+      closed.error = SC_INTERNAL_ERROR;
+      closed.state = WalkDone;
+    end else if (updated.error != '0 || updated.finished) begin
+      closed.state = WalkDone;
+    end else if (updated.read_left != '0) begin
+      closed.state = WalkRead;
+    end else begin
+      closed.state = WalkDone;
+      closed.error = sgl ? SC_DATA_SGL_LENGTH_INVALID : SC_INTERNAL_ERROR;
+    end
+  end
+
+  // The walk being read is worked on in its own register and written back to
+  // the table in the cycle after its read ends. No other stage touches a
+  // walk in WalkWait, and the earliest next pop takes another walk.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q  <= '0;
+      wb_valid_q <= 1'b0;
+    end else begin
+      if (reads_pop) begin
+        current_q <= walk_q[reads_head.walk];
+      end else if (advance) begin
+        current_q <= read_end ? closed : updated;
+      end
+      wb_valid_q <= read_end;
+    end
+  end
+
   // walk setup from the context
   walk_t initial_walk;
 
@@ -449,19 +530,19 @@ module hal_prp_walk
     logic [SEG_LEN_W:0] rounded;
     logic [SEG_LEN_W:0] entries;
 
-    first = {ctx_i.dptr2, ctx_i.dptr1};
-    page = page_bytes(ctx_i.mps);
-    rest = ctx_i.length - first_segment(ctx_i).length;
+    first = {ctx_q.dptr2, ctx_q.dptr1};
+    page = page_bytes(ctx_q.mps);
+    rest = ctx_q.length - first_segment(ctx_q).length;
     rounded = (SEG_LEN_W + 1)'(rest) + (SEG_LEN_W + 1)'(page) - (SEG_LEN_W + 1)'(1);
-    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_i.mps));
-    list_entries = (page - page_offset(ctx_i.dptr2[PAGE_W-1:0], ctx_i.mps)) >> 3;
+    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
+    list_entries = (page - page_offset(ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps)) >> 3;
 
-    initial_walk = walk_q[init_walk_q];
-    initial_walk.form = ctx_i.form;
-    initial_walk.mps = ctx_i.mps;
+    initial_walk = walk_q[setup_walk_q];
+    initial_walk.form = ctx_q.form;
+    initial_walk.mps = ctx_q.mps;
     initial_walk.error = '0;
     initial_walk.finished = 1'b0;
-    initial_walk.remaining = ctx_i.length;
+    initial_walk.remaining = ctx_q.length;
     initial_walk.stored = '0;
     initial_walk.descriptors = '0;
     initial_walk.read_addr = '0;
@@ -475,12 +556,12 @@ module hal_prp_walk
     if (quiesce_q[initial_walk.fn]) begin
       initial_walk.error = SC_INTERNAL_ERROR;
       initial_walk.state = WalkDone;
-    end else if (ctx_i.form == FORM_PRP_LIST) begin
-      initial_walk.read_addr = ctx_i.dptr2;
+    end else if (ctx_q.form == FORM_PRP_LIST) begin
+      initial_walk.read_addr = ctx_q.dptr2;
       initial_walk.entries_left = (SEG_NUM_W + 1)'(entries);
       initial_walk.read_left = (32'(entries) < 32'(list_entries)) ? 32'(entries) << 3 :
           32'(list_entries) << 3;
-      if (ctx_i.dptr2[2:0] != '0) begin
+      if (ctx_q.dptr2[2:0] != '0) begin
         initial_walk.error = SC_PRP_OFFSET_INVALID;
         initial_walk.state = WalkDone;
       end else if (entries > (SEG_LEN_W + 1)'(SEGS_PER_SLOT)) begin
@@ -489,7 +570,7 @@ module hal_prp_walk
       end else if (entries == '0) begin
         initial_walk.state = WalkDone;
       end
-    end else if (ctx_i.form == FORM_SGL_WALK) begin
+    end else if (ctx_q.form == FORM_SGL_WALK) begin
       initial_walk.read_addr = first.address;
       initial_walk.read_left = first.length;
       initial_walk.segment_left = first.length;
@@ -500,7 +581,7 @@ module hal_prp_walk
       end else if (first.length == '0 || first.length[3:0] != '0 || first.address[3:0] != '0) begin
         initial_walk.error = SC_INVALID_SGL_SEGMENT;
         initial_walk.state = WalkDone;
-      end else if (ctx_i.length == '0) begin
+      end else if (ctx_q.length == '0) begin
         initial_walk.state = WalkDone;
       end
     end else begin
@@ -589,14 +670,18 @@ module hal_prp_walk
       walk_d[free_walk].slot = alloc_slot_i;
     end
 
-    if (init_valid_q) begin
-      walk_d[init_walk_q] = initial_walk;
+    if (setup_valid_q) begin
+      walk_d[setup_walk_q] = initial_walk;
+    end
+
+    if (pick) begin
+      walk_d[read_walk].state = WalkIssue;
     end
 
     if (issue) begin
-      walk_d[read_walk].state = WalkWait;
-      walk_d[read_walk].read_addr = walk_q[read_walk].read_addr + haddr_t'(issue_length);
-      walk_d[read_walk].read_left = walk_q[read_walk].read_left - 32'(issue_length);
+      walk_d[stage_walk_q].state = WalkWait;
+      walk_d[stage_walk_q].read_addr = next_read_addr;
+      walk_d[stage_walk_q].read_left = next_read_left;
     end
 
     // a quiesced walk that waits for no data ends at once
@@ -607,21 +692,8 @@ module hal_prp_walk
       end
     end
 
-    if (advance) begin
-      walk_d[entry_walk_q] = updated;
-      if (read_end) begin
-        if (quiesce_q[current.fn] && updated.error == '0) begin
-          walk_d[entry_walk_q].error = SC_INTERNAL_ERROR;
-          walk_d[entry_walk_q].state = WalkDone;
-        end else if (updated.error != '0 || updated.finished) begin
-          walk_d[entry_walk_q].state = WalkDone;
-        end else if (updated.read_left != '0) begin
-          walk_d[entry_walk_q].state = WalkRead;
-        end else begin
-          walk_d[entry_walk_q].state = WalkDone;
-          walk_d[entry_walk_q].error = sgl ? SC_DATA_SGL_LENGTH_INVALID : SC_INTERNAL_ERROR;
-        end
-      end
+    if (wb_valid_q) begin
+      walk_d[entry_walk_q] = current_q;
     end
 
     if (retire) begin
@@ -650,8 +722,13 @@ module hal_prp_walk
       rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
   `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> entry_valid_q || reads_valid)
   `HAL_ASSERT(beat_last_a, rd_beat_ready_o |-> rd_beat_i.last == read_end)
-  `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current.stored < MaxEntries)
+  `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current_q.stored < MaxEntries)
   `HAL_ASSERT(start_slot_a, alloc_valid_o |-> alloc_allowed_i[alloc_fn_o])
+  `HAL_ASSERT(stage_walk_a, stage_valid_q |-> walk_q[stage_walk_q].state == WalkIssue)
+  `HAL_ASSERT(current_walk_a,
+              entry_valid_q || wb_valid_q |-> walk_q[entry_walk_q].state == WalkWait)
+  `HAL_ASSERT(pop_other_walk_a, reads_pop && wb_valid_q |-> reads_head.walk != entry_walk_q)
+  `HAL_ASSERT(setup_walk_a, setup_valid_q |-> walk_q[setup_walk_q].state == WalkInit)
   `HAL_ASSERT(reads_bound_a, 32'(reads_count) <= NUM_WALKS)
   `HAL_ASSERT(results_bound_a, disp_count <= 2'd2 && cpl_count <= 2'd2)
   `HAL_COVER(all_walks_busy_c, idle_walks == '0)
