@@ -91,11 +91,14 @@ pick           a walk that needs a list read is picked round robin and
                its address and remaining bytes are copied. The read is
                issued from the copy in the next cycle, while the next walk
                is picked, so one read can be issued per cycle.
+list beat      a beat is registered at the port and refilled in the cycle
+               its last entry is used, so a beat can be taken every cycle.
 list data      the walk whose read returns is copied into a working
                register when its read leaves the FIFO, and entries are
-               applied to that register. It is written back to the walk
-               table in the cycle after the read ends, which is the cycle
-               in which the next read is taken from the FIFO.
+               applied to that register. The walk's next state is worked
+               out from the register and written back to the walk table in
+               the cycle after the read ends, which is the cycle in which
+               the next read is taken from the FIFO.
 ============== ============================================================
 
 A PRP list read covers the entries still needed, up to the end of the list
@@ -176,10 +179,12 @@ walk context port (ahead of the walker), treats PRP2 as a page when
 ``total`` fits PRP1 and one page and as a list otherwise, and reads the list
 entry of each page through the admin read client, following chains from
 PRP2. The entry is chosen in one cycle and its address is added in the
-next. Toward the host, each chunk is staged in a 512-byte buffer from the
-buffer rows and then written. From the host, bytes are assembled into whole
-rows, and the last partial row of a move is written with zeros after its
-last byte. ``move_done`` reports an error for a PRP offset error or any
+next. The length of the part of the transfer in PRP1 is registered once per
+move, and the position of the next byte in the command's data is kept in a
+register that advances with the moved count. Toward the host, each chunk is
+staged in a 512-byte buffer from the buffer rows and then written. From the
+host, bytes are assembled into whole rows, and the last partial row of a move
+is written with zeros after its last byte. ``move_done`` reports an error for a PRP offset error or any
 ``DMA_ERROR`` or ``DMA_RETIRED``. The move stops after the chunk that saw the
 error, once its writes are answered.
 

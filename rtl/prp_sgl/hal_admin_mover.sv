@@ -50,6 +50,7 @@ module hal_admin_mover
   typedef enum logic [3:0] {
     MoveIdle,
     MoveContext,
+    MoveSetup,
     MovePlan,
     MoveListStep,
     MoveListAddress,
@@ -81,10 +82,12 @@ module hal_admin_mover
   beat_data_t acc_q;
   logic [OutstandingW-1:0] outstanding_q;
 
-  // position of the next byte in the command's data
+  // position of the next byte in the command's data, kept beside moved_q
+  logic [XFER_LEN_W-1:0] position_q;
   logic [XFER_LEN_W-1:0] position;
   logic [PAGE_W-1:0] page;
   logic [XFER_LEN_W-1:0] first_length;
+  logic [XFER_LEN_W-1:0] first_length_q;
   logic [XFER_LEN_W-1:0] relative;
   logic [XFER_LEN_W-1:0] page_index;
   logic [XFER_LEN_W-1:0] in_page;
@@ -92,13 +95,13 @@ module hal_admin_mover
   logic [XFER_LEN_W-1:0] list_entries;
 
   assign page = page_bytes(ctx_q.mps);
-  assign position = XFER_LEN_W'(req_q.cmd_offset) + XFER_LEN_W'(moved_q);
+  assign position = position_q;
   assign first_length = XFER_LEN_W'(page - page_offset(ctx_q.dptr1[PAGE_W-1:0], ctx_q.mps));
-  assign relative = position - first_length;
+  assign relative = position - first_length_q;
   assign page_index = relative >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
   assign in_page = relative & XFER_LEN_W'(page - PAGE_W'(1));
-  assign single_page = req_q.total <= first_length + XFER_LEN_W'(page);
-  assign list_entries = (req_q.total - first_length + XFER_LEN_W'(page) - XFER_LEN_W'(1)) >>
+  assign single_page = req_q.total <= first_length_q + XFER_LEN_W'(page);
+  assign list_entries = (req_q.total - first_length_q + XFER_LEN_W'(page) - XFER_LEN_W'(1)) >>
       (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
 
   // list entry cache and walk
@@ -122,7 +125,9 @@ module hal_admin_mover
   haddr_t chunk_addr_q;
   logic [CHUNK_LEN_W-1:0] chunk_length_q;
   haddr_t plan_addr;
-  logic [XFER_LEN_W-1:0] plan_end;
+  logic [XFER_LEN_W-1:0] plan_length;
+  haddr_t plan_addr_q;
+  logic [XFER_LEN_W-1:0] plan_length_q;
 
   logic [ROW_W:0] host_beats;
   logic [ROW_W:0] beat_q;
@@ -240,13 +245,13 @@ module hal_admin_mover
 
   // plan the next chunk
   always_comb begin
-    plan_addr = '0;
-    plan_end  = first_length;
-    if (position < first_length) begin
-      plan_addr = ctx_q.dptr1 + haddr_t'(position);
-    end else begin
-      plan_end = first_length + ((page_index + XFER_LEN_W'(1)) << (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
-      plan_addr = (single_page ? ctx_q.dptr2 : cache_entry_q) + haddr_t'(in_page);
+    plan_length = first_length_q - position;
+    plan_addr   = {ctx_q.dptr1[HOST_ADDR_W-1:PAGE_W], ctx_q.dptr1[PAGE_W-1:0] + PAGE_W'(position)};
+    // A list entry or PRP2 page in use has a zero page offset, and PRP1 is
+    // never read past its page, so no add carries out of the page.
+    if (position >= first_length_q) begin
+      plan_length = XFER_LEN_W'(page) - in_page;
+      plan_addr   = (single_page ? ctx_q.dptr2 : cache_entry_q) | haddr_t'(in_page);
     end
   end
 
@@ -257,6 +262,8 @@ module hal_admin_mover
       ctx_q <= '0;
       error_q <= 1'b0;
       moved_q <= '0;
+      position_q <= '0;
+      first_length_q <= '0;
       fill_q <= '0;
       acc_q <= '0;
       cache_valid_q <= 1'b0;
@@ -271,6 +278,8 @@ module hal_admin_mover
       entry_addr_q <= '0;
       chunk_addr_q <= '0;
       chunk_length_q <= '0;
+      plan_addr_q <= '0;
+      plan_length_q <= '0;
       beat_q <= '0;
       row_q <= '0;
       stage_write_q <= 1'b0;
@@ -289,16 +298,24 @@ module hal_admin_mover
           ctx_q <= ctx_i;
           error_q <= 1'b0;
           moved_q <= '0;
+          position_q <= XFER_LEN_W'(req_q.cmd_offset);
           fill_q <= '0;
           acc_q <= '0;
           cache_valid_q <= 1'b0;
-          state_q <= (req_q.length == '0) ? MoveFinish : MovePlan;
+          state_q <= (req_q.length == '0) ? MoveFinish : MoveSetup;
         end
+        MoveSetup: begin
+          first_length_q <= first_length;
+          state_q <= MovePlan;
+        end
+        // the plan is registered here and cut to the chunk rules in MoveChunk
         MovePlan: begin
-          if (position < first_length || single_page ||
+          plan_addr_q   <= plan_addr;
+          plan_length_q <= plan_length;
+          if (position < first_length_q || single_page ||
               (cache_valid_q && cache_index_q == page_index)) begin
             state_q <= MoveChunk;
-            if (position >= first_length && single_page && page_offset(
+            if (position >= first_length_q && single_page && page_offset(
                     ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps
                 ) != '0) begin
               error_q <= 1'b1;
@@ -328,8 +345,12 @@ module hal_admin_mover
           end
           state_q <= MoveListAddress;
         end
+        // an entry lies in the list page of list_addr_q, so the add stays in the page
         MoveListAddress: begin
-          entry_addr_q <= list_addr_q + (haddr_t'(entry_index_q) << EntryShift);
+          entry_addr_q <= {
+            list_addr_q[HOST_ADDR_W-1:PAGE_W],
+            list_addr_q[PAGE_W-1:0] + (PAGE_W'(entry_index_q) << EntryShift)
+          };
           state_q <= MoveListRequest;
         end
         MoveListRequest: begin
@@ -366,14 +387,14 @@ module hal_admin_mover
         end
         MoveChunk: begin
           logic [XFER_LEN_W-1:0] length;
-          length = plan_end - position;
+          length = plan_length_q;
           if (length > XFER_LEN_W'(req_q.length - moved_q)) begin
             length = XFER_LEN_W'(req_q.length - moved_q);
           end
-          if (length > XFER_LEN_W'(CHUNK_BYTES) - XFER_LEN_W'(plan_addr[8:0])) begin
-            length = XFER_LEN_W'(CHUNK_BYTES) - XFER_LEN_W'(plan_addr[8:0]);
+          if (length > XFER_LEN_W'(CHUNK_BYTES) - XFER_LEN_W'(plan_addr_q[8:0])) begin
+            length = XFER_LEN_W'(CHUNK_BYTES) - XFER_LEN_W'(plan_addr_q[8:0]);
           end
-          chunk_addr_q <= plan_addr;
+          chunk_addr_q <= plan_addr_q;
           chunk_length_q <= CHUNK_LEN_W'(length);
           beat_q <= '0;
           row_q <= {1'b0, moved_q[11:6]};
@@ -396,6 +417,7 @@ module hal_admin_mover
             beat_q <= beat_q + (ROW_W + 1)'(1);
             if (host_last) begin
               moved_q <= moved_q + 13'(chunk_length_q);
+              position_q <= position_q + XFER_LEN_W'(chunk_length_q);
               state_q <= (moved_q + 13'(chunk_length_q) == req_q.length) ? MoveFinish : MovePlan;
             end
           end
@@ -415,6 +437,7 @@ module hal_admin_mover
             end
             if (host_last) begin
               moved_q <= moved_q + 13'(chunk_length_q);
+              position_q <= position_q + XFER_LEN_W'(chunk_length_q);
               if (rd_beat_i.resp != DMA_OK || error_q) begin
                 state_q <= MoveFinish;
               end else if (moved_q + 13'(chunk_length_q) == req_q.length) begin
@@ -479,6 +502,28 @@ module hal_admin_mover
   `HAL_ASSERT(
       wr_boundary_a,
       wr_req_valid_o |-> 32'(wr_req_o.addr[8:0]) + 32'(wr_req_o.length) <= CHUNK_BYTES && wr_req_o.length != '0)
+  `HAL_ASSERT(
+      position_a,
+      state_q != MoveIdle && state_q != MoveContext |-> position_q == XFER_LEN_W'(req_q.cmd_offset) + XFER_LEN_W'(moved_q))
+`ifndef SYNTHESIS
+  // the chunk plan by whole adds, for the check only
+  haddr_t added_addr;
+  logic [XFER_LEN_W-1:0] added_end;
+
+  always_comb begin
+    added_addr = ctx_q.dptr1 + haddr_t'(position);
+    added_end  = first_length_q;
+    if (position >= first_length_q) begin
+      added_addr = (single_page ? ctx_q.dptr2 : cache_entry_q) + haddr_t'(in_page);
+      added_end = first_length_q + ((page_index + XFER_LEN_W'(1)) << (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
+    end
+  end
+`endif
+  `HAL_ASSERT(
+      entry_page_a,
+      state_q == MoveListAddress |=> entry_addr_q == list_addr_q + (haddr_t'(entry_index_q) << EntryShift))
+  `HAL_ASSERT(plan_addr_a, state_q == MoveChunk |-> plan_addr_q == added_addr)
+  `HAL_ASSERT(plan_length_a, state_q == MoveChunk |-> plan_length_q == added_end - position)
   `HAL_ASSERT(outstanding_range_a, outstanding_q < OutstandingW'(8))
   `HAL_ASSERT(rsp_expected_a, wr_rsp_valid_i |-> outstanding_q != '0)
   `HAL_ASSERT(beat_expected_a,

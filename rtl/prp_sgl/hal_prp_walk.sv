@@ -331,6 +331,10 @@ module hal_prp_walk
   logic [CHUNK_LEN_W-1:0] consumed;
   logic [LANE_W:0] lane_end;
   logic beat_error;
+  logic beat_valid_q;
+  logic beat_error_q;
+  logic beat_last_q;
+  beat_data_t beat_data_q;
   logic [HOST_DATA_W/64-1:0][63:0] beat_qwords;
   logic [HOST_DATA_W/128-1:0][127:0] beat_descriptors;
   logic [63:0] prp_entry;
@@ -345,12 +349,32 @@ module hal_prp_walk
   logic read_end;
   logic beat_end;
 
+  // list beats are registered at the port, so that the entry rules start from flops
+  assign beat_error = rd_beat_i.resp != DMA_OK;
+  assign rd_beat_ready_o = !beat_valid_q || beat_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else if (rd_beat_ready_o) begin
+      beat_valid_q <= rd_beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_beat_valid_i && rd_beat_ready_o) begin
+      beat_data_q  <= rd_beat_i.data;
+      beat_last_q  <= rd_beat_i.last;
+      beat_error_q <= beat_error;
+    end
+  end
+
   assign sgl = current_q.form == FORM_SGL_WALK;
   assign entry_bytes = sgl ? 5'd16 : 5'd8;
-  assign beat_error = rd_beat_i.resp != DMA_OK;
-  assign skip_beat = beat_error || current_q.error != '0 || current_q.finished || quiesce_q[current_q.fn];
-  assign beat_qwords = rd_beat_i.data;
-  assign beat_descriptors = rd_beat_i.data;
+  assign skip_beat = beat_error_q || current_q.error != '0 || current_q.finished ||
+      quiesce_q[current_q.fn];
+  assign beat_qwords = beat_data_q;
+  assign beat_descriptors = beat_data_q;
   assign prp_entry = beat_qwords[entry_lane_q[LANE_W-1:3]];
   assign descriptor = beat_descriptors[entry_lane_q[LANE_W-1:4]];
   assign lane_end = (LANE_W + 1)'(HOST_STRB_W);
@@ -372,6 +396,7 @@ module hal_prp_walk
     logic [PAGE_W-1:0] new_page_entries;
     logic [SEG_NUM_W:0] region_entries;
     seg_len_t block_length;
+    logic covers;
     logic last_in_segment;
     logic [3:0] kind;
 
@@ -383,10 +408,11 @@ module hal_prp_walk
     new_page_entries = (page - entry_page_offset) >> 3;
     region_entries = '0;
     block_length = '0;
+    covers = 1'b0;
     last_in_segment = current_q.segment_left == 32'd16;
     kind = descriptor.sgl_id[7:4];
 
-    if (beat_error) begin
+    if (beat_error_q) begin
       if (updated.error == '0) begin
         updated.error = SC_DATA_TRANSFER_ERROR;
       end
@@ -422,8 +448,10 @@ module hal_prp_walk
       if (32'(current_q.descriptors) >= MaxDescriptors) begin
         updated.error = SC_INVALID_SGL_COUNT;
       end else if (kind == SGL_TYPE_DATA_BLOCK && descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
-        block_length = (descriptor.length < 32'(current_q.remaining)) ?
-            seg_len_t'(descriptor.length) : current_q.remaining;
+        // the block reaches the transfer end, taken from the compare rather
+        // than from the remaining count after the subtract
+        covers = descriptor.length >= 32'(current_q.remaining);
+        block_length = covers ? current_q.remaining : seg_len_t'(descriptor.length);
         if (block_length != '0) begin
           if (current_q.stored == MaxEntries) begin
             updated.error = SC_INVALID_SGL_COUNT;
@@ -435,7 +463,7 @@ module hal_prp_walk
             updated.remaining = current_q.remaining - block_length;
           end
         end
-        updated.finished = updated.remaining == '0 && updated.error == '0;
+        updated.finished = covers && updated.error == '0;
         if (last_in_segment && !updated.finished && updated.error == '0) begin
           updated.error = current_q.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
         end
@@ -455,15 +483,14 @@ module hal_prp_walk
     end
   end
 
-  assign seg_write_valid_o = entry_valid_q && rd_beat_valid_i && store;
+  assign seg_write_valid_o = entry_valid_q && beat_valid_q && store;
   assign seg_write_row_o = {current_q.slot, current_q.stored[SEG_IDX_W-1:0]};
   assign seg_write_seg_o = store_seg;
 
-  assign advance = entry_valid_q && rd_beat_valid_i && (!store || seg_write_ready_i);
+  assign advance = entry_valid_q && beat_valid_q && (!store || seg_write_ready_i);
   assign read_end = advance && consumed == entry_left_q;
   assign beat_end = advance &&
       (read_end || (LANE_W + 1)'(entry_lane_q) + (LANE_W + 1)'(consumed) == lane_end);
-  assign rd_beat_ready_o = beat_end;
   assign reads_pop = !entry_valid_q && reads_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,22 +511,6 @@ module hal_prp_walk
     end
   end
 
-  // walk state at the end of its read
-  always_comb begin
-    closed = updated;
-    if (quiesce_q[current_q.fn] && updated.error == '0) begin
-      closed.error = SC_INTERNAL_ERROR;
-      closed.state = WalkDone;
-    end else if (updated.error != '0 || updated.finished) begin
-      closed.state = WalkDone;
-    end else if (updated.read_left != '0) begin
-      closed.state = WalkRead;
-    end else begin
-      closed.state = WalkDone;
-      closed.error = sgl ? SC_DATA_SGL_LENGTH_INVALID : SC_INTERNAL_ERROR;
-    end
-  end
-
   // The walk being read is worked on in its own register and written back to
   // the table in the cycle after its read ends. No other stage touches a
   // walk in WalkWait, and the earliest next pop takes another walk.
@@ -511,9 +522,25 @@ module hal_prp_walk
       if (reads_pop) begin
         current_q <= walk_q[reads_head.walk];
       end else if (advance) begin
-        current_q <= read_end ? closed : updated;
+        current_q <= updated;
       end
       wb_valid_q <= read_end;
+    end
+  end
+
+  // walk state after its read, written back
+  always_comb begin
+    closed = current_q;
+    if (quiesce_q[current_q.fn] && current_q.error == '0) begin
+      closed.error = SC_INTERNAL_ERROR;
+      closed.state = WalkDone;
+    end else if (current_q.error != '0 || current_q.finished) begin
+      closed.state = WalkDone;
+    end else if (current_q.read_left != '0) begin
+      closed.state = WalkRead;
+    end else begin
+      closed.state = WalkDone;
+      closed.error = sgl ? SC_DATA_SGL_LENGTH_INVALID : SC_INTERNAL_ERROR;
     end
   end
 
@@ -693,7 +720,7 @@ module hal_prp_walk
     end
 
     if (wb_valid_q) begin
-      walk_d[entry_walk_q] = current_q;
+      walk_d[entry_walk_q] = closed;
     end
 
     if (retire) begin
@@ -721,7 +748,8 @@ module hal_prp_walk
       req_boundary_a,
       rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
   `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> entry_valid_q || reads_valid)
-  `HAL_ASSERT(beat_last_a, rd_beat_ready_o |-> rd_beat_i.last == read_end)
+  `HAL_ASSERT(beat_held_a, beat_valid_q |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(beat_last_a, beat_end |-> beat_last_q == read_end)
   `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current_q.stored < MaxEntries)
   `HAL_ASSERT(start_slot_a, alloc_valid_o |-> alloc_allowed_i[alloc_fn_o])
   `HAL_ASSERT(stage_walk_a, stage_valid_q |-> walk_q[stage_walk_q].state == WalkIssue)
