@@ -88,13 +88,13 @@ hal_dma        79,644   77           write request to ``wr_req_ready_o``
 hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ============== ======== ============ =============================================
 
-``hal_prp_sgl`` still misses the clock in the walker, from the context read
-to a walk entry. An earlier run of this tree also showed the host-to-device
-mover's cursor pick at -306 ps. The device-to-host chunker updates its
-cursor from registers, and its worst path has 313 ps of slack in the same
-netlist (the read-ahead segment into ``u_d2h.next_q``), found with the same
-synthesis script and an added report of the chunker's paths. The unit is
-listed in ``known_issues.list``, so ``make synth-units`` fails until the
-walker and mover paths are shortened in the RTL. ``make synth`` of the whole design was last run before
-the unit fixes above (904,597 cells, worst slack -334 ps in the DMA read
-order FIFO, a path since rebuilt) and has not been run again.
+The device-to-host chunker updates its segment cursor from registers, and
+the walker, the host-to-device mover and the admin mover register their
+context and cursor inputs before the arithmetic that used them. Timed from the
+endpoints of each block in separate ``make synth-units`` runs of the two
+changes, the worst setup slack was 313 ps in the chunker, 94 ps in the walker
+(``u_walk``), 199 ps in the host-to-device mover (``u_h2d``), 167 ps in the
+admin mover (``u_admin``) and 140 ps in the segment store (``u_seg_store``).
+``make synth`` of the whole design was last run before the unit fixes above
+(904,597 cells, worst slack -334 ps in the DMA read order FIFO, a path since
+rebuilt) and has not been run again.
