@@ -264,6 +264,14 @@ CC.EN written to 1 during a controller reset takes effect when the reset
 finishes. The first BAR access after RDY falls or after ``flr_done_o``
 rises is handled as for a disabled function.
 
+The sequence must not slow the other functions by more than a flood of 64
+queues may. While it runs, the average QD1 4 KiB read latency of every other
+running function is at most 25% above its average with the same traffic
+before the reset began, from a submission in which f had 64 commands in
+flight. The bound assumes a read data limit (``FW_FN_RD_LIMIT``) for f, as
+the flood bound does, and holds however long the back end takes to return
+f's tags.
+
 Shutdown
 ~~~~~~~~
 

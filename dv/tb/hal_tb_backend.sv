@@ -69,6 +69,8 @@ module hal_tb_backend
   int unsigned initial_credits = 16;
   int unsigned max_packet_units = 4;
   bit abort_fast = 1;
+  // an aborted function's tags are completed no sooner than this after the abort
+  int unsigned abort_latency = 0;
   // error injection by (namespace, slba): status and bytes moved before it
   hal_status_t error_status[u64];
   int error_after[u64];
@@ -129,6 +131,13 @@ module hal_tb_backend
           end
         end
       end
+      if (abort_latency > 0)
+        foreach (busy[i]) begin
+          int t = busy[i];
+          if (tags[t].cmd.fn == cmd.fn && t != send_tag &&
+              tags[t].state inside {TS_WAIT, TS_RECEIVE, TS_SEND, TS_COMPLETE})
+            tags[t].ready_cycle = cycle + 1 + abort_latency;
+        end
       return;
     end
     commands++;
