@@ -188,6 +188,34 @@ test                             stimulus and expected result                   
                                  limit of 16 units, function 1 QD1 latency
 ``random_mixed``                 three functions, random commands, forms and errors,     requirements
                                  back-pressure and latency on every port, four seeds
+``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
+                                 an FLR, then a CC.EN clear, of function 2 with 64
+                                 commands in flight and a 12,000-cycle back-end abort
+``thermal_throttle_rate``        entries fetched in 100 us at stage 1 and 2 with 6 and 2 interface spec
+                                 picks per us and one entry per pick
+``thermal_smart_counters``       stays in stage 1 and 2 at one cycle per us, then quick  interface spec
+                                 crossings; transition and time counters and events
+                                 against the test's own count
+``coalesce_time_points``         one entry at TIME 1, 2 and 5 with 400-cycle host        requirements
+                                 latency, from the entry's write response to the
+                                 message's write address
+``top_arb_fn_weights``           functions backlogged at weights 3/1, then 5/1/2 with a  requirements
+                                 burst of 2 in the first; rounds and shares by function
+``reset_alone_rst``              ``rst_ni`` under traffic of three functions; BAR and    requirements
+                                 firmware writes and reads and a temperature sample in
+                                 the first cycle after reset
+``reset_alone_cc_en``            CC.EN clear of function 1 under traffic of three        requirements
+                                 functions; register, doorbell, firmware and sensor
+                                 accesses right after RDY falls
+``reset_alone_flr``              FLR of function 1 as above, accesses right after        requirements
+                                 ``flr_done_o`` rises
+``reset_alone_shn_normal``,      normal and abrupt shutdown of function 1 as above; no   requirements
+``reset_alone_shn_abrupt``       fetched command left, no fetch after SHST reads 10b
+``bme_clear_reads``,             ``bme_clear_inflight`` with reads only, writes only,    DR1, R2-1
+``bme_clear_writes``,            and reads and writes under one SGL data block each
+``bme_clear_sgl``
+``perf_seq_read``                128 KiB reads, 400-cycle write responses: bytes per     requirements
+                                 cycle
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
@@ -228,8 +256,17 @@ on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``
 coalesced interrupt time error               ``coalesce_timing``              within 2 us
-fetches per round and 10,000-command shares  ``arb_shares_wrr``               exact, within
-                                                                              one burst
+fetches per round and 10,000-command shares  ``arb_shares_wrr``,              exact, within
+                                             ``top_arb_fn_weights``           one burst
+QD1 4 KiB read latency of other functions    ``vf_reset_latency``             at most +25%
+during an FLR or CC.EN clear of a function
+entries fetched per us at thermal stage 1    ``thermal_throttle_rate``        the programmed
+and 2, one entry per pick                                                     rate, within
+                                                                              one us
+coalesced interrupt, entry write response to ``coalesce_time_points``         within 2 us
+message write address
+bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at least 44
+400-cycle host write responses
 ============================================ ================================ ==============
 
 Runs

@@ -884,6 +884,135 @@
 
   endclass
 
+  // a message of function 1 held in the block or on the bus while the host
+  // write channel is stalled, then a reset of function 1
+  class test_msix_across_reset extends corner_test;
+
+    // stall 0 holds the address channel, 1 the data channel
+    task stall_writes(int stall);
+      if (stall == 0) mem.aw_ready_pct = 0;
+      else mem.w_ready_pct = 0;
+    endtask
+
+    task release_writes();
+      mem.aw_ready_pct = 100;
+      mem.w_ready_pct = 100;
+    endtask
+
+    task held_message(string what, int stall, bit use_flr);
+      longint unsigned reset_end;
+      hal_tb_cmd blocker;
+      logic [31:0] csts;
+      watch_message_line = host.fns[1].msix_addr[1] & ~u64'(63);
+      message_aw_cycles.delete();
+
+      // a pending message of fn 1 behind a stalled write of fn 0
+      host.msix_mask(1, 1, 1);
+      host.io(1, 1, OPC_IO_FLUSH, 0, 0);
+      repeat (200) @(posedge clk);
+      stall_writes(stall);
+      blocker = host.io_cmd(0, 1, OPC_IO_READ, 8 * load_next[0]++, 7);
+      host.submit(blocker);
+      for (int i = 0; i < 20000 && !(m_host_awvalid && m_host_awuser == 0); i++) @(posedge clk);
+      repeat (20) @(posedge clk);
+      host.msix_mask(1, 1, 0);
+      repeat (300) @(posedge clk);
+
+      // reset of fn 1, the channel released 3,000 cycles after it starts
+      if (use_flr) pcie_flr[1] = 1'b1;
+      else begin
+        host.reg_read(1, REG_CC, csts);
+        host.reg_write(1, REG_CC, csts & ~32'h1);
+      end
+      fork
+        begin
+          repeat (3000) @(posedge clk);
+          release_writes();
+        end
+        if (use_flr) begin
+          for (int i = 0; i < 200000 && !pcie_flr_done[1]; i++) @(posedge clk);
+          reset_end = cycle;
+        end else begin
+          poll_csts(1, 32'h1, 32'h0, 0, csts);
+          reset_end = cycle;
+        end
+      join
+      repeat (3000) @(posedge clk);
+      if (use_flr) begin
+        pcie_flr[1] = 1'b0;
+        repeat (2) @(posedge clk);
+      end
+      host.wait_done(blocker);
+      foreach (message_aw_cycles[i])
+        tb_check(message_aw_cycles[i] <= reset_end,
+                 $sformatf("%s: message to the old address of fn 1 vector 1 at cycle %0d, the reset ended at %0d",
+                           what, message_aw_cycles[i], reset_end));
+      $display("measure: %s: %0d messages of fn 1 vector 1, reset ended at cycle %0d", what,
+               message_aw_cycles.size(), reset_end);
+      host.forget_function(1);
+      if (use_flr) host.fns[1].msix_addr.delete();
+      bring_up(1, 1, 1);
+    endtask
+
+    virtual task run();
+      boot();
+      setup_function(0, 0, 1, 0, 1, 0, 2);
+      setup_function(1, 1, 1, 1, 1, 2, 2);
+      bring_up(0, 1, 1);
+      bring_up(1, 1, 1);
+      irq_exact[1] = 0;
+      start_watch();
+      held_message("address channel stalled, CC.EN clear", 0, 0);
+      held_message("address channel stalled, FLR", 0, 1);
+      held_message("data channel stalled, CC.EN clear", 1, 0);
+      held_message("data channel stalled, FLR", 1, 1);
+      host.io(1, 1, OPC_IO_FLUSH, 0, 0);
+    endtask
+
+  endclass
+
+  // queue bases aligned to 4 KiB but not to an 8 KiB page, and misaligned
+  class test_queue_base_alignment extends corner_test;
+
+    task create_sq_at(int fn, int qid, u64 base, hal_status_t expected, string what);
+      hal_tb_cmd cmd = host.new_cmd(fn, 0, OPC_ADM_CREATE_SQ, $sformatf("create sq %0d", qid));
+      cmd.sqe.dptr1 = base;
+      cmd.sqe.cdw10 = ((64 - 1) << 16) | qid;
+      cmd.sqe.cdw11 = (1 << 16) | 1;
+      cmd.exp_status = expected;
+      cmd.exp_dw0 = 0;
+      cmd.exp_dw0_valid = 1;
+      host.run(cmd);
+      steps.expect_status(what, expected);
+      if (cmd.cqe.status == STATUS_SUCCESS) void'(host.make_sq(fn, qid, base, 64, 1, 0));
+    endtask
+
+    task misaligned(int mps, int offset);
+      u64 page = u64'(4096) << mps;
+      string what = $sformatf("MPS %0d, base at %0h past a page", mps, offset);
+      host.enable(0, 32, 32, mps);
+      host.set_features(.fid(FID_NUM_QUEUES), .cdw11(32'h0));
+      host.create_cq(0, 1, 64, -1, 1, 1, offset);
+      steps.expect_status({"create cq, ", what}, status_generic(SC_INVALID_FIELD));
+      host.create_cq(0, 1, 64);
+      steps.expect_status("create cq on a page", STATUS_SUCCESS);
+      create_sq_at(0, 1, host.alloc(64 * 64, page) + u64'(offset), status_generic(SC_INVALID_FIELD),
+                   {"create sq, ", what});
+      create_sq_at(0, 1, host.alloc(64 * 64, page), STATUS_SUCCESS, "create sq on a page");
+      write_read(0, 1, 64 * mps, 7);
+      host.disable_fn(0);
+    endtask
+
+    virtual task run();
+      boot();
+      setup_function(0, 0, 1, 0, 1, 0, 2);
+      misaligned(1, 'h1000);
+      misaligned(0, 'h200);
+      misaligned(1, 'h200);
+    endtask
+
+  endclass
+
   function automatic hal_test select_corners_test(string name);
     case (name)
       "vf_reset_latency": begin
@@ -940,6 +1069,14 @@
       end
       "bme_clear_sgl": begin
         test_bme_clear_sgl test = new();
+        return test;
+      end
+      "msix_across_reset": begin
+        test_msix_across_reset test = new();
+        return test;
+      end
+      "queue_base_alignment": begin
+        test_queue_base_alignment test = new();
         return test;
       end
       default: return null;
