@@ -216,6 +216,11 @@ test                             stimulus and expected result                   
 ``bme_clear_sgl``
 ``perf_seq_read``                128 KiB reads, 400-cycle write responses: bytes per     requirements
                                  cycle
+``msix_across_reset``            a message of function 1 behind a stalled address or     interface spec
+                                 data channel, then CC.EN clear or FLR; no write to the
+                                 old message address after the reset ends
+``queue_base_alignment``         Create I/O CQ and SQ at 4 KiB past an 8 KiB page at     interface spec
+                                 MPS 1 and at 200h past a page at MPS 0 and 1
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
