@@ -417,9 +417,9 @@
         high += int'((stay_us[stage][i] + 999_999) / 1_000_000);
       end
       fw.read(FW_PWR_BASE + offset, value);
-      $display("measure: TMT%0d time counter %0d s for %0d us in stage %0d over %0d stays (whole seconds %0d, %0d to %0d by stay)",
+      $display("measure: TMT%0d time counter %0d s for %0d us in stage %0d over %0d stays (whole seconds %0d, %0d to %0d counting each stay alone)",
                stage, value, total, stage, stay_us[stage].size(), total / 1_000_000, low, high);
-      tb_check(value >= low && value <= high,
+      tb_check(value == total / 1_000_000,
                $sformatf("TMT%0d time %0d s for %0d us in %0d stays", stage, value, total,
                          stay_us[stage].size()));
     endtask
@@ -832,6 +832,7 @@
       bring_up(0, 8, 4);
       bring_up(1, 4, 2);
       irq_exact[0] = 0;
+      host.cmd_timeout = 150000;
       be.latency_min = 200;
       be.latency_max = 1500;
       for (int i = 0; i < 16; i++) begin
@@ -853,8 +854,12 @@
 
       // set again: held completions are posted
       host.bme_o[0] = 1'b1;
-      foreach (cmds[i]) host.wait_done(cmds[i]);
+      for (int i = 0; i < 100000 && host.outstanding_count(0) > 0; i++) @(posedge clk);
+      tb_check(host.outstanding_count(0) == 0,
+               $sformatf("%0d commands of fn 0 not complete 100,000 cycles after bus master enable was set again",
+                         host.outstanding_count(0)));
       stop_loading(1);
+      if (host.outstanding_count(0) > 0) return;
       for (int q = 1; q <= 8; q++) write_read(0, q, 10000 + 64 * q, 63, 1, 'h200, kind == 2);
     endtask
 
@@ -897,6 +902,30 @@
     task release_writes();
       mem.aw_ready_pct = 100;
       mem.w_ready_pct = 100;
+    endtask
+
+    // the same hold without a reset sends exactly one message on release
+    task held_message_control();
+      hal_tb_cmd blocker;
+      watch_message_line = host.fns[1].msix_addr[1] & ~u64'(63);
+      message_aw_cycles.delete();
+      host.msix_mask(1, 1, 1);
+      host.io(1, 1, OPC_IO_FLUSH, 0, 0);
+      repeat (200) @(posedge clk);
+      stall_writes(0);
+      blocker = host.io_cmd(0, 1, OPC_IO_READ, 8 * load_next[0]++, 7);
+      host.submit(blocker);
+      for (int i = 0; i < 20000 && !(m_host_awvalid && m_host_awuser == 0); i++) @(posedge clk);
+      repeat (20) @(posedge clk);
+      host.msix_mask(1, 1, 0);
+      repeat (3000) @(posedge clk);
+      tb_check(message_aw_cycles.size() == 0, "message sent past the stalled address channel");
+      release_writes();
+      host.wait_done(blocker);
+      repeat (2000) @(posedge clk);
+      tb_check(message_aw_cycles.size() == 1,
+               $sformatf("%0d messages after the channel was released, without a reset",
+                         message_aw_cycles.size()));
     endtask
 
     task held_message(string what, int stall, bit use_flr);
@@ -962,6 +991,7 @@
       bring_up(1, 1, 1);
       irq_exact[1] = 0;
       start_watch();
+      held_message_control();
       held_message("address channel stalled, CC.EN clear", 0, 0);
       held_message("address channel stalled, FLR", 0, 1);
       held_message("data channel stalled, CC.EN clear", 1, 0);
@@ -984,7 +1014,8 @@
       cmd.exp_dw0_valid = 1;
       host.run(cmd);
       steps.expect_status(what, expected);
-      if (cmd.cqe.status == STATUS_SUCCESS) void'(host.make_sq(fn, qid, base, 64, 1, 0));
+      if (cmd.cqe.status == STATUS_SUCCESS && expected == STATUS_SUCCESS)
+        void'(host.make_sq(fn, qid, base, 64, 1, 0));
     endtask
 
     task misaligned(int mps, int offset);
@@ -994,10 +1025,20 @@
       host.set_features(.fid(FID_NUM_QUEUES), .cdw11(32'h0));
       host.create_cq(0, 1, 64, -1, 1, 1, offset);
       steps.expect_status({"create cq, ", what}, status_generic(SC_INVALID_FIELD));
+
+      // a queue created where it must not be is cleared by a controller reset
+      if (host.last_status == STATUS_SUCCESS) begin
+        host.disable_fn(0);
+        return;
+      end
       host.create_cq(0, 1, 64);
       steps.expect_status("create cq on a page", STATUS_SUCCESS);
       create_sq_at(0, 1, host.alloc(64 * 64, page) + u64'(offset), status_generic(SC_INVALID_FIELD),
                    {"create sq, ", what});
+      if (host.last_status == STATUS_SUCCESS) begin
+        host.disable_fn(0);
+        return;
+      end
       create_sq_at(0, 1, host.alloc(64 * 64, page), STATUS_SUCCESS, "create sq on a page");
       write_read(0, 1, 64 * mps, 7);
       host.disable_fn(0);
