@@ -281,8 +281,9 @@
         int during_count;
         real latency_before = average_latency(f, before_start, reset_start, before_count);
         real latency_during = average_latency(f, reset_start, reset_end, during_count);
-        $display("measure: %s of fn 2 (%0d cycles): fn %0d QD1 4 KiB read latency %0.1f cycles before (%0d reads), %0.1f during (%0d reads), %+0.1f%% (target at most +25%%)",
+        $display("measure: %s of fn 2 (%0d cycles): fn %0d QD1 4 KiB read latency %0.1f cycles before (%0d reads), %0.1f during (%0d reads), %s%0.1f%% (target at most +25%%)",
                  what, reset_end - reset_start, f, latency_before, before_count, latency_during, during_count,
+                 latency_during >= latency_before ? "+" : "",
                  100.0 * (latency_during - latency_before) / latency_before);
         tb_check(before_count >= 10 && during_count >= 5,
                  $sformatf("%s: fn %0d has %0d reads before and %0d during", what, f, before_count,
