@@ -973,6 +973,8 @@
         repeat (2) @(posedge clk);
       end
       host.wait_done(blocker);
+      host.reg_read(1, REG_MSIX_PBA_BASE, csts);
+      tb_check(csts[1] == 1'b0, $sformatf("%s: PBA %h of fn 1 after the reset", what, csts));
       foreach (message_aw_cycles[i])
         tb_check(message_aw_cycles[i] <= reset_end,
                  $sformatf("%s: message to the old address of fn 1 vector 1 at cycle %0d, the reset ended at %0d",
@@ -1025,7 +1027,7 @@
       host.enable(0, 32, 32, mps);
       host.set_features(.fid(FID_NUM_QUEUES), .cdw11(32'h0));
       host.create_cq(0, 1, 64, -1, 1, 1, offset);
-      steps.expect_status({"create cq, ", what}, status_generic(SC_INVALID_FIELD));
+      steps.expect_status({"create cq, ", what}, status_generic(SC_PRP_OFFSET_INVALID));
 
       // a queue created where it must not be is cleared by a controller reset
       if (host.last_status == STATUS_SUCCESS) begin
@@ -1034,7 +1036,7 @@
       end
       host.create_cq(0, 1, 64);
       steps.expect_status("create cq on a page", STATUS_SUCCESS);
-      create_sq_at(0, 1, host.alloc(64 * 64, page) + u64'(offset), status_generic(SC_INVALID_FIELD),
+      create_sq_at(0, 1, host.alloc(64 * 64, page) + u64'(offset), status_generic(SC_PRP_OFFSET_INVALID),
                    {"create sq, ", what});
       if (host.last_status == STATUS_SUCCESS) begin
         host.disable_fn(0);
