@@ -353,3 +353,40 @@ measured                            ``coalesce_timing`` 2.28 us at TIME 1 and
                                     and shares exactly ideal
 not run to completion               ``random_mixed`` seeds 2 to 4
 =================================== ==========================================
+
+The corner-case tests and the tests of the bus master enable, MSI-X reset and
+queue base fixes were run in the simulator, seed 1, on the design with those
+fixes. Their Verilator runs are listed in ``known_issues.list`` where they
+fail.
+
+=================================== ==========================================
+result                              tests
+=================================== ==========================================
+passed                              ``vf_reset_latency``,
+                                    ``thermal_smart_counters``,
+                                    ``coalesce_time_points``,
+                                    ``top_arb_fn_weights``,
+                                    ``reset_alone_rst``,
+                                    ``reset_alone_cc_en``,
+                                    ``reset_alone_shn_normal``,
+                                    ``reset_alone_shn_abrupt``,
+                                    ``perf_seq_read``, ``bme_clear_reads``,
+                                    ``bme_clear_writes``, ``bme_clear_sgl``,
+                                    ``msix_across_reset``,
+                                    ``queue_base_alignment``
+failed                              ``thermal_throttle_rate`` (one pick per
+                                    us more than programmed),
+                                    ``reset_alone_flr`` (an access after
+                                    ``flr_done_o`` rises, with ``flr_i``
+                                    still high, has no effect)
+measured                            ``vf_reset_latency`` -3.6% to -5.2%,
+                                    ``thermal_throttle_rate`` 700 and 300
+                                    entries in 100 us for 600 and 200,
+                                    ``thermal_smart_counters`` 4 and 3
+                                    transitions and 1 s and 1 s as counted,
+                                    ``coalesce_time_points`` 0.26, 0.38 and
+                                    0.64 us early at TIME 1, 2 and 5,
+                                    ``top_arb_fn_weights`` every round exact
+                                    and shares exactly ideal,
+                                    ``perf_seq_read`` 47.7 bytes per cycle
+=================================== ==========================================
