@@ -356,8 +356,8 @@ not run to completion               ``random_mixed`` seeds 2 to 4
 
 The corner-case tests and the tests of the bus master enable, MSI-X reset and
 queue base fixes were run in the simulator, seed 1, on the design with those
-fixes. Their Verilator runs are listed in ``known_issues.list`` where they
-fail.
+fixes. They have not run in Verilator yet, because the Verilator build of the
+testbench with one compile job passed the runner's 1,800-second build limit.
 
 =================================== ==========================================
 result                              tests
