@@ -39,8 +39,9 @@ follows the msix response, which also acknowledges a write.
 A doorbell is forwarded only while the function has CSTS.RDY set and is not
 in a controller reset or FLR, shutdown included. Other doorbells complete
 without effect and raise no event. An access to a function in FLR completes
-without effect and reads 0, from the cycle ``flr_i`` rises to the cycle after
-it falls. Register writes apply the byte strobes.
+without effect and reads 0, from the cycle ``flr_i`` rises until ``flr_done``
+rises. While ``flr_done`` is high the function is accessed as a disabled one.
+Register writes apply the byte strobes.
 
 ========= ========================= ==========================================
 offset    register                  behaviour
@@ -100,7 +101,9 @@ In cycle T + 4 the reset is reported: CSTS.RDY, CFS and SHST read 0, and
 ``fn_quiesce`` falls. A controller reset keeps CC as written. An FLR resets
 every register of the function and raises ``flr_done`` until ``flr_i``
 falls. ``fn_flr`` is high from the cycle after ``flr_i`` rises until
-``flr_done`` falls, so it is high at ``fn_clear``.
+``flr_done`` falls, so it is high at ``fn_clear``. A CC.EN = 1 written while
+``flr_done`` is high is kept in CC, and the enable starts after ``flr_i``
+falls.
 
 A CC.EN = 1 written during a controller reset is kept in CC. The enable then
 starts in cycle T + 4 and CSTS.RDY rises two cycles later, so the host sees

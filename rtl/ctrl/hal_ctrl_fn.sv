@@ -424,7 +424,8 @@ module hal_ctrl_fn
   assign clear_o = state_q == StClear;
   assign flr_o = flr_mode_q;
   assign flr_done_o = state_q == StFlrDone;
-  assign in_flr_o = flr_mode_q || flr_i;
+  // the flr ends for bar accesses when flr_done_o rises, while flr_i may stay high
+  assign in_flr_o = (flr_mode_q || flr_i) && state_q != StFlrDone;
   assign doorbell_open_o = rdy_q && !flr_i &&
       state_q inside {StReady, StShutdownDrain, StShutdownAck, StShutdownDone};
 

@@ -1365,6 +1365,49 @@ module tb_hal_ctrl;
       expect_no_event(ctrl_events, "no stray event");
     endtask
 
+    // accesses after flr_done_o rises while flr_i is still high
+    task test_flr_done_access();
+      int fn;
+      test_name = "flr_done_access";
+      fn = 6;
+      enable_function(fn);
+      @(negedge vif.clk);
+      vif.flr[fn] = 1;
+      expect_event(ctrl_events, EVT_FLR, fn, .message("flr event"));
+      `WAIT_FOR(vif.flr_done[fn], 50, "flr done")
+      model_clear(fn);
+      step(1);
+
+      // handled as for a disabled function
+      msix_requests = 0;
+      bar_write(fn, REG_AQA, 32'h001F_001F);
+      expect_read(fn, REG_AQA, 32'h001F_001F, "aqa written after flr done");
+      expect_read(fn, REG_CC, 0, "cc after flr done");
+      expect_read(fn, REG_CSTS, 0, "csts after flr done");
+      expect_read(fn, REG_CAP_LO, CapLow, "cap after flr done");
+      bar_write(fn, 'h200C, 32'h1);
+      expect_read(fn, 'h200C, 32'h1, "msix vector control after flr done");
+      check_value(msix_requests, 2, "msix accesses forwarded after flr done");
+      db_fire_cycle.delete();
+      bar_write(fn, REG_DOORBELL_BASE, 32'd1);
+      check_value(db_fire_cycle.size(), 0, "no doorbell while disabled");
+      check(vif.flr_done[fn], "done held while flr is high");
+
+      // an enable written now starts once flr_i falls
+      bar_write(fn, REG_CC, cc_value(1));
+      step(10);
+      check(vif.flr_done[fn], "done held after a cc write");
+      check(!vif.fn_status[fn].rdy, "no enable while flr is high");
+      expect_read(fn, REG_CC, cc_value(1), "cc written after flr done");
+      expect_no_event(ctrl_events, "no event while flr is high");
+      @(negedge vif.clk);
+      vif.flr[fn] = 0;
+      `WAIT_FOR(vif.fn_status[fn].rdy, 20, "enable after flr falls")
+      check(!vif.flr_done[fn], "done falls after flr");
+      expect_event(ctrl_events, EVT_CTRL_ENABLE, fn, .message("enable event after flr"));
+      expect_read(fn, REG_AQA, 32'h001F_001F, "aqa kept through the enable");
+    endtask
+
     task test_msix();
       logic [31:0] data;
       int unsigned issued;
@@ -1529,6 +1572,7 @@ module tb_hal_ctrl;
         "shutdown": test_shutdown();
         "ctrl_reset": test_ctrl_reset();
         "flr": test_flr();
+        "flr_done_access": test_flr_done_access();
         "msix": test_msix();
         "fatal": test_fatal();
         "event_burst": test_event_burst();
@@ -1554,6 +1598,7 @@ module tb_hal_ctrl;
         run("shutdown");
         run("ctrl_reset");
         run("flr");
+        run("flr_done_access");
         run("msix");
         run("fatal");
         run("event_burst");
