@@ -851,6 +851,7 @@ module hal_top
     .fn_has_ready_i  (fn_has_ready),
     .fn_running_i    (fn_running),
     .pick_commit_i   (commit_valid),
+    .pick_held_i     (pick_valid),
     .pick_allow_o    (pick_allow),
     .us_tick_o       (us_tick),
     .pm_req_o        (pm_req_o),

@@ -163,6 +163,13 @@ while another request is pending waits for its acknowledge. ``pick_allow``
 is low in a non-operational state, while one is requested, and while the
 pick budget of the current microsecond is spent.
 
+The budget counts committed picks and restarts at each microsecond tick. The
+arbiter starts its next selection while a formed pick waits for the fetch, so
+while ``pick_held`` (the arbiter's ``pick_valid_o``) is high ``pick_allow``
+also leaves room for that pick. A microsecond in stage 1 or 2 therefore
+commits at most the stage's ``FW_THROTTLE`` rate, and exactly that rate when
+SQs are backlogged and the fetch keeps up.
+
 ==================== ======= =================================================
 register (1000h+)    access  fields
 ==================== ======= =================================================

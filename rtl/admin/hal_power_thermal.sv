@@ -11,6 +11,7 @@ module hal_power_thermal
     input  logic                   temp_valid_i,
     input  logic      [TEMP_W-1:0] temp_kelvin_i,
     input  logic                   pick_commit_i,
+    input  logic                   pick_held_i,
     output logic                   throttle_allow_o,
     output logic      [       1:0] stage_o,
     output logic                   stage_change_o,
@@ -50,6 +51,7 @@ module hal_power_thermal
   logic [7:0] budget_d;
   logic [7:0] rate;
   logic throttle_allow_q;
+  logic throttle_spare_q;
 
   // samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,17 +160,21 @@ module hal_power_thermal
     end
   end
 
+  // a pick held at the arbiter output is not in the budget until it commits, and the
+  // arbiter starts the next selection while it waits, so that pick needs a spare count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       budget_q <= '0;
       throttle_allow_q <= 1'b1;
+      throttle_spare_q <= 1'b1;
     end else begin
       budget_q <= budget_d;
       throttle_allow_q <= rate == '0 || budget_d < rate;
+      throttle_spare_q <= rate == '0 || budget_d < rate - 8'd1;
     end
   end
 
-  assign throttle_allow_o = throttle_allow_q;
+  assign throttle_allow_o = pick_held_i ? throttle_spare_q : throttle_allow_q;
   assign stage_o = stage_q;
   assign stage_change_o = stage_change_q;
   assign last_temp_o = last_temp_q;
@@ -183,8 +189,10 @@ module hal_power_thermal
               stage1_ms_q < ms_count_t'(MsPerSecond) && stage2_ms_q < ms_count_t'(MsPerSecond))
   `HAL_ASSERT(budget_stops_picks_a,
               rate != '0 && budget_q >= rate && !us_tick_i |=> !throttle_allow_o)
+  `HAL_ASSERT(spare_within_budget_a, throttle_spare_q |-> throttle_allow_q)
   `HAL_ASSERT_KNOWN(temp_valid_known_a, temp_valid_i)
   `HAL_ASSERT_KNOWN(commit_known_a, pick_commit_i)
+  `HAL_ASSERT_KNOWN(held_known_a, pick_held_i)
   `HAL_COVER(stage2_c, stage_q == Stage2)
   `HAL_COVER(throttled_c, !throttle_allow_o)
 

@@ -272,6 +272,7 @@ module tb_hal_admin;
       .fn_has_ready_i  ('0),
       .fn_running_i    ('0),
       .pick_commit_i   (1'b0),
+      .pick_held_i     (1'b0),
       .pick_allow_o    (pick_allow),
       .us_tick_o       (us_tick),
       .pm_req_o        (pm_req),

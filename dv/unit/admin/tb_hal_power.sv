@@ -44,6 +44,14 @@ module tb_hal_power;
   bit commit_enable;
   int commits_this_us;
   int max_commits_per_us;
+  bit pipe_enable;
+  int pipe_ready_percent;
+  int pipe_stage;
+  logic pick_held;
+  bit pick_fresh;
+  logic pipe_commit;
+  int pipe_commits_this_us;
+  int pipe_windows[$];
   hal_event_t events[$];
   longint request_cycles[$];
   int request_states[$];
@@ -71,7 +79,8 @@ module tb_hal_power;
       .fn_aer_held_i   (aer_held),
       .fn_has_ready_i  (has_ready),
       .fn_running_i    (running),
-      .pick_commit_i   (pick_commit),
+      .pick_commit_i   (pick_commit || pipe_commit),
+      .pick_held_i     (pick_held),
       .pick_allow_o    (pick_allow),
       .us_tick_o       (us_tick),
       .pm_req_o        (pm_req),
@@ -120,6 +129,37 @@ module tb_hal_power;
     if (commit_enable && pick_allow) begin
       commits_this_us++;
       if (commits_this_us > max_commits_per_us) max_commits_per_us = commits_this_us;
+    end
+  end
+
+  // arbiter stand-in with its pipeline timing: a selection takes three cycles, the pick is
+  // presented in the fourth and held until ready, and the next selection may start in the
+  // first cycle a pick is presented; commits are counted per microsecond
+  always @(negedge clk) begin
+    bit ready;
+    bit start;
+    bit form;
+    if (!rst_n || !pipe_enable) begin
+      pipe_stage = 0;
+      pick_held = 1'b0;
+      pick_fresh = 1'b0;
+      pipe_commit = 1'b0;
+      pipe_commits_this_us = 0;
+    end else begin
+      ready = ($urandom % 100) < pipe_ready_percent;
+      pipe_commit = pick_held && ready;
+      start = pick_allow && pipe_stage == 0 && (!pick_held || pick_fresh);
+      form = pipe_stage == 3 && (!pick_held || ready);
+      if (us_tick) begin
+        pipe_windows.push_back(pipe_commits_this_us);
+        pipe_commits_this_us = 0;
+      end
+      if (pipe_commit) pipe_commits_this_us++;
+      pick_fresh = form;
+      if (form) pick_held = 1'b1;
+      else if (ready) pick_held = 1'b0;
+      if (start) pipe_stage = 1;
+      else if (pipe_stage != 0) pipe_stage = (pipe_stage + 1) % 4;
     end
   end
 
@@ -405,6 +445,38 @@ module tb_hal_power;
     hctm = '0;
   endtask
 
+  task automatic pipe_run(string what, int ready_percent, int expected);
+    pipe_ready_percent = ready_percent;
+    pipe_enable = 1'b1;
+    repeat (250) @(negedge clk);
+    pipe_windows.delete();
+    repeat (2000) @(negedge clk);
+    pipe_enable = 1'b0;
+    check_range({what, ": microseconds counted"}, pipe_windows.size(), 19, 21);
+    foreach (pipe_windows[i]) begin
+      check($sformatf("%s: picks in microsecond %0d", what, i), pipe_windows[i], expected);
+    end
+    repeat (20) @(negedge clk);
+  endtask
+
+  // pick budget against a pipelined arbiter that holds its pick until ready
+  task automatic test_throttle_pipeline();
+    us_prescale = 16'd99;
+    hctm = '{tmt1: 16'd340, tmt2: 16'd350};
+    rate1 = 8'd6;
+    rate2 = 8'd2;
+    sample (345);
+    pipe_run("stage 1, always ready", 100, 6);
+    pipe_run("stage 1, ready 40%", 40, 6);
+    sample (355);
+    pipe_run("stage 2, always ready", 100, 2);
+    rate2 = 8'd1;
+    pipe_run("stage 2 at one pick, ready 40%", 40, 1);
+    sample (300);
+    hctm = '0;
+    us_prescale = 16'd359;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -415,6 +487,8 @@ module tb_hal_power;
     ack_latency = AckLatency;
     auto_ack = 1'b1;
     commit_enable = 1'b0;
+    pipe_enable = 1'b0;
+    pipe_ready_percent = 100;
     commits_this_us = 0;
     max_commits_per_us = 0;
     rst_n = 1'b0;
@@ -447,6 +521,7 @@ module tb_hal_power;
     test_wake();
     test_host_and_idle();
     test_thermal();
+    test_throttle_pipeline();
 
     if (errors == 0) begin
       $display("checks: %0d", checks);
