@@ -160,8 +160,8 @@ module hal_power_thermal
     end
   end
 
-  // a pick held at the arbiter output is not in the budget until it commits, and the
-  // arbiter starts the next selection while it waits, so that pick needs a spare count
+  // a pick held at the arbiter output is counted only when it commits, but the arbiter
+  // starts its next selection while that pick waits, so the selection needs one spare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       budget_q <= '0;
