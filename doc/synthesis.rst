@@ -83,18 +83,17 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    200,681  -213         ``walk_ctx_i`` to ``u_walk.walk_q``
+hal_prp_sgl    204,841  55           ``move_req_valid_i`` to ``u_walk.u_pending``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
 hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
-context and cursor inputs before the arithmetic that used them. Timed from the
-endpoints of each block in separate ``make synth-units`` runs of the two
-changes, the worst setup slack was 313 ps in the chunker, 94 ps in the walker
-(``u_walk``), 199 ps in the host-to-device mover (``u_h2d``), 167 ps in the
-admin mover (``u_admin``) and 140 ps in the segment store (``u_seg_store``).
+context and cursor inputs before the arithmetic that used them, so
+``hal_prp_sgl`` meets the clock. Its row above is from ``make synth-units``
+with ``SYNTH_UNITS=hal_prp_sgl=prp_sgl`` on the merged RTL. Its worst path
+starts at a unit input port, which a unit run times against 40% of the period.
 ``make synth`` of the whole design was last run before the unit fixes above
 (904,597 cells, worst slack -334 ps in the DMA read order FIFO, a path since
 rebuilt) and has not been run again.
