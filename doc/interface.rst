@@ -511,8 +511,11 @@ vector at once when the CQ is an admin CQ, when the vector's CD bit is set,
 or when both THR and TIME of the function's Interrupt Coalescing value are 0.
 Otherwise it adds to the vector's aggregation count, and the vector fires
 when the count reaches THR + 1 or TIME x 100 us after the first aggregated
-entry, whichever is first, within 2 us of that time. TIME 0 with a nonzero
-THR fires at once.
+entry, whichever is first. TIME 0 with a nonzero THR fires at once. The
+aggregation time starts in the cycle in which the write response of the first
+aggregated entry is accepted, and the vector's message appears on the host
+write address channel within 2 us of TIME x 100 us after that cycle, unless
+the vector is blocked as below.
 
 A vector that fires while its mask bit is set, its function's MSI-X is
 disabled or masked, or its function's bus master enable is clear, sets its
