@@ -21,6 +21,8 @@ file                content
                     assertions, watchdog
 ``hal_tb_pkg.sv``   host memory, buffer regions, media store, queue and
                     command records, reference model
+``hal_tb_sgl.sv``   SGL lists with guard bytes around every described buffer
+                    and segment
 ``hal_tb_host.sv``  host drivers of the 16 functions on the BAR slave, PCIe
                     function state, FLR, queue and command helpers, CQ polling
 ``hal_tb_host_mem.sv`` AXI4 slave on ``m_host_*`` with host memory
@@ -80,6 +82,14 @@ no byte outside a buffer               each AXI write strobe must fall in a
 entry fetched once                     a second read of one SQ entry is an error
 failed decode touches nothing          buffers of a command that fails a decode
                                        check are never read or written
+SGL walk                               the model walks each list in host memory
+                                       and predicts its status; a failed walk
+                                       moves no data and sends no back-end
+                                       command
+guard bytes                            every byte around and between the
+                                       buffers and segments of an SGL list,
+                                       and past the transfer in a longer list,
+                                       is unchanged when the command completes
 ordering rules 1 and 2                 data writes of a command are acknowledged
                                        before its CQ entry is written; messages
                                        never outnumber acknowledged entries
@@ -188,6 +198,27 @@ test                             stimulus and expected result                   
                                  limit of 16 units, function 1 QD1 latency
 ``random_mixed``                 three functions, random commands, forms and errors,     requirements
                                  back-pressure and latency on every port, four seeds
+``sgl_list_shapes``              lists of 1 to 32 blocks at byte addresses and odd       interface spec
+                                 lengths in up to eight segments, some straddling a
+                                 page, a last segment holding one descriptor, both LBA
+                                 sizes; each written with one list and read back with
+                                 another and with PRP, then written with PRP and read
+                                 with a list
+``sgl_list_128k``                128 KiB over 32 blocks in one and in eight segments;    interface spec
+                                 33 blocks give Invalid Number of SGL Descriptors at
+                                 128 KiB and at 4 KiB; eight 128 KiB lists in flight
+``sgl_list_errors``              bit bucket, types 4, 5 and Fh and subtypes 1 and Fh     interface spec
+                                 inside a segment give SGL Descriptor Type Invalid;
+                                 lists 1 byte and 512 bytes short give Data SGL Length
+                                 Invalid, lists 1 byte and 4 KiB long succeed; a
+                                 segment or last segment descriptor inside the last
+                                 segment gives Invalid SGL Segment Descriptor; a read
+                                 error on the first, third or last segment gives Data
+                                 Transfer Error; no back-end command for any of them
+``sgl_link_subtype``             segment and last segment descriptors with subtype 1     interface spec
+                                 and 2 inside a segment give SGL Descriptor Type Invalid
+``sgl_list_mixed``               600 commands, half of them lists, with single blocks    interface spec
+                                 and PRP, host back-pressure and a slow back end
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The

@@ -213,6 +213,7 @@ module hal_tb_host
   function automatic void release_cmd(hal_tb_cmd cmd);
     u64 page = u64'(4096) << fns[cmd.fn].mps;
     foreach (cmd.regions[i]) host_memory.remove(cmd.regions[i]);
+    hal_tb_sgl_pkg::sgl.release_(cmd);
     foreach (cmd.buffer_base[i]) if (cmd.buffer_len[i] == -1) free_page(cmd.buffer_base[i], page);
     cmd.regions.delete();
   endfunction
@@ -263,6 +264,10 @@ module hal_tb_host
     cmd.length = length;
     cmd.dir = dir;
     if (length == 0) return;
+    if (form == FORM_SGL_LIST) begin
+      hal_tb_sgl_pkg::sgl.build_random(cmd, length, dir, fill);
+      return;
+    end
     if (form == FORM_SGL_DATA) begin
       u64 base = alloc(u64'(length + offset), 4096) + u64'(offset);
       hal_sgl_desc_t sgl;
@@ -889,6 +894,7 @@ module hal_tb_host
   int window_next[NUM_FN];
   int random_error_pct = 0;
   int random_sgl_pct = 10;
+  int random_list_pct = 0;
   int random_big_pct = 10;
 
   function automatic hal_tb_cmd random_cmd(int fn, int sqid);
@@ -902,6 +908,7 @@ module hal_tb_host
     u64 slba;
     hal_tb_cmd cmd;
     window_next[fn]++;
+    if (random_list_pct > 0 && $urandom_range(99) < random_list_pct) form = FORM_SGL_LIST;
     if (nsid == 2) begin
       nlb = ($urandom_range(99) < random_big_pct) ? 31 : $urandom_range(3);
       slba = u64'(window) * 32 + u64'($urandom_range(31 - nlb));

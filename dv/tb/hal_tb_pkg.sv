@@ -101,7 +101,8 @@ package hal_tb_pkg;
 
   typedef enum int {
     FORM_AUTO_PRP,
-    FORM_SGL_DATA
+    FORM_SGL_DATA,
+    FORM_SGL_LIST
   } data_form_e;
 
   // host memory and the buffers the host has handed to the controller
@@ -135,6 +136,9 @@ package hal_tb_pkg;
       return (first < base + size) && (last >= base);
     endfunction
   endclass
+
+  // data blocks of one sgl list, as the specification limits them
+  localparam int SGL_MAX_BLOCKS = 32;
 
   class hal_tb_mem;
     line_t lines[u64];
@@ -253,11 +257,19 @@ package hal_tb_pkg;
       for (int i = 0; i < bytes; i++) put_byte(address + u64'(i), value[8*i+:8]);
     endfunction
 
+    function bit read_error_pending(u64 base, u64 size);
+      for (u64 a = base & ~u64'(63); a < base + size; a += 64)
+        if (read_error_lines.exists(a >> 6) && read_error_lines[a >> 6] > 0) return 1;
+      return 0;
+    endfunction
+
     function void violation(string message);
       violation_count++;
       tb_error({"host memory: ", message});
     endfunction
   endclass
+
+  hal_tb_mem host_memory;
 
   // firmware-visible configuration, as the firmware model has written it
 
@@ -332,6 +344,12 @@ package hal_tb_pkg;
     bit done;
     hal_cqe_t cqe;
     int bad_host_accesses;
+    // sgl list arena and its guard bytes
+    u64 arena_base;
+    u64 arena_size;
+    u64 guard_base[$];
+    int guard_len[$];
+    bit walk_error;
 
     function string describe();
       return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
@@ -493,6 +511,7 @@ package hal_tb_pkg;
         if (!(kind inside {SGL_TYPE_DATA_BLOCK, SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT}) ||
             subtype != 0)
           return status_generic(SC_SGL_TYPE_INVALID);
+        if (kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
       end else begin
         u64 first = page - (s.dptr1 % page);
         if (s.dptr1[1:0] != 0) return status_generic(SC_PRP_OFFSET_INVALID);
@@ -501,6 +520,42 @@ package hal_tb_pkg;
         if (u64'(length) > first + page && s.dptr2[2:0] != 0)
           return status_generic(SC_PRP_OFFSET_INVALID);
       end
+      return STATUS_SUCCESS;
+    endfunction
+
+    // walk of an sgl list in host memory from a segment or last segment
+    // descriptor: the first failure decides, and a short total fails at the end
+    function hal_status_t sgl_walk(hal_sgl_desc_t link, int length);
+      u64 total = 0;
+      int blocks = 0;
+      for (int hop = 0; hop < 256; hop++) begin
+        bit last = (link.sgl_id[7:4] == SGL_TYPE_LAST_SEGMENT);
+        int count = int'(link.length / 16);
+        bit chained = 0;
+        hal_sgl_desc_t next;
+        if (host_memory.read_error_pending(link.address, u64'(link.length)))
+          return status_generic(SC_DATA_TRANSFER_ERROR);
+        for (int i = 0; i < count; i++) begin
+          hal_sgl_desc_t entry = host_memory.get_entry(link.address + u64'(16 * i), 16);
+          if (entry.sgl_id[3:0] != SGL_SUBTYPE_ADDRESS) return status_generic(SC_SGL_TYPE_INVALID);
+          case (entry.sgl_id[7:4])
+            SGL_TYPE_DATA_BLOCK: begin
+              blocks++;
+              if (blocks > SGL_MAX_BLOCKS) return status_generic(SC_INVALID_SGL_COUNT);
+              total += u64'(entry.length);
+            end
+            SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT: begin
+              if (last) return status_generic(SC_INVALID_SGL_SEGMENT);
+              next = entry;
+              chained = 1;
+            end
+            default: return status_generic(SC_SGL_TYPE_INVALID);
+          endcase
+        end
+        if (!chained) break;
+        link = next;
+      end
+      if (total < u64'(length)) return status_generic(SC_DATA_SGL_LENGTH_INVALID);
       return STATUS_SUCCESS;
     endfunction
 
@@ -650,6 +705,5 @@ package hal_tb_pkg;
   endclass
 
   hal_tb_model model;
-  hal_tb_mem host_memory;
 
 endpackage

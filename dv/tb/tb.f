@@ -3,6 +3,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/hal_tb_pkg.sv
+dv/tb/hal_tb_sgl.sv
 dv/tb/hal_tb_lite.sv
 dv/tb/hal_tb_host_mem.sv
 dv/tb/hal_tb_backend.sv
