@@ -95,6 +95,22 @@ ordering rules 1 and 2                 data writes of a command are acknowledged
                                        never outnumber acknowledged entries
 interrupts                             with coalescing off and nothing masked,
                                        one message per CQ entry on each vector
+messages per vector (``random_mixed``) the model fires a vector on each entry,
+                                       or on THR + 1 aggregated entries or TIME
+                                       x 100 us after the first (2 us either
+                                       way); no message without a fire, none
+                                       400 cycles after the vector was blocked,
+                                       a message within 4,000 cycles of a fire
+                                       of an unblocked vector, and PBA bits of
+                                       blocked vectors as the model has them
+power states (``random_mixed``)        acknowledged changes, power state events
+                                       and ``FW_PWR_STATE`` equal the states
+                                       requested through Power Management
+commands under reset                   a command outstanding when its function
+                                       is reset may complete before the reset
+                                       starts or be dropped; none completes
+                                       after it, and its writes leave the
+                                       blocks unknown to the model
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -196,8 +212,12 @@ test                             stimulus and expected result                   
 ``perf_rand_read``               4 KiB reads on 64 SQs, 2,000-cycle back end             requirements
 ``perf_flood_latency``           function 0 floods 64 SQs with 4 KiB reads under a read  requirements
                                  limit of 16 units, function 1 QD1 latency
-``random_mixed``                 three functions, random commands, forms and errors,     requirements
-                                 back-pressure and latency on every port, four seeds
+``random_mixed``                 all 16 functions with random commands, PRP, single      requirements
+                                 block and list forms and decode errors, back-pressure
+                                 and latency on every port, each function disturbed in
+                                 mid traffic by a controller reset, an FLR, a bus
+                                 master enable toggle, a vector or function mask, and
+                                 power state changes on function 0; eight seeds
 ``sgl_list_shapes``              lists of 1 to 32 blocks at byte addresses and odd       interface spec
                                  lengths in up to eight segments, some straddling a
                                  page, a last segment holding one descriptor, both LBA

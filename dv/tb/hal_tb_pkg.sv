@@ -710,6 +710,190 @@ package hal_tb_pkg;
     endfunction
   endclass
 
+  // interrupt state of one vector
+  class hal_tb_vector;
+    int fn;
+    int vector;
+    int aggregated;
+    longint unsigned aggregated_since;
+    int required;
+    longint unsigned required_since;
+    bit optional;
+    bit pending;
+    bit blocked;
+    longint unsigned blocked_since;
+    longint unsigned last_fire;
+    longint unsigned entries;
+    longint unsigned messages;
+    longint unsigned fires;
+  endclass
+
+  // msi-x messages as the specification gives them: an entry fires its vector
+  // at once or aggregates under the function's coalescing value; a fire owes a
+  // message, or sets the pending bit while the vector is masked or its
+  // function's msi-x, mask or bus master enable blocks it. A fire shortly
+  // before a message may share it, so such a fire allows one more message
+  // without requiring it.
+  class hal_tb_irq_model;
+    hal_tb_vector vectors[int];
+    int unsigned cycles_per_us = 360;
+    int unsigned tolerance = 720;
+    int unsigned share_window = 400;
+    int unsigned message_limit = 4000;
+    int unsigned block_grace = 400;
+    longint unsigned quiet_until[NUM_FN];
+    bit quiet[NUM_FN];
+    longint unsigned errors;
+    longint unsigned messages_checked;
+
+    function hal_tb_vector get(int fn, int vector);
+      int key = vector_key(fn, vector);
+      if (!vectors.exists(key)) begin
+        hal_tb_vector state = new();
+        state.fn = fn;
+        state.vector = vector;
+        vectors[key] = state;
+      end
+      return vectors[key];
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      tb_error({"interrupt model: ", message});
+    endfunction
+
+    function bit judged(int fn);
+      return !quiet[fn] && cycle >= quiet_until[fn];
+    endfunction
+
+    function void fire(hal_tb_vector state, longint unsigned due);
+      state.fires++;
+      state.last_fire = cycle;
+      if (state.blocked) state.pending = 1;
+      else begin
+        if (state.required == 0) state.required_since = due;
+        state.required++;
+      end
+    endfunction
+
+    // an acknowledged cq entry on the vector; immediate for the admin cq, a
+    // set CD bit or TIME 0
+    function void entry(int fn, int vector, bit immediate, logic [31:0] coalescing);
+      hal_tb_vector state = get(fn, vector);
+      int threshold = int'(coalescing[7:0]) + 1;
+      state.entries++;
+      if (immediate || coalescing[15:8] == 0) begin
+        fire(state, cycle);
+        return;
+      end
+      if (state.aggregated == 0) state.aggregated_since = cycle;
+      state.aggregated++;
+      if (state.aggregated >= threshold) begin
+        state.aggregated = 0;
+        fire(state, cycle);
+      end
+    endfunction
+
+    // aggregated entries fire TIME x 100 us after the first, within 2 us
+    function void tick(int fn, int vector, logic [31:0] coalescing);
+      hal_tb_vector state = get(fn, vector);
+      longint unsigned span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
+      if (state.aggregated > 0 && cycle + tolerance >= state.aggregated_since + span) begin
+        state.aggregated = 0;
+        fire(state, state.aggregated_since + span + tolerance);
+      end
+      if (judged(fn) && !state.blocked && state.required > 0 &&
+          cycle > state.required_since + message_limit) begin
+        fail($sformatf("fn %0d vector %0d: no message %0d cycles after it fired", fn, vector,
+                       cycle - state.required_since));
+        state.required = 0;
+      end
+    endfunction
+
+    function void block(int fn, int vector, bit blocked);
+      hal_tb_vector state = get(fn, vector);
+      if (blocked == state.blocked) return;
+      state.blocked = blocked;
+      if (blocked) begin
+        state.blocked_since = cycle;
+        // an owed message becomes pending unless it is already on its way
+        if (state.required > 0) begin
+          state.pending = 1;
+          state.optional = 1;
+          state.required = 0;
+        end
+      end else if (state.pending) begin
+        state.pending = 0;
+        state.required = 1;
+        state.required_since = cycle;
+      end
+    endfunction
+
+    function void message(int fn, int vector);
+      hal_tb_vector state = get(fn, vector);
+      state.messages++;
+      if (!judged(fn)) return;
+      messages_checked++;
+      if (state.blocked && cycle > state.blocked_since + block_grace)
+        fail($sformatf("fn %0d vector %0d: message %0d cycles after the vector was blocked", fn,
+                       vector, cycle - state.blocked_since));
+      if (state.required == 0 && !state.optional && !(state.blocked && state.pending))
+        fail($sformatf("fn %0d vector %0d: message without a fire (%0d entries, %0d aggregated)",
+                       fn, vector, state.entries, state.aggregated));
+      state.optional = (state.required > 0 && cycle < state.last_fire + share_window);
+      if (state.blocked && state.pending) begin
+        state.pending = 0;
+        state.optional = 1;
+      end
+      state.required = 0;
+    endfunction
+
+    // a reset of the function clears its coalescing state; messages are not
+    // judged until it runs again
+    function void quiesce(int fn, bit on);
+      quiet[fn] = on;
+      foreach (vectors[key])
+        if (vectors[key].fn == fn) begin
+          vectors[key].aggregated = 0;
+          vectors[key].required = 0;
+          vectors[key].optional = 0;
+          vectors[key].pending = 0;
+        end
+      if (!on) quiet_until[fn] = cycle + block_grace;
+    endfunction
+
+    function bit pending_known(int fn, int vector, output bit pending);
+      hal_tb_vector state = get(fn, vector);
+      pending = state.pending;
+      return judged(fn) && state.blocked && cycle > state.blocked_since + block_grace &&
+          cycle > state.last_fire + block_grace && !state.optional;
+    endfunction
+  endclass
+
+  // device power states requested through Power Management, in order
+  class hal_tb_power_model;
+    int current;
+    int expected[$];
+
+    function void request(int ps);
+      if (ps == current) return;
+      current = ps;
+      expected.push_back(ps);
+    endfunction
+
+    function void check(int observed[$]);
+      tb_check(observed.size() == expected.size(),
+               $sformatf("%0d power state changes, the model predicts %0d", observed.size(),
+                         expected.size()));
+      foreach (observed[i])
+        if (i < expected.size())
+          tb_check(observed[i] == expected[i], $sformatf("power state change %0d to ps %0d, expected ps %0d",
+                                                        i, observed[i], expected[i]));
+    endfunction
+  endclass
+
   hal_tb_model model;
+  hal_tb_irq_model irq_model = new();
+  hal_tb_power_model power_model = new();
 
 endpackage

@@ -170,6 +170,277 @@
 
   endclass
 
+  // random traffic on every function with controller resets, FLRs, bus
+  // master enable, mask and power changes in mid traffic, checked against the
+  // reference model: completions, messages per vector and power states
+
+  virtual class random_system extends hal_test;
+    int nsq[NUM_FN];
+    bit stop[NUM_FN];
+    bit in_submit[NUM_FN];
+    int submitted[NUM_FN];
+    bit tracked[NUM_FN];
+    longint unsigned seen_entries[int];
+    longint unsigned seen_messages[int];
+    int resets;
+    int flrs;
+    int bme_toggles;
+    int mask_toggles;
+    int pba_checks;
+
+    task setup_all();
+      boot();
+      power_states(3, 0);
+      setup_function(0, 0, 8, 0, 4, 0, 5, 16, 256, 2, 16);
+      for (int f = 1; f < NUM_FN; f++)
+        setup_function(f, 8 + 4 * (f - 1), 4, 4 + 2 * (f - 1), 2, 5 + 3 * (f - 1), 3, 16, 256, 2, 16);
+      mem.ar_ready_pct = $urandom_range(100, 60);
+      mem.aw_ready_pct = $urandom_range(100, 60);
+      mem.w_ready_pct = $urandom_range(100, 60);
+      mem.r_gap_pct = $urandom_range(30);
+      mem.b_gap_pct = $urandom_range(30);
+      mem.rd_latency_min = $urandom_range(100, 10);
+      mem.rd_latency_max = mem.rd_latency_min + $urandom_range(400);
+      be.cmd_ready_pct = $urandom_range(100, 50);
+      be.wr_ready_pct = $urandom_range(100, 50);
+      be.rd_gap_pct = $urandom_range(40);
+      be.cpl_gap_pct = $urandom_range(40);
+      be.latency_min = $urandom_range(200, 5);
+      be.latency_max = be.latency_min + $urandom_range(3000);
+      host.bar.valid_delay_pct = $urandom_range(30);
+      fw.bus.valid_delay_pct = $urandom_range(30);
+      host.bar.ready_pct = $urandom_range(100, 60);
+      fw.bus.ready_pct = $urandom_range(100, 60);
+      host.random_error_pct = 3;
+      host.random_sgl_pct = 15;
+      host.random_list_pct = 25;
+    endtask
+
+    // an enabled function with its queues and a coalescing value
+    task bring(int fn);
+      logic [31:0] coalescing[4] = '{32'h0, 32'h0003, 32'h0103, 32'h0107};
+      nsq[fn] = (fn == 0) ? 8 : 4;
+      bring_up(fn, nsq[fn], (fn == 0) ? 4 : 2, 8 << $urandom_range(3), 4 << $urandom_range(4));
+      host.set_features(.fn(fn), .fid(FID_INT_COALESCING), .cdw11(coalescing[$urandom_range(3)]));
+      tracked[fn] = 1;
+      irq_model.quiesce(fn, 0);
+    endtask
+
+    task traffic(int fn, int count, int depth);
+      hal_tb_cmd inflight[$];
+      int sent = 0;
+      while (sent < count && !stop[fn]) begin
+        int sqid = 1 + $urandom_range(nsq[fn] - 1);
+        hal_tb_cmd cmd;
+        for (int k = inflight.size() - 1; k >= 0; k--) if (inflight[k].done) inflight.delete(k);
+        if (inflight.size() >= depth || !host.fns[fn].sqs.exists(sqid) ||
+            host.fns[fn].sqs[sqid].free_slots() == 0) begin
+          @(posedge clk);
+          continue;
+        end
+        in_submit[fn] = 1;
+        cmd = host.random_cmd(fn, sqid);
+        if (!host.bme_o[fn] && cmd.dir != DIR_NONE && cmd.exp_status == STATUS_SUCCESS) begin
+          cmd.exp_status_alt = status_generic(SC_DATA_TRANSFER_ERROR);
+          cmd.exp_alt_valid = 1;
+        end
+        host.submit(cmd);
+        in_submit[fn] = 0;
+        inflight.push_back(cmd);
+        submitted[fn]++;
+        sent++;
+      end
+      foreach (inflight[k]) host.wait_done(inflight[k]);
+    endtask
+
+    // writes that a reset may drop leave their blocks unknown
+    function void forget_writes(int fn);
+      foreach (host.fns[fn].outstanding[key]) begin
+        hal_tb_cmd cmd = host.fns[fn].outstanding[key];
+        if (cmd.sqe.cdw0.opc inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} && !cmd.admin &&
+            cmd.nsid >= 1 && cmd.nsid <= NUM_NS) begin
+          int lbads = model.ns[cmd.nsid-1].lbads;
+          model.golden_unknown(cmd.nsid - 1, cmd.slba << lbads,
+                               (u64'(cmd.sqe.cdw12[15:0]) + 1) << lbads);
+        end
+      end
+    endfunction
+
+    task stop_traffic(int fn);
+      stop[fn] = 1;
+      while (in_submit[fn]) @(posedge clk);
+      irq_model.quiesce(fn, 1);
+      tracked[fn] = 0;
+      forget_writes(fn);
+    endtask
+
+    // the pending bit of a blocked vector, when the model knows it
+    task check_pba(int fn, string what);
+      logic [31:0] value;
+      host.reg_read(fn, 'h3800, value);
+      for (int v = 0; v < model.fc[fn].vec_count; v++) begin
+        bit pending;
+        if (irq_model.pending_known(fn, v, pending)) begin
+          pba_checks++;
+          tb_check(value[v] == pending, $sformatf("fn %0d %s: PBA bit %0d is %0d, the model has %0d",
+                                                  fn, what, v, value[v], pending));
+        end
+      end
+    endtask
+
+    // one disturbance after part of the traffic has gone out; returns 1
+    // when the function was reset
+    task disturb(int fn, int after, output bit reset);
+      int action = $urandom_range(9);
+      reset = 0;
+      while (submitted[fn] < after && !stop[fn]) @(posedge clk);
+      if (stop[fn]) return;
+      case (action)
+        0, 1: begin
+          stop_traffic(fn);
+          resets++;
+          host.disable_fn(fn);
+          reset = 1;
+        end
+        2, 3: begin
+          stop_traffic(fn);
+          flrs++;
+          host.flr(fn);
+          reset = 1;
+        end
+        4, 5: begin
+          bme_toggles++;
+          host.bme_o[fn] = 1'b0;
+          allow_transfer_error(fn);
+          repeat ($urandom_range(3000, 100)) @(posedge clk);
+          host.bme_o[fn] = 1'b1;
+        end
+        6, 7: begin
+          int vector = 1 + $urandom_range(model.fc[fn].vec_count - 2);
+          mask_toggles++;
+          host.msix_mask(fn, vector, 1);
+          repeat ($urandom_range(6000, 1000)) @(posedge clk);
+          check_pba(fn, "with a vector masked");
+          host.msix_mask(fn, vector, 0);
+        end
+        8: begin
+          mask_toggles++;
+          host.fmask_o[fn] = 1'b1;
+          repeat ($urandom_range(6000, 1000)) @(posedge clk);
+          check_pba(fn, "under the function mask");
+          host.fmask_o[fn] = 1'b0;
+        end
+        default: ;
+      endcase
+    endtask
+
+    task power_change();
+      int ps;
+      do ps = $urandom_range(model.npss); while (ps == power_model.current);
+      power_model.request(ps);
+      host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(ps), .sv(1));
+    endtask
+
+    task run_function(int fn, int rounds);
+      for (int round = 0; round < rounds; round++) begin
+        int count = $urandom_range(50, 20);
+        bit reset;
+        stop[fn] = 0;
+        submitted[fn] = 0;
+        fork
+          traffic(fn, count, $urandom_range(16, 2));
+          disturb(fn, $urandom_range(count - 1, 1), reset);
+        join
+        if (reset) bring(fn);
+        if (fn == 0 && $urandom_range(1)) power_change();
+      end
+    endtask
+
+    // entries and messages per vector as the host memory sees them, fed to
+    // the interrupt model every cycle
+    task monitor();
+      forever begin
+        @(posedge clk);
+        for (int f = 0; f < NUM_FN; f++) begin
+          logic [31:0] coalescing = model.feat[f].cur[FID_INT_COALESCING];
+          bit function_blocked = host.fmask_o[f] || !host.msix_en_o[f] || !host.bme_o[f];
+          for (int v = 0; v < model.fc[f].vec_count; v++) begin
+            int key = vector_key(f, v);
+            longint unsigned entries = host_memory.cq_acked_by_vector.exists(key) ?
+                host_memory.cq_acked_by_vector[key] : 0;
+            longint unsigned messages = host_memory.msix_count.exists(key) ?
+                host_memory.msix_count[key] : 0;
+            if (!seen_entries.exists(key)) begin
+              seen_entries[key] = entries;
+              seen_messages[key] = messages;
+            end
+            if (!tracked[f] || entries < seen_entries[key]) begin
+              seen_entries[key] = entries;
+              seen_messages[key] = messages;
+              continue;
+            end
+            irq_model.block(f, v, function_blocked ||
+                            (host.fns[f].msix_masked.exists(v) && host.fns[f].msix_masked[v]));
+            while (seen_entries[key] < entries) begin
+              seen_entries[key]++;
+              irq_model.entry(f, v, v == 0 || model.ivc_cd_cur[model.fc[f].vec_base + v],
+                              coalescing);
+            end
+            while (seen_messages[key] < messages) begin
+              seen_messages[key]++;
+              irq_model.message(f, v);
+            end
+            irq_model.tick(f, v, coalescing);
+          end
+        end
+      end
+    endtask
+
+    task check_end();
+      logic [31:0] value;
+      repeat (2000) @(posedge clk);
+      for (int f = 0; f < NUM_FN; f++) begin
+        host.reg_read(f, 'h3800, value);
+        tb_check(value == 0, $sformatf("fn %0d: PBA %h with nothing masked at the end", f, value));
+      end
+      power_model.check(pm_changes);
+      tb_check(fw.count_events(EVT_POWER_STATE) == power_model.expected.size(),
+               $sformatf("%0d power state events for %0d changes", fw.count_events(EVT_POWER_STATE),
+                         power_model.expected.size()));
+      fw.read(FW_PWR_BASE + FW_PWR_STATE, value);
+      tb_check(value[4:0] == power_model.current, $sformatf("device power state %0d, expected %0d",
+                                                          value[4:0], power_model.current));
+      $display("measure: random: %0d resets, %0d FLRs, %0d bus master toggles, %0d mask toggles, %0d PBA bits, %0d messages judged, %0d power changes, %0d sgl lists",
+               resets, flrs, bme_toggles, mask_toggles, pba_checks, irq_model.messages_checked,
+               power_model.expected.size(), hal_tb_sgl_pkg::sgl.lists_built);
+    endtask
+
+  endclass
+
+  class test_random_mixed extends random_system;
+
+    virtual task run();
+      setup_all();
+      for (int f = 0; f < NUM_FN; f++) bring(f);
+      fork
+        monitor();
+      join_none
+      fork
+        begin
+          for (int f = 0; f < NUM_FN; f++) begin
+            automatic int fn = f;
+            fork
+              run_function(fn, 3);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      check_end();
+    endtask
+
+  endclass
+
   function automatic hal_test select_model_test(string name);
     case (name)
       "cq_irq_after_write_ack": begin
@@ -190,6 +461,10 @@
       end
       "sq_tail_laps_prefetch": begin
         test_sq_tail_laps_prefetch test = new();
+        return test;
+      end
+      "random_mixed": begin
+        test_random_mixed test = new();
         return test;
       end
       default: return null;

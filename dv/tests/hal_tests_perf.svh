@@ -1,4 +1,4 @@
-  // arbitration, quotas, fairness, measurements and random traffic
+  // arbitration, quotas, fairness and measurements
 
   // keeps every listed sq backlogged with flushes until count fetches are logged
   task automatic feed_backlog(int fn, int first_sq, int nsq, int count);
@@ -313,43 +313,6 @@
 
   endclass
 
-  class test_random_mixed extends hal_test;
-
-    virtual task run();
-      boot();
-      setup_function(0, 0, 8, 0, 4, 0, 5, 32, 600, 4, 40);
-      setup_function(3, 8, 4, 4, 2, 5, 3, 32, 400, 4, 30);
-      setup_function(9, 12, 4, 6, 4, 8, 5, 32, 400, 4, 30);
-      mem.ar_ready_pct = $urandom_range(100, 60);
-      mem.aw_ready_pct = $urandom_range(100, 60);
-      mem.w_ready_pct = $urandom_range(100, 60);
-      mem.r_gap_pct = $urandom_range(30);
-      mem.b_gap_pct = $urandom_range(30);
-      mem.rd_latency_min = $urandom_range(100, 10);
-      mem.rd_latency_max = mem.rd_latency_min + $urandom_range(400);
-      be.cmd_ready_pct = $urandom_range(100, 50);
-      be.wr_ready_pct = $urandom_range(100, 50);
-      be.rd_gap_pct = $urandom_range(40);
-      be.cpl_gap_pct = $urandom_range(40);
-      be.latency_min = $urandom_range(200, 5);
-      be.latency_max = be.latency_min + $urandom_range(3000);
-      host.bar.valid_delay_pct = $urandom_range(30);
-      fw.bus.valid_delay_pct = $urandom_range(30);
-      host.bar.ready_pct = $urandom_range(100, 60);
-      fw.bus.ready_pct = $urandom_range(100, 60);
-      host.random_error_pct = 5;
-      bring_up(0, 8, 4, 16 << $urandom_range(3), 64);
-      bring_up(3, 4, 2, 32, 16);
-      bring_up(9, 4, 4, 8, 256);
-      fork
-        host.traffic(0, 1, 8, 500, 48);
-        host.traffic(3, 1, 4, 300, 24);
-        host.traffic(9, 1, 4, 300, 16);
-      join
-    endtask
-
-  endclass
-
   function automatic hal_test select_perf_test(string name);
     case (name)
       "arb_shares_wrr": begin
@@ -378,10 +341,6 @@
       end
       "perf_rand_read": begin
         test_perf_rand_read test = new();
-        return test;
-      end
-      "random_mixed": begin
-        test_random_mixed test = new();
         return test;
       end
       default: return null;
