@@ -752,6 +752,7 @@ package hal_tb_pkg;
         hal_tb_vector state = new();
         state.fn = fn;
         state.vector = vector;
+        state.optional = 1;
         vectors[key] = state;
       end
       return vectors[key];
@@ -804,8 +805,9 @@ package hal_tb_pkg;
       end
       if (judged(fn) && !state.blocked && state.required > 0 &&
           cycle > state.required_since + message_limit) begin
-        fail($sformatf("fn %0d vector %0d: no message %0d cycles after it fired", fn, vector,
-                       cycle - state.required_since));
+        fail($sformatf("fn %0d vector %0d: no message %0d cycles after it fired (%0d entries, %0d messages, coalescing %h)",
+                       fn, vector, cycle - state.required_since, state.entries, state.messages,
+                       coalescing));
         state.required = 0;
       end
     endfunction
@@ -859,7 +861,12 @@ package hal_tb_pkg;
           vectors[key].optional = 0;
           vectors[key].pending = 0;
         end
-      if (!on) quiet_until[fn] = cycle + block_grace;
+      // entries acknowledged while the function was not judged may still
+      // have their messages on the way
+      if (!on) begin
+        quiet_until[fn] = cycle + block_grace;
+        foreach (vectors[key]) if (vectors[key].fn == fn) vectors[key].optional = 1;
+      end
     endfunction
 
     function bit pending_known(int fn, int vector, output bit pending);

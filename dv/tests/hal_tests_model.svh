@@ -187,6 +187,7 @@
     int bme_toggles;
     int mask_toggles;
     int pba_checks;
+    longint unsigned monitor_start;
 
     task setup_all();
       boot();
@@ -295,6 +296,8 @@
       reset = 0;
       while (submitted[fn] < after && !stop[fn]) @(posedge clk);
       if (stop[fn]) return;
+      tb_note($sformatf("random: fn %0d action %0d with %0d commands outstanding", fn, action,
+                        host.outstanding_count(fn)));
       case (action)
         0, 1: begin
           stop_traffic(fn);
@@ -359,6 +362,7 @@
     // entries and messages per vector as the host memory sees them, fed to
     // the interrupt model every cycle
     task monitor();
+      monitor_start = cycle;
       forever begin
         @(posedge clk);
         for (int f = 0; f < NUM_FN; f++) begin
@@ -387,8 +391,13 @@
                               coalescing);
             end
             while (seen_messages[key] < messages) begin
+              longint unsigned errors = irq_model.errors;
               seen_messages[key]++;
               irq_model.message(f, v);
+              if (irq_model.errors != errors)
+                tb_note($sformatf("fn %0d vector %0d: last entry acknowledged at cycle %0d, monitor from cycle %0d, coalescing %h",
+                                  f, v, mem.last_entry_cycle.exists(key) ? mem.last_entry_cycle[key] : 0,
+                                  monitor_start, coalescing));
             end
             irq_model.tick(f, v, coalescing);
           end
