@@ -311,3 +311,20 @@ measured                            ``coalesce_timing`` 2.28 us at TIME 1 and
                                     and shares exactly ideal
 not run to completion               ``random_mixed`` seeds 2 to 4
 =================================== ==========================================
+
+The SGL tests and the random test as it now stands were run in the simulator,
+one seed each, after the testbench classes were merged. None of them has run
+in Verilator yet.
+
+=================================== ==========================================
+result                              tests
+=================================== ==========================================
+passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
+                                    ``sgl_list_errors``, ``sgl_list_mixed``
+failed                              ``sgl_link_subtype`` (links with a nonzero
+                                    subtype are followed),
+                                    ``random_mixed`` seeds 1 to 3 (listed in
+                                    ``known_issues.list``)
+not run                             ``random_mixed`` seeds 4, 17, 29, 101 and
+                                    4242
+=================================== ==========================================
