@@ -344,8 +344,9 @@ the next list page. Every list entry must be page aligned. During the list
 walk, a misaligned entry gives Invalid PRP Offset and a list read error gives
 Data Transfer Error. An SGL walk follows segment and last-segment
 descriptors. More than 32 data blocks give Invalid Number of SGL Descriptors,
-a bit bucket or unknown descriptor gives SGL Descriptor Type Invalid, and a
-data-block total shorter than the transfer gives Data SGL Length Invalid.
+a bit bucket, an unknown descriptor or any descriptor with a subtype other
+than 0 gives SGL Descriptor Type Invalid, and a data-block total shorter than
+the transfer gives Data SGL Length Invalid.
 Walk errors complete the command before it reaches the back end.
 
 Commands that pass go to the back end in the order they become ready, served

@@ -91,7 +91,7 @@ data entry with a nonzero page offset                       Invalid PRP Offset (
 list entries needed exceed 32                               Invalid Field (02h)
 list read answered with ``DMA_ERROR`` or ``DMA_RETIRED``    Data Transfer Error (04h)
 first descriptor not a Segment or Last Segment              SGL Descriptor Type Invalid (11h)
-bit bucket, unknown type, or data block subtype not 0h      SGL Descriptor Type Invalid (11h)
+bit bucket, unknown type, or subtype not 0h                 SGL Descriptor Type Invalid (11h)
 segment length 0 or not a multiple of 16, or address not    Invalid SGL Segment
 16-byte aligned                                             Descriptor (0Dh)
 segment descriptor not last in a Segment, or in a Last      Invalid SGL Segment
@@ -190,7 +190,8 @@ dr10            five 4 KiB reads at PRP1 offset 100h with 512-byte packets
 abort           aborts in mid-write, then a 128 KiB write on the recovered credits
 poison          read errors (poison, ``data_err``) and write errors
 walk_errors     PRP offset, chain alignment, list read error, PRP2 alignment
-sgl             24 random multi-segment SGLs and five SGL error cases
+sgl             24 random multi-segment SGLs, five SGL error cases, and segment,
+                last segment and first descriptors of subtypes 1h and 2h
 admin           moves to and from the host across PRP1, PRP2 pages and lists
 quota           one slot for one function and a minimum for another
 slot_release    walked reads that the back end ends after some packets or whose

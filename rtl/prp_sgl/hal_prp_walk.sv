@@ -391,7 +391,8 @@ module hal_prp_walk
         if (last_in_segment && !updated.finished && updated.error == '0) begin
           updated.error = current.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
         end
-      end else if (kind == SGL_TYPE_SEGMENT || kind == SGL_TYPE_LAST_SEGMENT) begin
+      end else if ((kind == SGL_TYPE_SEGMENT || kind == SGL_TYPE_LAST_SEGMENT) &&
+                   descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
         if (!last_in_segment || current.last_segment || descriptor.length == '0 ||
             descriptor.length[3:0] != '0 || descriptor.address[3:0] != '0) begin
           updated.error = SC_INVALID_SGL_SEGMENT;
@@ -494,7 +495,8 @@ module hal_prp_walk
       initial_walk.read_left = first.length;
       initial_walk.segment_left = first.length;
       initial_walk.last_segment = first.sgl_id[7:4] == SGL_TYPE_LAST_SEGMENT;
-      if (first.sgl_id[7:4] != SGL_TYPE_SEGMENT && first.sgl_id[7:4] != SGL_TYPE_LAST_SEGMENT) begin
+      if ((first.sgl_id[7:4] != SGL_TYPE_SEGMENT && first.sgl_id[7:4] != SGL_TYPE_LAST_SEGMENT) ||
+          first.sgl_id[3:0] != SGL_SUBTYPE_ADDRESS) begin
         initial_walk.error = SC_SGL_TYPE_INVALID;
         initial_walk.state = WalkDone;
       end else if (first.length == '0 || first.length[3:0] != '0 || first.address[3:0] != '0) begin

@@ -949,6 +949,17 @@ module tb_hal_prp_sgl;
     c = sgl_buffer(5, 0, 4096, 2, 4);
     c.dptr2[63:56] = 8'h70;
     launch(c);
+    // segment and last segment links with subtypes 1 and 2
+    c = sgl_buffer(6, 1, 4096, 4, 2);
+    put_qword(c.dptr1 + 24, mem_qword(c.dptr1 + 24) | (64'h1 << 56));
+    launch(c);
+    c = sgl_buffer(7, 0, 4096, 3, 2);
+    put_qword(c.dptr1 + 24, mem_qword(c.dptr1 + 24) | (64'h2 << 56));
+    launch(c);
+    // first descriptor with subtype 1
+    c = sgl_buffer(8, 0, 4096, 2, 4);
+    c.dptr2[59:56] = 4'h1;
+    launch(c);
     drain();
   endtask
 

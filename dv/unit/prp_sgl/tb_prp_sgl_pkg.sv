@@ -128,7 +128,7 @@ package tb_prp_sgl_pkg;
     int unsigned kind;
     segs.delete();
     kind = int'(c.dptr2[63:60]);
-    if (kind != 2 && kind != 3) return SC_SGL_TYPE_INVALID;
+    if ((kind != 2 && kind != 3) || c.dptr2[59:56] != 0) return SC_SGL_TYPE_INVALID;
     seg_addr = c.dptr1;
     seg_len  = c.dptr2[31:0];
     if (seg_len == 0 || seg_len % 16 != 0 || seg_addr % 16 != 0) return SC_INVALID_SGL_SEGMENT;
@@ -166,7 +166,7 @@ package tb_prp_sgl_pkg;
           end
           if (remaining == 0) return 0;
           if (final_desc) return last ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
-        end else if (dkind == 2 || dkind == 3) begin
+        end else if ((dkind == 2 || dkind == 3) && subtype == 0) begin
           if (!final_desc || last || length == 0 || length % 16 != 0 || address % 16 != 0) begin
             return SC_INVALID_SGL_SEGMENT;
           end
