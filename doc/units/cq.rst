@@ -146,7 +146,9 @@ every error fits the event FIFO.
 
 While ``fn_quiesce`` of a function is set, its interrupt events are ignored,
 and the owed messages and aggregation of every vector whose last event came
-from that function are dropped. A message of the function that is checked
+from that function are dropped. In the cycle of an event its own function
+counts as the vector's, so the first event of a vector is never dropped by a
+reset of function 0, which every vector names after reset. A message of the function that is checked
 or waiting for the DMA is dropped too, except one whose request the DMA has
 already seen, which stays until it is taken. The DMA retires that request,
 and the retire response drops it. The arbiter sees a quiesce one cycle after

@@ -108,10 +108,6 @@ module hal_msix
 
   assign fn_open = pcie_msix_en_i & ~pcie_msix_fmask_i & pcie_bme_i;
 
-  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_quiesced
-    assign quiesced[v] = fn_quiesce_i[vector_fn_q[v]];
-  end
-
   // coalescing, events of a function in reset are dropped
   logic coalesce_valid;
   logic seen_valid;
@@ -120,6 +116,16 @@ module hal_msix
   logic [NUM_VECTORS-1:0] fire;
   logic [NUM_VECTORS-1:0] clear_vectors_q;
   logic [NUM_VECTORS-1:0] drop_vectors;
+
+  // the owner is learned from the events, so in the cycle of an event its own
+  // function decides. otherwise a vector's first event would be dropped by a
+  // reset of function 0, the owner that the flops hold after reset.
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_quiesced
+    logic seen_here;
+
+    assign seen_here   = seen_valid && seen_vector == vec_t'(v);
+    assign quiesced[v] = fn_quiesce_i[seen_here ? seen_fn : vector_fn_q[v]];
+  end
 
   assign coalesce_valid = irq_valid_i && !fn_quiesce_i[irq_i.fn];
   assign drop_vectors   = clear_vectors_q | quiesced;

@@ -581,6 +581,27 @@ module tb_hal_msix;
     expect_messages(1, 5, 1, 100, "vector after the reset");
   endtask
 
+  // the first events of vectors never used before, while function 0 is in reset
+  task automatic test_first_event();
+    set_entry(1, 9, 1'b0);
+    set_entry(1, 10, 1'b0);
+    set_entry(2, 2, 1'b0);
+    @(negedge clk);
+    fn_quiesce[0] = 1'b1;
+    coalesce[1] = '{time_100us: 8'd0, threshold: 8'd3};
+    event_on(1, 9);
+    expect_messages(1, 9, 1, 100, "first event at time zero");
+    event_on(2, 2, 1'b1);
+    expect_messages(2, 2, 1, 100, "first event of the admin cq");
+    coalesce[1] = '{time_100us: 8'd5, threshold: 8'd1};
+    event_on(1, 10);
+    expect_messages(1, 10, 0, 100, "first event aggregated");
+    event_on(1, 10);
+    expect_messages(1, 10, 1, 100, "second event reaches the threshold");
+    @(negedge clk);
+    fn_quiesce[0] = 1'b0;
+  endtask
+
   // the controller's side of a reset: it ends once no message of the function
   // waits in the block or at the dma
   task automatic end_reset(int fn, string what);
@@ -700,6 +721,7 @@ module tb_hal_msix;
           "flr_pair": test_flr_pair();
           "quiesce": test_quiesce();
           "reset_wait": test_reset_wait();
+          "first_event": test_first_event();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
       end
