@@ -146,20 +146,23 @@ every error fits the event FIFO.
 
 While ``fn_quiesce`` of a function is set, its interrupt events are ignored,
 and the owed messages and aggregation of every vector whose last event came
-from that function are dropped. In the cycle of an event its own function
-counts as the vector's, so the first event of a vector is never dropped by a
-reset of function 0, which every vector names after reset. A message of the function that is checked
-or waiting for the DMA is dropped too, except one whose request the DMA has
-already seen, which stays until it is taken. The DMA retires that request,
+from that function are dropped. In the cycle of an event, the event's own
+function is taken as the vector's, so that the first event of a vector is not
+dropped by a reset of function 0, the owner that every vector holds after
+reset. A message of the function that is checked or waiting for the DMA is
+dropped too, except one whose request the DMA has already seen, which stays
+until it is taken. The DMA retires that request,
 and the retire response drops it. The arbiter sees a quiesce one cycle after
 it is raised, and a message it picks in that cycle is dropped at the check.
 
-``fn_busy[f]`` is high while a message of function f waits in the output
-queue for the DMA, whether it is at the head or behind another function's
-message. The controller holds the end of a reset of f until it is low, so a
-request shown to a stalled DMA is taken, and retired, while f is still
-quiesced, and a queued message reaches the head and is dropped. Once the DMA
-has taken a request, its own busy count for f covers it until the response.
+The output queue holds two messages. A message behind the head is marked
+dropped in the cycle after its function's quiesce is seen, and it leaves
+without a request when it reaches the head, even if the reset has ended by
+then. ``fn_busy[f]`` is high while a message of function f that is not
+marked dropped waits in the output queue. The controller holds the end of a
+reset of f until it is low, so a request shown to a stalled DMA is taken, and
+retired, while f is still quiesced. Once the DMA has taken a request, its own
+busy count for f covers it until the response.
 
 ``fn_clear`` drops the owed messages and coalescing state of the function's
 vectors by its grant and, with ``fn_flr``, sets their mask bits. The grant is
@@ -177,8 +180,7 @@ The DMA must answer every message of a quiesced function before the quiesce
 ends, because a retire answered after it makes the message owed again. The
 DMA counts these requests among the function's outstanding writes, which the
 quiesce waits for. While the host write channel stalls, a reset of a function
-with a message in the output queue cannot end, even when the message at the
-head belongs to another function.
+whose message has been shown to the DMA cannot end.
 
 Only the first two of the functions cleared in the same cycle are dropped by
 the time ``hal_ctrl`` reports their reset. A third or later one is dropped up to

@@ -561,28 +561,58 @@ module hal_msix
   logic request_drop;
   logic out_pop;
 
-  hal_fifo #(
-      .data_t(out_t),
-      .DEPTH (OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_push_ready),
-      .in_data_i  (out_push_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_data_o (out_data),
-      .count_o    (out_count)
-  );
+  // output queue of two messages. a message behind the head is marked dropped
+  // when its function's reset begins, so that the reset does not wait for a
+  // stalled dma to take another function's message at the head.
+  out_t head_q;
+  out_t tail_q;
+  logic head_valid_q;
+  logic tail_valid_q;
+  logic head_dropped_q;
+  logic tail_dropped_q;
+  logic tail_drop;
+
+  assign out_valid = head_valid_q;
+  assign out_data = head_q;
+  assign out_count = OutCountWidth'(head_valid_q) + OutCountWidth'(tail_valid_q);
+  assign out_push_ready = !tail_valid_q;
+  assign tail_drop = tail_valid_q && !tail_dropped_q && fn_quiesce_i[tail_q.req.fn];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q   <= 1'b0;
+      tail_valid_q   <= 1'b0;
+      head_dropped_q <= 1'b0;
+      tail_dropped_q <= 1'b0;
+    end else if (out_pop) begin
+      head_valid_q   <= tail_valid_q || out_push;
+      tail_valid_q   <= tail_valid_q && out_push;
+      head_dropped_q <= tail_valid_q && (tail_dropped_q || tail_drop);
+      tail_dropped_q <= 1'b0;
+    end else begin
+      head_valid_q   <= head_valid_q || out_push;
+      tail_valid_q   <= tail_valid_q || (head_valid_q && out_push);
+      tail_dropped_q <= tail_valid_q && (tail_dropped_q || tail_drop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      head_q <= tail_valid_q ? tail_q : out_push_data;
+    end else if (out_push && !head_valid_q) begin
+      head_q <= out_push_data;
+    end
+    if (out_push && (tail_valid_q || (head_valid_q && !out_pop))) begin
+      tail_q <= out_push_data;
+    end
+  end
 
   // a message of a function in reset is dropped unless the dma has already
   // seen its request, which must then stay until taken
   assign request_quiesced = fn_quiesce_i[out_data.req.fn];
-  assign request_drop = out_valid && request_quiesced && !request_shown_q;
+  assign request_drop = out_valid && (head_dropped_q || (request_quiesced && !request_shown_q));
   assign out_pop = req_fire || request_drop;
-  assign wr_req_valid_o = out_valid && 32'(beat_count) < OutDepth &&
+  assign wr_req_valid_o = out_valid && !head_dropped_q && 32'(beat_count) < OutDepth &&
       (!request_quiesced || request_shown_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -619,9 +649,10 @@ module hal_msix
 
   assign message_busy   = check_valid_q || out_valid || wr_beat_valid_o;
 
-  // messages of each function waiting for the dma. a reset of the function
-  // must not end while one waits, because the dma would send a request it
-  // takes after the reset to an address the new driver has not programmed.
+  // messages of each function waiting for the dma and not dropped. a reset of
+  // the function must not end while one waits, because the dma would send a
+  // request it takes after the reset to an address the new driver has not
+  // programmed.
   logic [NUM_FN-1:0][OutCountWidth-1:0] fn_queued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -630,7 +661,8 @@ module hal_msix
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         fn_queued_q[f] <= fn_queued_q[f] + OutCountWidth'(out_push && check_fn == fn_t'(f)) -
-            OutCountWidth'(out_pop && out_data.req.fn == fn_t'(f));
+            OutCountWidth'(out_pop && !head_dropped_q && out_data.req.fn == fn_t'(f)) -
+            OutCountWidth'(tail_drop && tail_q.req.fn == fn_t'(f));
       end
     end
   end
@@ -696,6 +728,8 @@ module hal_msix
                                 (wr_beat_o))
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
   `HAL_ASSERT(out_no_overflow_a, out_push |-> out_push_ready)
+  `HAL_ASSERT(tail_behind_head_a, tail_valid_q |-> head_valid_q)
+  `HAL_ASSERT(dropped_not_shown_a, head_valid_q && head_dropped_q |-> !request_shown_q)
   `HAL_ASSERT(beat_no_overflow_a, req_fire |-> beat_push_ready)
   `HAL_ASSERT(error_no_overflow_a, error_push |-> error_push_ready)
   `HAL_ASSERT(outstanding_no_underflow_a, wr_rsp_valid_i |-> outstanding_q != '0)
@@ -716,6 +750,7 @@ module hal_msix
   `HAL_COVER(flr_clear_c, clear_vectors_q != '0 && flr_vectors_q)
   `HAL_COVER(clear_queued_c, $countones(clear_request) > 1)
   `HAL_COVER(quiesce_drop_request_c, request_drop)
+  `HAL_COVER(quiesce_drop_tail_c, tail_drop && request_shown_q)
   `HAL_COVER(quiesce_drop_check_c, check_drop)
   `HAL_COVER(quiesce_retire_c, wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !retire_owed)
 
@@ -748,7 +783,9 @@ module hal_msix
     end
   end
 
-  `HAL_ASSERT(fn_queued_total_a, queued_total == 32'(out_count))
+  `HAL_ASSERT(fn_queued_total_a,
+             queued_total == 32'(out_count) - 32'(head_valid_q && head_dropped_q) -
+                 32'(tail_valid_q && tail_dropped_q))
 `endif
 
 endmodule

@@ -647,7 +647,8 @@ module tb_hal_msix;
     expect_messages(1, 4, 0, 200, "offered message after the reset");
     check_pending(1, 4, 1'b0, "offered message not pending after the reset");
 
-    // a message queued behind another function's message holds the reset too
+    // a message queued behind another function's message is dropped, so the
+    // reset ends while the dma still stalls on the other message
     req_ready_percent = 0;
     event_on(0, 1, 1'b1);
     wait_cycles(20);
@@ -657,10 +658,11 @@ module tb_hal_msix;
     if (!fn_busy[1]) fail("function 1 not busy with its message queued");
     @(negedge clk);
     fn_quiesce[1] = 1'b1;
-    wait_cycles(100);
-    if (!fn_busy[1]) fail("function 1 idle while its message is queued");
-    req_ready_percent = 100;
+    wait_cycles(3);
+    if (fn_busy[1]) fail("function 1 busy with its queued message dropped");
     end_reset(1, "queued message");
+    if (!(wr_req_valid && wr_req.fn == fn_t'(0))) fail("message of function 0 not offered after the reset");
+    req_ready_percent = 100;
     expect_messages(0, 1, 1, 200, "other function's message");
     check_pending(1, 5, 1'b0, "queued message not pending after the reset");
     event_on(1, 5, 1'b1);
