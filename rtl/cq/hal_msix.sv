@@ -122,9 +122,11 @@ module hal_msix
   // reset of function 0, the owner that the flops hold after reset.
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_quiesced
     logic seen_here;
+    fn_t  owner;
 
     assign seen_here   = seen_valid && seen_vector == vec_t'(v);
-    assign quiesced[v] = fn_quiesce_i[seen_here ? seen_fn : vector_fn_q[v]];
+    assign owner       = seen_here ? seen_fn : vector_fn_q[v];
+    assign quiesced[v] = fn_quiesce_i[owner];
   end
 
   assign coalesce_valid = irq_valid_i && !fn_quiesce_i[irq_i.fn];
@@ -783,9 +785,9 @@ module hal_msix
     end
   end
 
-  `HAL_ASSERT(fn_queued_total_a,
-             queued_total == 32'(out_count) - 32'(head_valid_q && head_dropped_q) -
-                 32'(tail_valid_q && tail_dropped_q))
+  `HAL_ASSERT(
+      fn_queued_total_a,
+      queued_total == 32'(out_count) - 32'(head_valid_q && head_dropped_q) - 32'(tail_valid_q && tail_dropped_q))
 `endif
 
 endmodule

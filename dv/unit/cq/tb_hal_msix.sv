@@ -588,7 +588,7 @@ module tb_hal_msix;
     set_entry(2, 2, 1'b0);
     @(negedge clk);
     fn_quiesce[0] = 1'b1;
-    coalesce[1] = '{time_100us: 8'd0, threshold: 8'd3};
+    coalesce[1]   = '{time_100us: 8'd0, threshold: 8'd3};
     event_on(1, 9);
     expect_messages(1, 9, 1, 100, "first event at time zero");
     event_on(2, 2, 1'b1);
@@ -661,7 +661,8 @@ module tb_hal_msix;
     wait_cycles(3);
     if (fn_busy[1]) fail("function 1 busy with its queued message dropped");
     end_reset(1, "queued message");
-    if (!(wr_req_valid && wr_req.fn == fn_t'(0))) fail("message of function 0 not offered after the reset");
+    if (!(wr_req_valid && wr_req.fn == fn_t'(0)))
+      fail("message of function 0 not offered after the reset");
     req_ready_percent = 100;
     expect_messages(0, 1, 1, 200, "other function's message");
     check_pending(1, 5, 1'b0, "queued message not pending after the reset");
