@@ -65,7 +65,9 @@ Rows are found by file and old text. The line number only picks among equal
 lines. The table is committed before its rows are run. A later draw removes a
 row only when its line is gone or it did not build (the row stays as a
 ``#removed`` comment so that it is never drawn again), and it draws new rows
-only to refill the share of that unit and kind. Rows are never rewritten.
+only to refill the share of that unit and kind. Rows are never rewritten,
+except that a row's line number follows its line when another change moves
+it, with the same old and new text.
 
 Running
 -------
@@ -116,6 +118,7 @@ arb_pick_hold          ``hal_arb`` forms and presents a pick while ``pick_ready_
 dma_wr_bulk_order      ``hal_dma_wr`` serves its two bulk clients in strict alternation while both request, under AW and W stalls
 decode_reset_handshake ``hal_decode`` keeps every ready and valid output low while ``rst_ni`` is low, with entries and tags offered
 admin_first_access     a firmware access issued as reset ends takes as many cycles as the same access later and as every other register
+admin_access_handshake ``hal_admin_mbx`` and ``hal_admin_move`` answer only an access they are given, and the first one after reset takes as long as a later one
 prp_sgl_abort_bound    the ``abort`` test of ``tb_hal_prp_sgl``, in which at most 65 packets of a tag may leave after its ``h2d_abort``
 ====================== =============================================================================================================
 
@@ -128,6 +131,15 @@ Every latency must be equal, because the firmware slave completes every
 register access in the same number of cycles, the first after reset
 included. Both reads must also return the same value.
 
+``admin_access_handshake`` drives the access ports of the mailbox and the
+move block directly, the way the firmware interface does, with valid held
+until done. It fails when ``access_done_o`` is asserted while
+``access_valid_i`` is low, and compares the latency of an access with that of
+the same access 5 to 20 cycles later. Two of its four resets start an access
+in the first cycle after reset. At the ports of ``hal_admin`` neither block
+can show these faults, because the firmware interface starts no access before
+the second clock after reset and ignores a done outside an access.
+
 ``prp_sgl_abort_bound`` instantiates the unit testbench and counts the
 back-end packets of each tag after its abort. Chunks not yet read are
 discarded at the abort, so only the 64 chunks in flight and one read issued in
@@ -137,44 +149,47 @@ after an abort (3 in one simulator, 4 in the other).
 Results
 -------
 
-The table below is the run of ``python3 dv/mutants/run.py --enabled`` with the
-default simulator on the current RTL. Every unit is enabled. It ended with
-28 passed and 2 failed. Row 22 is waived and counts as passed.
+The table below is the run of ``python3 dv/mutants/run.py --enabled --jobs 2``
+with the default simulator on the current RTL. Every unit is enabled. It
+ended with 30 passed and 0 failed and took 5 minutes 39 seconds. Row 22 is
+waived and counts as passed. The four ``cq`` rows were run again with
+``--unit cq`` after assertions were added to ``hal_cq_store``, with the same
+results.
 
-== ======= ===================== ======= ===================== ======== ======================
-id unit    file                  kind    operator              status   caught by
-== ======= ===================== ======= ===================== ======== ======================
-1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed   admin_admin
-2  admin   hal_power.sv:132      control or-to-and             killed   admin_power
-3  admin   hal_admin_mbx.sv:194  control zero-to-one           survived none
-4  admin   hal_admin_move.sv:173 data    zero-to-one           survived none
-5  admin   hal_admin_cmd.sv:198  data    plus-to-minus         killed   admin_admin
-6  prp_sgl hal_prp_walk.sv:286   control ne-to-eq              killed   prp_sgl_prp_sweep
-7  prp_sgl hal_h2d_mover.sv:548  control invert-if             killed   prp_sgl_abort_bound
-8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed   prp_sgl_prp_sweep
-9  prp_sgl hal_h2d_mover.sv:591  data    zero-to-one           killed   prp_sgl_prp_sweep
-10 prp_sgl hal_h2d_mover.sv:542  data    one-to-zero           killed   prp_sgl_abort_bound
-12 ctrl    hal_ctrl.sv:524       control eq-to-ne              killed   ctrl_fatal
-13 ctrl    hal_ctrl.sv:494       data    zero-to-one           killed   ctrl_enable
-15 dma     hal_dma_rd.sv:358     control zero-to-one           killed   dma_reset
-16 dma     hal_dma_wr.sv:193     control and-to-or             killed   dma_wr_bulk_order
-17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed   be_port_random
-18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed   dma_write_rate
-19 cq      hal_cq_list.sv:118    control and-to-or             killed   cq_stress
-20 cq      hal_cq_list.sv:112    control invert-if             killed   cq_stress
-22 cq      hal_msix.sv:325       data    zero-to-one           waived   none
-23 arb     hal_arb.sv:412        control or-to-and             killed   arb_pick_hold
-24 arb     hal_sq_fetch.sv:450   control zero-to-one           killed   sq_fetch_basic
-25 arb     hal_arb.sv:421        data    minus-one-to-plus-one killed   arb_fn_weights
-26 arb     hal_arb.sv:518        data    minus-one-to-plus-one killed   arb_stress
-27 decode  hal_decode.sv:242     control ne-to-eq              killed   decode_random
-28 decode  hal_tag_join.sv:133   control or-to-and             killed   tags_traffic
-32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed   ctrl_rst_mid_traffic
-33 cq      hal_cq_post.sv:128    data    plus-to-minus         killed   cq_stress
-34 decode  hal_decode.sv:116     data    zero-to-one           killed   decode_reset_handshake
-35 decode  hal_tag_quota.sv:57   data    next-to-current       killed   tags_traffic
-36 ctrl    hal_qstate.sv:365     control eq-to-ne              killed   ctrl_doorbell
-== ======= ===================== ======= ===================== ======== ======================
+== ======= ===================== ======= ===================== ====== ======================
+id unit    file                  kind    operator              status caught by
+== ======= ===================== ======= ===================== ====== ======================
+1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed admin_admin
+2  admin   hal_power.sv:132      control or-to-and             killed admin_power
+3  admin   hal_admin_mbx.sv:194  control zero-to-one           killed admin_access_handshake
+4  admin   hal_admin_move.sv:173 data    zero-to-one           killed admin_access_handshake
+5  admin   hal_admin_cmd.sv:204  data    plus-to-minus         killed admin_admin
+6  prp_sgl hal_prp_walk.sv:302   control ne-to-eq              killed prp_sgl_prp_sweep
+7  prp_sgl hal_h2d_mover.sv:547  control invert-if             killed prp_sgl_abort_bound
+8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed prp_sgl_prp_sweep
+9  prp_sgl hal_h2d_mover.sv:593  data    zero-to-one           killed prp_sgl_prp_sweep
+10 prp_sgl hal_h2d_mover.sv:541  data    one-to-zero           killed prp_sgl_abort_bound
+12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
+13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
+15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
+16 dma     hal_dma_wr.sv:193     control and-to-or             killed dma_wr_bulk_order
+17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
+18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed dma_write_rate
+19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
+20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
+22 cq      hal_msix.sv:337       data    zero-to-one           waived none
+23 arb     hal_arb.sv:458        control or-to-and             killed arb_pick_hold
+24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
+25 arb     hal_arb.sv:477        data    minus-one-to-plus-one killed arb_fn_weights
+26 arb     hal_arb.sv:574        data    minus-one-to-plus-one killed arb_stress
+27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
+28 decode  hal_tag_join.sv:133   control or-to-and             killed tags_traffic
+32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed ctrl_rst_mid_traffic
+33 cq      hal_cq_post.sv:131    data    plus-to-minus         killed cq_stress
+34 decode  hal_decode.sv:116     data    zero-to-one           killed decode_reset_handshake
+35 decode  hal_tag_quota.sv:59   data    next-to-current       killed tags_traffic
+36 ctrl    hal_qstate.sv:365     control eq-to-ne              killed ctrl_doorbell
+== ======= ===================== ======= ===================== ====== ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
 test accepts any packet count up to the whole transfer. Both are caught by
@@ -182,11 +197,13 @@ test accepts any packet count up to the whole transfer. Both are caught by
 
 Rows 3 (``simple_done_q`` of ``hal_admin_mbx``) and 4 (``seen_q`` of
 ``hal_admin_move``) change the reset value of a flop that is loaded on every
-clock from the access inputs, and ``hal_admin_fw_if`` starts no access before
-the second clock after reset. The flops are therefore equal from the first
-clock on, before any access reaches them, and ``admin_first_access`` passes
-on both planted copies. They need an equivalence proof, which has not been
-run.
+clock from the access inputs. At the ports of ``hal_admin`` they cannot be
+seen, because ``hal_admin_fw_if`` starts no access before the second clock
+after reset, and ``admin_first_access`` passes on both planted copies. At the
+ports of the two blocks they can. Row 3 asserts ``access_done_o`` in the first
+cycle after reset without an access, and row 4 ignores an access offered in
+that cycle and then never completes it. ``admin_access_handshake`` catches
+both, so row 4 no longer needs its waiver.
 
 Row 22 (``open_q`` of ``hal_msix``) is waived in ``dv/mutants/waivers.list``.
 The flop is reloaded on every clock from the function state, and no vector is
