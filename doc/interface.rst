@@ -274,6 +274,14 @@ CC.EN written to 1 during a controller reset takes effect when the reset
 finishes. The first BAR access after RDY falls or after ``flr_done_o``
 rises is handled as for a disabled function.
 
+The sequence must not slow the other functions by more than a flood of 64
+queues may. While it runs, the average QD1 4 KiB read latency of every other
+running function is at most 25% above its average with the same traffic
+before the reset began, from a submission in which f had 64 commands in
+flight. The bound assumes a read data limit (``FW_FN_RD_LIMIT``) for f, as
+the flood bound does, and holds however long the back end takes to return
+f's tags.
+
 Shutdown
 ~~~~~~~~
 
@@ -586,6 +594,11 @@ of a tag that has already completed with an error, of a function whose bus
 master enable is clear, or of a function being reset is accepted and dropped.
 Once a packet of a tag has been dropped, every later packet of that tag is
 dropped too, whatever the function's state when it arrives.
+
+While the host write path is ready, the block takes read data at one beat
+per cycle in steady state, for packets of 512 bytes or more interleaved
+between any tags, when the host address of every data byte has the same
+position in its 64-byte beat as the byte's transfer offset.
 
 Firmware interface
 ------------------

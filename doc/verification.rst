@@ -11,10 +11,9 @@ Testbench
 ---------
 
 The testbench is plain SystemVerilog with classes and runs in the simulator
-and in Verilator 5.052 (``--binary --timing --assert``). The top module
-``hal_tb`` holds the clock, the reset, the models and the test selection.
+and in Verilator 5.052 (``--timing --assert``). The top module ``hal_tb``
+holds the clock, the reset, the models and the test selection.
 
-=================== ==========================================================
 file                content
 =================== ==========================================================
 ``hal_tb.sv``       top module, reset, power manager, thermal sensor, port
@@ -33,6 +32,41 @@ file                content
 ``hal_tb_steps.svh`` steps shared by the tests and the end-of-test checks
 ``dv/tests/*.svh``  the tests, one task each
 =================== ==========================================================
+=======
+====================== =======================================================
+file                   content
+====================== =======================================================
+``hal_tb.sv``          top module, reset, power manager, thermal sensor, port
+                       assertions, watchdog, the AXI4-Lite masters
+                       ``host_bar`` and ``fw_bus``
+``hal_tb_pkg.sv``      host memory, buffer regions, media store, queue and
+                       command records, reference model
+``hal_tb_host.svh``    class of ``host``: drivers of the 16 functions on the
+                       BAR slave, PCIe function state, FLR, queue and command
+                       helpers, CQ polling
+``hal_tb_fw.svh``      class of ``fw``: firmware on the firmware slave,
+                       grants, quotas, namespaces, mailbox, events
+``hal_tb_host_mem.sv`` AXI4 slave ``mem`` on ``m_host_*`` with host memory
+``hal_tb_backend.sv``  flash back end ``be`` on ``be_*``
+``hal_tb_lite.sv``     AXI4-Lite master used by the host and the firmware
+``hal_tb_cover.sv``    cover groups sampled at the ports
+``hal_tb_sgl.sv``      SGL lists with guard bytes around every described
+                       buffer and segment
+``hal_tb_steps.svh``   class of the steps shared by the tests and the
+                       end-of-test checks, base class ``hal_test``
+``dv/tests/*.svh``     the tests, one class each
+====================== =======================================================
+
+The host and firmware models, the shared steps and the tests are classes
+declared inside ``hal_tb``. Verilator inlines every module task into each of
+its callers, so with tasks in modules each test would carry its own copy of
+every model task it calls. Class methods are compiled once. The classes reach
+the signals and the AXI4-Lite masters of ``hal_tb`` by name, and the
+processes that the models run on their own (CQ polling, command time limits,
+firmware service, PCIe function state) are forked by each model's
+``start()``. A test is a class ``test_NAME`` that extends ``hal_test`` and
+implements ``run()``; each test file has a function ``select_<file>_test``
+that maps ``+test=NAME`` to a new object of that class.
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
@@ -133,7 +167,7 @@ ran and every command completed.
 Tests
 -----
 
-Each test is a task selected with ``+test=NAME``; ``+seed=N`` sets the seed.
+Each test is a class selected with ``+test=NAME``, and ``+seed=N`` sets the seed.
 Function 0 has 8 SQs, 4 CQs and 5 vectors unless the test says otherwise.
 
 ================================ ======================================================= =================
@@ -239,6 +273,39 @@ test                             stimulus and expected result                   
                                  and 2 inside a segment give SGL Descriptor Type Invalid
 ``sgl_list_mixed``               600 commands, half of them lists, with single blocks    interface spec
                                  and PRP, host back-pressure and a slow back end
+``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
+                                 an FLR, then a CC.EN clear, of function 2 with 64
+                                 commands in flight and a 12,000-cycle back-end abort
+``thermal_throttle_rate``        entries fetched in 100 us at stage 1 and 2 with 6 and 2 interface spec
+                                 picks per us and one entry per pick
+``thermal_smart_counters``       stays in stage 1 and 2 at one cycle per us, then quick  interface spec
+                                 crossings; transition and time counters and events
+                                 against the test's own count
+``coalesce_time_points``         one entry at TIME 1, 2 and 5 with 400-cycle host        requirements
+                                 latency, from the entry's write response to the
+                                 message's write address
+``top_arb_fn_weights``           functions backlogged at weights 3/1, then 5/1/2 with a  requirements
+                                 burst of 2 in the first; rounds and shares by function
+``reset_alone_rst``              ``rst_ni`` under traffic of three functions; BAR and    requirements
+                                 firmware writes and reads and a temperature sample in
+                                 the first cycle after reset
+``reset_alone_cc_en``            CC.EN clear of function 1 under traffic of three        requirements
+                                 functions; register, doorbell, firmware and sensor
+                                 accesses right after RDY falls
+``reset_alone_flr``              FLR of function 1 as above, accesses right after        requirements
+                                 ``flr_done_o`` rises
+``reset_alone_shn_normal``,      normal and abrupt shutdown of function 1 as above; no   requirements
+``reset_alone_shn_abrupt``       fetched command left, no fetch after SHST reads 10b
+``bme_clear_reads``,             ``bme_clear_inflight`` with reads only, writes only,    DR1, R2-1
+``bme_clear_writes``,            and reads and writes under one SGL data block each
+``bme_clear_sgl``
+``perf_seq_read``                128 KiB reads, 400-cycle write responses: bytes per     requirements
+                                 cycle
+``msix_across_reset``            a message of function 1 behind a stalled address or     interface spec
+                                 data channel, then CC.EN clear or FLR; no write to the
+                                 old message address after the reset ends
+``queue_base_alignment``         Create I/O CQ and SQ at 4 KiB past an 8 KiB page at     interface spec
+                                 MPS 1 and at 200h past a page at MPS 0 and 1
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
@@ -263,6 +330,42 @@ test                             stimulus and expected result                   
                                                                                          ``drain_without_forward``
 ================================ ======================================================= =================
 
+Cover groups
+------------
+
+``hal_tb_cover.sv`` samples the ports of ``hal_top`` and reports its bins
+through ``make coverage``. Commands are taken from the SQ entries as their
+fetch data returns on ``m_host_r*``, statuses and CQ state from the CQ entry
+writes on ``m_host_w*``, register and doorbell writes from ``s_bar_*``. The
+host memory map of the testbench tells which lines are SQ entries, CQ slots
+and PRP list pages, and the reference model gives the HCTM thresholds.
+
+===================== =========================================================
+group                 bins
+===================== =========================================================
+``io_commands``       I/O opcode (Flush, Write, Read, Write Zeroes, Dataset
+                      Management, invalid), and Read and Write crossed with the
+                      data pointer: PRP entries, PRP list, SGL data block, SGL
+                      segment or last segment
+``admin_commands``    Delete and Create I/O SQ and CQ, Identify, Set and Get
+                      Features, Asynchronous Event Request
+``statuses``          every status that the block posts (the status table of
+                      the interface specification without Internal Error and
+                      Command Abort Requested, which are never posted)
+``queue_sizes``       admin and I/O queues of 2, 3 to 16, 17 to 256, 257 to
+                      4,095 and 4,096 entries
+``sq_wraps``          a tail doorbell below the previous tail, admin and I/O
+``cq_wraps``          an entry written to slot 0 with phase 0, admin and I/O
+``cq_fulls``          an entry that leaves the CQ full (tail + 1 equal to the
+                      last head doorbell), admin and I/O, by queue size
+``arbitration``       CC.AMS at enable: round robin, weighted round robin with
+                      urgent
+``power``             acknowledged power state 0, 1, 2, 3 and above 3
+``thermal``           stage 0, 1 and 2 of each temperature sample
+``resets``            ``rst_ni`` after the first reset, CC.EN cleared, FLR,
+                      normal and abrupt shutdown
+===================== =========================================================
+
 Measurements
 ------------
 
@@ -279,8 +382,17 @@ on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``
 coalesced interrupt time error               ``coalesce_timing``              within 2 us
-fetches per round and 10,000-command shares  ``arb_shares_wrr``               exact, within
-                                                                              one burst
+fetches per round and 10,000-command shares  ``arb_shares_wrr``,              exact, within
+                                             ``top_arb_fn_weights``           one burst
+QD1 4 KiB read latency of other functions    ``vf_reset_latency``             at most +25%
+during an FLR or CC.EN clear of a function
+entries fetched per us at thermal stage 1    ``thermal_throttle_rate``        the programmed
+and 2, one entry per pick                                                     rate, within
+                                                                              one us
+coalesced interrupt, entry write response to ``coalesce_time_points``         within 2 us
+message write address
+bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at least 44
+400-cycle host write responses
 ============================================ ================================ ==============
 
 Runs
@@ -316,6 +428,11 @@ The SGL tests and the random test as it now stands were run in the simulator,
 one seed each, after the testbench classes were merged. None of them has run
 in Verilator yet.
 
+The corner-case tests and the tests of the bus master enable, MSI-X reset and
+queue base fixes were run in the simulator, seed 1, on the design with those
+fixes. They have not run in Verilator yet, because the Verilator build of the
+testbench with one compile job passed the runner's 1,800-second build limit.
+
 =================================== ==========================================
 result                              tests
 =================================== ==========================================
@@ -327,4 +444,31 @@ failed                              ``sgl_link_subtype`` (links with a nonzero
                                     ``known_issues.list``)
 not run                             ``random_mixed`` seeds 4, 17, 29, 101 and
                                     4242
+passed                              ``vf_reset_latency``,
+                                    ``thermal_smart_counters``,
+                                    ``coalesce_time_points``,
+                                    ``top_arb_fn_weights``,
+                                    ``reset_alone_rst``,
+                                    ``reset_alone_cc_en``,
+                                    ``reset_alone_shn_normal``,
+                                    ``reset_alone_shn_abrupt``,
+                                    ``perf_seq_read``, ``bme_clear_reads``,
+                                    ``bme_clear_writes``, ``bme_clear_sgl``,
+                                    ``msix_across_reset``,
+                                    ``queue_base_alignment``
+failed                              ``thermal_throttle_rate`` (one pick per
+                                    us more than programmed),
+                                    ``reset_alone_flr`` (an access after
+                                    ``flr_done_o`` rises, with ``flr_i``
+                                    still high, has no effect)
+measured                            ``vf_reset_latency`` -3.6% to -5.2%,
+                                    ``thermal_throttle_rate`` 700 and 300
+                                    entries in 100 us for 600 and 200,
+                                    ``thermal_smart_counters`` 4 and 3
+                                    transitions and 1 s and 1 s as counted,
+                                    ``coalesce_time_points`` 0.26, 0.38 and
+                                    0.64 us early at TIME 1, 2 and 5,
+                                    ``top_arb_fn_weights`` every round exact
+                                    and shares exactly ideal,
+                                    ``perf_seq_read`` 47.7 bytes per cycle
 =================================== ==========================================

@@ -2,6 +2,7 @@
 """Run the tests of dv/tests.list in the simulators defined under tools/."""
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -18,6 +19,15 @@ import simulators  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 BUILD_ROOT = os.path.join("build", "test")
+# Verilator builds carry line, branch and user coverage, so that one build and
+# one run of each test serve both make test and make coverage
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
+                    os.path.join("dv", "coverage", "coverage.vlt")]
+COVERAGE_ROOT = os.path.join(BUILD_ROOT, "verilator", "coverage")
+
+
+def coverage_file(test):
+    return os.path.join(COVERAGE_ROOT, f"{test['name']}.dat")
 
 
 def read_tests(path, tests=None):
@@ -45,10 +55,6 @@ def read_tests(path, tests=None):
     return tests
 
 
-# (simulator, testbench top) pairs that are not run, each with its reason
-SKIPS = {}
-
-
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -61,11 +67,6 @@ def read_known(path):
                     if not reason.strip():
                         sys.exit(f"{path}: known issue {name} has no reason")
                     known[name] = reason.strip()
-                elif kind == "skip":
-                    words = rest.split(None, 2)
-                    if len(words) < 3:
-                        sys.exit(f"{path}: skip needs a simulator, a testbench top and a reason")
-                    SKIPS[(words[0], words[1])] = words[2]
                 elif line and kind not in ("target", "feature", "weakness", "mutant"):
                     sys.exit(f"{path}: unknown entry '{line}'")
     return known
@@ -101,11 +102,14 @@ def build(simulator, test, jobs, timeout):
     key = build_key(test)
     build_dir = os.path.join(BUILD_ROOT, simulator, "build", key)
     os.makedirs(build_dir, exist_ok=True)
-    command = simulators.build_command(simulator, test["top"], test["filelist"], build_dir, jobs)
-    log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}.log")
-    status, problem = run(command, log_path, timeout)
-    if status != 0:
-        return build_dir, problem or f"build failed, see {log_path}"
+    options = COVERAGE_OPTIONS if simulator == "verilator" else []
+    commands = simulators.build_commands(simulator, test["top"], test["filelist"], build_dir, jobs,
+                                         options)
+    for step, command in enumerate(commands):
+        log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}-{step}.log")
+        status, problem = run(command, log_path, timeout)
+        if status != 0:
+            return build_dir, problem or f"build failed, see {log_path}"
     return build_dir, ""
 
 
@@ -113,6 +117,13 @@ def check(simulator, test, build_dir, timeout):
     log_path = os.path.join(BUILD_ROOT, simulator, f"{test['name']}.log")
     command = simulators.run_command(simulator, test["top"], test["filelist"], build_dir,
                                      test["seed"], test["plusargs"])
+    if simulator == "verilator":
+        # $error must not stop the run, or a failing test would write no
+        # coverage data; the log check below still fails it
+        data = coverage_file(test)
+        if os.path.exists(data):
+            os.remove(data)
+        command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
     start = time.time()
     status, problem = run(command, log_path, timeout)
     elapsed = time.time() - start
@@ -155,7 +166,6 @@ def main():
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
     results = []
-    skipped = []
 
     def record(name, simulator, problem, elapsed=0.0, log=""):
         results.append((name, simulator, problem))
@@ -173,12 +183,9 @@ def main():
         builds = {}
         for simulator in chosen:
             os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
-            for test in tests:
-                reason = SKIPS.get((simulator, test["top"]))
-                if reason:
-                    skipped.append(test["name"])
-                    print(f"SKIP   {test['name']} [{simulator}] {reason}", flush=True)
-            tests_here = [test for test in tests if (simulator, test["top"]) not in SKIPS]
+            if simulator == "verilator":
+                os.makedirs(COVERAGE_ROOT, exist_ok=True)
+            tests_here = tests
             if shutil.which(simulators.EXECUTABLES[simulator]) is None:
                 for test in tests_here:
                     record(test["name"], simulator, "simulator not installed")
@@ -187,10 +194,12 @@ def main():
                 for test in tests_here:
                     runs[pool.submit(check, simulator, test, "", args.timeout)] = (test, simulator)
                 continue
-            keys = sorted({build_key(test) for test in tests_here})
-            build_jobs = max(1, args.jobs // max(1, len(keys)))
-            for key in keys:
+            # the testbench with the most tests is the largest build and starts
+            # first with every job, the others compile one file at a time
+            counts = collections.Counter(build_key(test) for test in tests_here)
+            for rank, (key, _) in enumerate(counts.most_common()):
                 first = next(test for test in tests_here if build_key(test) == key)
+                build_jobs = args.jobs if rank == 0 else 1
                 future = pool.submit(build, simulator, first, build_jobs, args.build_timeout)
                 builds[future] = (simulator, key)
 
@@ -217,8 +226,7 @@ def main():
     if not results:
         print("no test was run")
         failed = 1
-    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed"
-    summary += f", {len(skipped)} skipped\n" if skipped else "\n"
+    summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed\n"
     print(summary, end="")
     with open(os.path.join(BUILD_ROOT, "summary.txt"), "w") as handle:
         handle.write(summary)

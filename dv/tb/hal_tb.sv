@@ -402,7 +402,10 @@ module hal_tb;
     host_memory = new();
     mem.mem = host_memory;
     clk = 1'b0;
-    rst_n = 1'b0;
+    // reset falls after time 0 so that the asynchronous reset sees an edge
+    // in a simulator that starts every variable at a known value
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     forever #1 clk = !clk;
   end
 
@@ -541,6 +544,7 @@ module hal_tb;
   `include "hal_tests_model.svh"
   `include "hal_tests_sgl.svh"
   `include "hal_tests_corners.svh"
+  `include "hal_tests_cover.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -553,6 +557,7 @@ module hal_tb;
     if (test == null) test = select_model_test(name);
     if (test == null) test = select_sgl_test(name);
     if (test == null) test = select_corners_test(name);
+    if (test == null) test = select_cover_test(name);
     return test;
   endfunction
 

@@ -1101,7 +1101,9 @@ module tb_hal_prp_sgl;
   endtask
 
   // device-to-host rate with every port ready: beats taken per cycle of
-  // offered read data, for 512-byte packets at two host alignments
+  // offered read data, eight tags in 512-byte packets
+  localparam int RateTags = 8;
+
   bit rate_window;
   longint rate_beats;
   longint rate_cycles;
@@ -1113,12 +1115,45 @@ module tb_hal_prp_sgl;
     end
   end
 
-  task automatic d2h_rate_run(int prp1_offset, string label);
+  // one Last Segment of data blocks at host_offset in their pages, whole beats long
+  function automatic hal_ctx_data_t sgl_rate_buffer(int fn, int length, int host_offset);
+    hal_ctx_data_t c;
+    longint unsigned list;
+    int left;
+    int blocks;
+    c = '0;
+    c.fn = fn_t'(fn);
+    c.dir = DIR_D2H;
+    c.length = XFER_LEN_W'(length);
+    c.form = FORM_SGL_WALK;
+    list = alloc_pages(1, 0);
+    left = length;
+    blocks = 0;
+    while (left > 0) begin
+      int block;
+      longint unsigned data;
+      block = 64 * (1 + $urandom_range((4096 - host_offset) / 64 - 1));
+      if (block > left || blocks == 31) block = left;
+      data = alloc_pages((host_offset + block + 4095) / 4096, 0) + host_offset;
+      put_descriptor(list + 16 * blocks, data, block, 8'h00);
+      left -= block;
+      blocks++;
+    end
+    mark_list(list, 16 * blocks);
+    c.dptr1 = list;
+    c.dptr2 = {4'd3, 28'd0, 32'(16 * blocks)};
+    return c;
+  endfunction
+
+  task automatic d2h_rate_run(bit sgl, int host_offset, string label);
     rate_beats  = 0;
     rate_cycles = 0;
     rate_window = 1;
-    for (int i = 0; i < 24; i++) begin
-      launch(prp_buffer(i % NUM_FN, 0, 16384, 0, prp1_offset, 0), 1);
+    for (int i = 0; i < RateTags; i++) begin
+      hal_ctx_data_t c;
+      if (sgl) c = sgl_rate_buffer(i, 32768, host_offset);
+      else c = prp_buffer(i, 0, 32768, 0, host_offset, 0);
+      launch(c, 1);
     end
     drain();
     rate_window = 0;
@@ -1127,14 +1162,26 @@ module tb_hal_prp_sgl;
     end else begin
       $display("d2h rate %s: %0d beats in %0d cycles, %0d.%02d beats per cycle", label, rate_beats,
                rate_cycles, rate_beats / rate_cycles, (100 * rate_beats / rate_cycles) % 100);
+      if (100 * rate_beats < 95 * rate_cycles) fail($sformatf("d2h rate %s below 0.95", label));
     end
   endtask
 
   task automatic d2h_rate_test();
     ready_percent = 100;
     max_latency   = 4;
-    d2h_rate_run(0, "aligned");
-    d2h_rate_run('h100, "offset 100h");
+    d2h_rate_run(0, 0, "PRP offset 0");
+    d2h_rate_run(0, 'h100, "PRP offset 100h");
+    d2h_rate_run(1, 0, "SGL offset 0");
+    d2h_rate_run(1, 'h100, "SGL offset 100h");
+    // short transfers at any offset: one-beat packets between the packets of
+    // other tags, and beats that hold bytes of two chunks
+    ready_percent = 85;
+    for (int i = 0; i < 64; i++) begin
+      hal_ctx_data_t c;
+      c = prp_buffer(i % NUM_FN, 0, 64 * (1 + $urandom_range(23)), 0, 4 * $urandom_range(1023), 0);
+      launch(c, 2);
+    end
+    drain();
   endtask
 
   // end of test checks
@@ -1207,12 +1254,11 @@ module tb_hal_prp_sgl;
     wait (rst_n === 1'b1);
     while (cycle < watchdog_limit) @(posedge clk);
     $display("walks %p", u_dut.u_walk.walk_q);
-    $display("h2d fetch %0d d2h state %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.state_q);
-    $display(
-        "d2h open %0d next %0d base %0d span %0d xleft %0d sleft %0d busy %b drain %0d rdv %0d staged %0d",
-        u_dut.u_d2h.open_q, u_dut.u_d2h.next_q, u_dut.u_d2h.base_q, u_dut.u_d2h.chunk_span_q,
-        u_dut.u_d2h.xfer_left_q, u_dut.u_d2h.seg_left_q, u_dut.u_d2h.buffer_busy_q,
-        u_dut.u_d2h.drain_q, be_rd_valid, u_dut.u_d2h.staged_valid);
+    $display("h2d fetch %0d d2h beats %0d", u_dut.u_h2d.fetch_q, u_dut.u_d2h.beat_fill);
+    $display("d2h open %0d chunk %0d to %0d position %0d busy %b rdv %0d staged %0d",
+             u_dut.u_d2h.chunk_open_q, u_dut.u_d2h.chunk_start_q, u_dut.u_d2h.chunk_end_q,
+             u_dut.u_d2h.position_q, u_dut.u_d2h.buffer_busy_q, be_rd_valid,
+             u_dut.u_d2h.staged_valid);
     $fatal(1, "watchdog: %0d cycles, %0d commands done, %0d running", cycle, commands_done,
            running);
   end
