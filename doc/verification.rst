@@ -131,15 +131,32 @@ interrupts                             with coalescing off and nothing masked,
                                        one message per CQ entry on each vector
 messages per vector (``random_mixed``) the model fires a vector on each entry,
                                        or on THR + 1 aggregated entries or TIME
-                                       x 100 us after the first (2 us either
-                                       way); no message without a fire, none
-                                       400 cycles after the vector was blocked,
-                                       a message within 4,000 cycles of a fire
-                                       of an unblocked vector, and PBA bits of
-                                       blocked vectors as the model has them
-power states (``random_mixed``)        acknowledged changes, power state events
-                                       and ``FW_PWR_STATE`` equal the states
-                                       requested through Power Management
+                                       x 100 us after the first, at any point
+                                       from 2 us before to 2 us after; at least
+                                       one and at most one message per fire,
+                                       none 400 cycles after the vector was
+                                       blocked, a message within 4,000 cycles
+                                       of a fire of an unblocked vector, and
+                                       PBA bits of blocked vectors as the model
+                                       has them
+timer fire window (``random_mixed``)   an entry inside the window counts in the
+                                       open aggregation, and a message inside
+                                       it is taken as the timer fire; the
+                                       aggregation that the design may have
+                                       opened with that entry is not modelled,
+                                       so until it has expired the vector may
+                                       send a message without a fire and fire
+                                       its open aggregation early
+end of ``random_mixed``                the test waits until every open
+                                       aggregation has fired and its message
+                                       limit has passed before the end checks
+power states (``random_mixed``)        acknowledged changes to another state,
+                                       power state events to another state and
+                                       ``FW_PWR_STATE`` equal the states
+                                       requested through Power Management; a
+                                       request of the current state (function
+                                       0 reloads its saved state on reset) is
+                                       not a change
 commands under reset                   a command outstanding when its function
                                        is reset may complete before the reset
                                        starts or be dropped; none completes

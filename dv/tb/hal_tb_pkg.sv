@@ -716,13 +716,17 @@ package hal_tb_pkg;
     int vector;
     int aggregated;
     longint unsigned aggregated_since;
+    longint unsigned span;
     int required;
     longint unsigned required_since;
+    longint unsigned extra;
+    longint unsigned doubt_until;
     bit optional;
     bit pending;
     bit blocked;
     longint unsigned blocked_since;
     longint unsigned last_fire;
+    longint unsigned last_message;
     longint unsigned entries;
     longint unsigned messages;
     longint unsigned fires;
@@ -731,9 +735,8 @@ package hal_tb_pkg;
   // msi-x messages as the specification gives them: an entry fires its vector
   // at once or aggregates under the function's coalescing value; a fire owes a
   // message, or sets the pending bit while the vector is masked or its
-  // function's msi-x, mask or bus master enable blocks it. A fire shortly
-  // before a message may share it, so such a fire allows one more message
-  // without requiring it.
+  // function's msi-x, mask or bus master enable blocks it. Fires that share a
+  // message owe one message and allow one per fire.
   class hal_tb_irq_model;
     hal_tb_vector vectors[int];
     int unsigned cycles_per_us = 360;
@@ -777,16 +780,30 @@ package hal_tb_pkg;
       end
     endfunction
 
+    // the timer fire of the open aggregation may come anywhere from 2 us
+    // before to 2 us after its time
+    function bit in_window(hal_tb_vector state);
+      return state.aggregated > 0 && cycle + tolerance >= state.aggregated_since + state.span;
+    endfunction
+
     // an acknowledged cq entry on the vector; immediate for the admin cq, a
     // set CD bit or TIME 0
     function void entry(int fn, int vector, bit immediate, logic [31:0] coalescing);
       hal_tb_vector state = get(fn, vector);
       int threshold = int'(coalescing[7:0]) + 1;
       state.entries++;
+      state.span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
       if (immediate || coalescing[15:8] == 0) begin
         fire(state, cycle);
         return;
       end
+
+      // an entry inside the window joins the open aggregation unless the
+      // design has already fired, in which case it opens a new one that the
+      // model does not track, so messages are accepted loosely until that
+      // one has expired
+      if (in_window(state))
+        state.doubt_until = cycle + state.span + tolerance + message_limit;
       if (state.aggregated == 0) state.aggregated_since = cycle;
       state.aggregated++;
       if (state.aggregated >= threshold) begin
@@ -795,13 +812,18 @@ package hal_tb_pkg;
       end
     endfunction
 
-    // aggregated entries fire TIME x 100 us after the first, within 2 us
     function void tick(int fn, int vector, logic [31:0] coalescing);
       hal_tb_vector state = get(fn, vector);
-      longint unsigned span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
-      if (state.aggregated > 0 && cycle + tolerance >= state.aggregated_since + span) begin
+      state.span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
+      if (state.aggregated > 0 && cycle >= state.aggregated_since + state.span + tolerance) begin
         state.aggregated = 0;
-        fire(state, state.aggregated_since + span + tolerance);
+        // a message that landed inside the window may carry this fire too
+        if (!state.blocked && state.required == 0 &&
+            state.last_message + tolerance >= state.aggregated_since + state.span - tolerance) begin
+          state.fires++;
+          state.last_fire = cycle;
+          state.extra++;
+        end else fire(state, cycle);
       end
       if (judged(fn) && !state.blocked && state.required > 0 &&
           cycle > state.required_since + message_limit) begin
@@ -822,6 +844,7 @@ package hal_tb_pkg;
         if (state.required > 0) begin
           state.pending = 1;
           state.optional = 1;
+          state.extra += state.required - 1;
           state.required = 0;
         end
       end else if (state.pending) begin
@@ -833,21 +856,42 @@ package hal_tb_pkg;
 
     function void message(int fn, int vector);
       hal_tb_vector state = get(fn, vector);
+      bit check = judged(fn);
+      bit explained = 1;
       state.messages++;
-      if (!judged(fn)) return;
-      messages_checked++;
-      if (state.blocked && cycle > state.blocked_since + block_grace)
+      if (check) messages_checked++;
+      if (check && state.blocked && cycle > state.blocked_since + block_grace)
         fail($sformatf("fn %0d vector %0d: message %0d cycles after the vector was blocked", fn,
                        vector, cycle - state.blocked_since));
-      if (state.required == 0 && !state.optional && !(state.blocked && state.pending))
-        fail($sformatf("fn %0d vector %0d: message without a fire (%0d entries, %0d aggregated)",
-                       fn, vector, state.entries, state.aggregated));
-      state.optional = (state.required > 0 && cycle < state.last_fire + share_window);
-      if (state.blocked && state.pending) begin
+
+      // which fire the message belongs to
+      if (state.required > 0) begin
+        state.extra += state.required - 1;
+        state.optional = (cycle < state.last_fire + share_window);
+        state.required = 0;
+      end else if (state.blocked && state.pending) begin
         state.pending = 0;
         state.optional = 1;
-      end
-      state.required = 0;
+      end else if (in_window(state)) begin
+        state.fires++;
+        state.last_fire = cycle;
+        state.aggregated = 0;
+        state.optional = 0;
+      end else if (state.aggregated > 0 && cycle < state.doubt_until) begin
+        // the design's aggregation began earlier than the model's
+        state.fires++;
+        state.last_fire = cycle;
+        state.aggregated = 0;
+        state.optional = 0;
+        state.doubt_until = cycle + state.span + tolerance + message_limit;
+      end else if (state.extra > 0) state.extra--;
+      else if (state.optional) state.optional = 0;
+      else if (cycle >= state.doubt_until) explained = 0;
+      state.last_message = cycle;
+
+      if (check && !explained)
+        fail($sformatf("fn %0d vector %0d: message without a fire (%0d entries, %0d aggregated)",
+                       fn, vector, state.entries, state.aggregated));
     endfunction
 
     // a reset of the function clears its coalescing state; messages are not
@@ -858,9 +902,12 @@ package hal_tb_pkg;
         if (vectors[key].fn == fn) begin
           vectors[key].aggregated = 0;
           vectors[key].required = 0;
+          vectors[key].extra = 0;
+          vectors[key].doubt_until = 0;
           vectors[key].optional = 0;
           vectors[key].pending = 0;
         end
+
       // entries acknowledged while the function was not judged may still
       // have their messages on the way
       if (!on) begin
@@ -875,6 +922,23 @@ package hal_tb_pkg;
       return judged(fn) && state.blocked && cycle > state.blocked_since + block_grace &&
           cycle > state.last_fire + block_grace && !state.optional;
     endfunction
+
+    // the last cycle at which an open aggregation or a doubtful one can
+    // still send a message
+    function longint unsigned settle_cycle();
+      longint unsigned latest = 0;
+      foreach (vectors[key]) begin
+        hal_tb_vector state = vectors[key];
+        if (quiet[state.fn]) continue;
+        if (state.aggregated > 0 &&
+            state.aggregated_since + state.span + tolerance + message_limit > latest)
+          latest = state.aggregated_since + state.span + tolerance + message_limit;
+        if (state.doubt_until > latest) latest = state.doubt_until;
+        if (state.required > 0 && !state.blocked && state.required_since + message_limit > latest)
+          latest = state.required_since + message_limit;
+      end
+      return latest;
+    endfunction
   endclass
 
   // device power states requested through Power Management, in order
@@ -888,7 +952,15 @@ package hal_tb_pkg;
       expected.push_back(ps);
     endfunction
 
-    function void check(int observed[$]);
+    // a request of the state the device is already in is not a change
+    function void check(int acknowledged[$]);
+      int observed[$];
+      int state = 0;
+      foreach (acknowledged[i])
+        if (acknowledged[i] != state) begin
+          observed.push_back(acknowledged[i]);
+          state = acknowledged[i];
+        end
       tb_check(observed.size() == expected.size(),
                $sformatf("%0d power state changes, the model predicts %0d", observed.size(),
                          expected.size()));

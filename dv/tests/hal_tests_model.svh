@@ -405,16 +405,32 @@
       end
     endtask
 
+    // power state events that move the device to another state
+    function int power_events();
+      int state = 0;
+      int count = 0;
+      foreach (fw.events[i])
+        if (fw.events[i].evt.kind == EVT_POWER_STATE && int'(fw.events[i].evt.arg0) != state) begin
+          count++;
+          state = fw.events[i].evt.arg0;
+        end
+      return count;
+    endfunction
+
     task check_end();
       logic [31:0] value;
+      longint unsigned settle = irq_model.settle_cycle();
       repeat (2000) @(posedge clk);
+
+      // open aggregations fire and send their messages before the end checks
+      while (cycle < settle) @(posedge clk);
       for (int f = 0; f < NUM_FN; f++) begin
         host.reg_read(f, 'h3800, value);
         tb_check(value == 0, $sformatf("fn %0d: PBA %h with nothing masked at the end", f, value));
       end
       power_model.check(pm_changes);
-      tb_check(fw.count_events(EVT_POWER_STATE) == power_model.expected.size(),
-               $sformatf("%0d power state events for %0d changes", fw.count_events(EVT_POWER_STATE),
+      tb_check(power_events() == power_model.expected.size(),
+               $sformatf("%0d power state events for %0d changes", power_events(),
                          power_model.expected.size()));
       fw.read(FW_PWR_BASE + FW_PWR_STATE, value);
       tb_check(value[4:0] == power_model.current, $sformatf("device power state %0d, expected %0d",
