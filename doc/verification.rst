@@ -445,6 +445,12 @@ The SGL tests and the random test as it now stands were run in the simulator,
 one seed each, after the testbench classes were merged. None of them has run
 in Verilator yet.
 
+The eight ``random_mixed`` seeds (1, 2, 3, 4, 17, 29, 101 and 4242) were run
+in the simulator after the interrupt model was given the timer fire window,
+shared messages and the wait for open aggregations, and the power model
+stopped counting requests of the current state. All eight passed. They have
+not run in Verilator.
+
 The corner-case tests and the tests of the bus master enable, MSI-X reset and
 queue base fixes were run in the simulator, seed 1, on the design with those
 fixes. They have not run in Verilator yet, because the Verilator build of the
@@ -456,11 +462,7 @@ result                              tests
 passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
                                     ``sgl_list_errors``, ``sgl_list_mixed``
 failed                              ``sgl_link_subtype`` (links with a nonzero
-                                    subtype are followed),
-                                    ``random_mixed`` seeds 1 to 3 (listed in
-                                    ``known_issues.list``)
-not run                             ``random_mixed`` seeds 4, 17, 29, 101 and
-                                    4242
+                                    subtype are followed)
 passed                              ``vf_reset_latency``,
                                     ``thermal_smart_counters``,
                                     ``coalesce_time_points``,
