@@ -14,6 +14,25 @@ The testbench is plain SystemVerilog with classes and runs in the simulator
 and in Verilator 5.052 (``--timing --assert``). The top module ``hal_tb``
 holds the clock, the reset, the models and the test selection.
 
+file                content
+=================== ==========================================================
+``hal_tb.sv``       top module, reset, power manager, thermal sensor, port
+                    assertions, watchdog
+``hal_tb_pkg.sv``   host memory, buffer regions, media store, queue and
+                    command records, reference model
+``hal_tb_sgl.sv``   SGL lists with guard bytes around every described buffer
+                    and segment
+``hal_tb_host.sv``  host drivers of the 16 functions on the BAR slave, PCIe
+                    function state, FLR, queue and command helpers, CQ polling
+``hal_tb_host_mem.sv`` AXI4 slave on ``m_host_*`` with host memory
+``hal_tb_fw.sv``    firmware on the firmware slave: grants, quotas,
+                    namespaces, mailbox, events
+``hal_tb_backend.sv`` flash back end on ``be_*``
+``hal_tb_lite.sv``  AXI4-Lite master used by the host and the firmware
+``hal_tb_steps.svh`` steps shared by the tests and the end-of-test checks
+``dv/tests/*.svh``  the tests, one task each
+=================== ==========================================================
+=======
 ====================== =======================================================
 file                   content
 ====================== =======================================================
@@ -31,6 +50,8 @@ file                   content
 ``hal_tb_backend.sv``  flash back end ``be`` on ``be_*``
 ``hal_tb_lite.sv``     AXI4-Lite master used by the host and the firmware
 ``hal_tb_cover.sv``    cover groups sampled at the ports
+``hal_tb_sgl.sv``      SGL lists with guard bytes around every described
+                       buffer and segment
 ``hal_tb_steps.svh``   class of the steps shared by the tests and the
                        end-of-test checks, base class ``hal_test``
 ``dv/tests/*.svh``     the tests, one class each
@@ -95,11 +116,52 @@ no byte outside a buffer               each AXI write strobe must fall in a
 entry fetched once                     a second read of one SQ entry is an error
 failed decode touches nothing          buffers of a command that fails a decode
                                        check are never read or written
+SGL walk                               the model walks each list in host memory
+                                       and predicts its status; a failed walk
+                                       moves no data and sends no back-end
+                                       command
+guard bytes                            every byte around and between the
+                                       buffers and segments of an SGL list,
+                                       and past the transfer in a longer list,
+                                       is unchanged when the command completes
 ordering rules 1 and 2                 data writes of a command are acknowledged
                                        before its CQ entry is written; messages
                                        never outnumber acknowledged entries
 interrupts                             with coalescing off and nothing masked,
                                        one message per CQ entry on each vector
+messages per vector (``random_mixed``) the model fires a vector on each entry,
+                                       or on THR + 1 aggregated entries or TIME
+                                       x 100 us after the first, at any point
+                                       from 2 us before to 2 us after; at least
+                                       one and at most one message per fire,
+                                       none 400 cycles after the vector was
+                                       blocked, a message within 4,000 cycles
+                                       of a fire of an unblocked vector, and
+                                       PBA bits of blocked vectors as the model
+                                       has them
+timer fire window (``random_mixed``)   an entry inside the window counts in the
+                                       open aggregation, and a message inside
+                                       it is taken as the timer fire; the
+                                       aggregation that the design may have
+                                       opened with that entry is not modelled,
+                                       so until it has expired the vector may
+                                       send a message without a fire and fire
+                                       its open aggregation early
+end of ``random_mixed``                the test waits until every open
+                                       aggregation has fired and its message
+                                       limit has passed before the end checks
+power states (``random_mixed``)        acknowledged changes to another state,
+                                       power state events to another state and
+                                       ``FW_PWR_STATE`` equal the states
+                                       requested through Power Management; a
+                                       request of the current state (function
+                                       0 reloads its saved state on reset) is
+                                       not a change
+commands under reset                   a command outstanding when its function
+                                       is reset may complete before the reset
+                                       starts or be dropped; none completes
+                                       after it, and its writes leave the
+                                       blocks unknown to the model
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -201,8 +263,33 @@ test                             stimulus and expected result                   
 ``perf_rand_read``               4 KiB reads on 64 SQs, 2,000-cycle back end             requirements
 ``perf_flood_latency``           function 0 floods 64 SQs with 4 KiB reads under a read  requirements
                                  limit of 16 units, function 1 QD1 latency
-``random_mixed``                 three functions, random commands, forms and errors,     requirements
-                                 back-pressure and latency on every port, four seeds
+``random_mixed``                 all 16 functions with random commands, PRP, single      requirements
+                                 block and list forms and decode errors, back-pressure
+                                 and latency on every port, each function disturbed in
+                                 mid traffic by a controller reset, an FLR, a bus
+                                 master enable toggle, a vector or function mask, and
+                                 power state changes on function 0; eight seeds
+``sgl_list_shapes``              lists of 1 to 32 blocks at byte addresses and odd       interface spec
+                                 lengths in up to eight segments, some straddling a
+                                 page, a last segment holding one descriptor, both LBA
+                                 sizes; each written with one list and read back with
+                                 another and with PRP, then written with PRP and read
+                                 with a list
+``sgl_list_128k``                128 KiB over 32 blocks in one and in eight segments;    interface spec
+                                 33 blocks give Invalid Number of SGL Descriptors at
+                                 128 KiB and at 4 KiB; eight 128 KiB lists in flight
+``sgl_list_errors``              bit bucket, types 4, 5 and Fh and subtypes 1 and Fh     interface spec
+                                 inside a segment give SGL Descriptor Type Invalid;
+                                 lists 1 byte and 512 bytes short give Data SGL Length
+                                 Invalid, lists 1 byte and 4 KiB long succeed; a
+                                 segment or last segment descriptor inside the last
+                                 segment gives Invalid SGL Segment Descriptor; a read
+                                 error on the first, third or last segment gives Data
+                                 Transfer Error; no back-end command for any of them
+``sgl_link_subtype``             segment and last segment descriptors with subtype 1     interface spec
+                                 and 2 inside a segment give SGL Descriptor Type Invalid
+``sgl_list_mixed``               600 commands, half of them lists, with single blocks    interface spec
+                                 and PRP, host back-pressure and a slow back end
 ``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
                                  an FLR, then a CC.EN clear, of function 2 with 64
                                  commands in flight and a 12,000-cycle back-end abort
@@ -354,6 +441,16 @@ measured                            ``coalesce_timing`` 2.28 us at TIME 1 and
 not run to completion               ``random_mixed`` seeds 2 to 4
 =================================== ==========================================
 
+The SGL tests and the random test as it now stands were run in the simulator,
+one seed each, after the testbench classes were merged. None of them has run
+in Verilator yet.
+
+The eight ``random_mixed`` seeds (1, 2, 3, 4, 17, 29, 101 and 4242) were run
+in the simulator after the interrupt model was given the timer fire window,
+shared messages and the wait for open aggregations, and the power model
+stopped counting requests of the current state. All eight passed. They have
+not run in Verilator.
+
 The corner-case tests and the tests of the bus master enable, MSI-X reset and
 queue base fixes were run in the simulator, seed 1, on the design with those
 fixes. They have not run in Verilator yet, because the Verilator build of the
@@ -362,6 +459,10 @@ testbench with one compile job passed the runner's 1,800-second build limit.
 =================================== ==========================================
 result                              tests
 =================================== ==========================================
+passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
+                                    ``sgl_list_errors``, ``sgl_list_mixed``
+failed                              ``sgl_link_subtype`` (links with a nonzero
+                                    subtype are followed)
 passed                              ``vf_reset_latency``,
                                     ``thermal_smart_counters``,
                                     ``coalesce_time_points``,

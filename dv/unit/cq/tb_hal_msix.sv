@@ -581,6 +581,27 @@ module tb_hal_msix;
     expect_messages(1, 5, 1, 100, "vector after the reset");
   endtask
 
+  // the first events of vectors never used before, while function 0 is in reset
+  task automatic test_first_event();
+    set_entry(1, 9, 1'b0);
+    set_entry(1, 10, 1'b0);
+    set_entry(2, 2, 1'b0);
+    @(negedge clk);
+    fn_quiesce[0] = 1'b1;
+    coalesce[1]   = '{time_100us: 8'd0, threshold: 8'd3};
+    event_on(1, 9);
+    expect_messages(1, 9, 1, 100, "first event at time zero");
+    event_on(2, 2, 1'b1);
+    expect_messages(2, 2, 1, 100, "first event of the admin cq");
+    coalesce[1] = '{time_100us: 8'd5, threshold: 8'd1};
+    event_on(1, 10);
+    expect_messages(1, 10, 0, 100, "first event aggregated");
+    event_on(1, 10);
+    expect_messages(1, 10, 1, 100, "second event reaches the threshold");
+    @(negedge clk);
+    fn_quiesce[0] = 1'b0;
+  endtask
+
   // the controller's side of a reset: it ends once no message of the function
   // waits in the block or at the dma
   task automatic end_reset(int fn, string what);
@@ -626,7 +647,8 @@ module tb_hal_msix;
     expect_messages(1, 4, 0, 200, "offered message after the reset");
     check_pending(1, 4, 1'b0, "offered message not pending after the reset");
 
-    // a message queued behind another function's message holds the reset too
+    // a message queued behind another function's message is dropped, so the
+    // reset ends while the dma still stalls on the other message
     req_ready_percent = 0;
     event_on(0, 1, 1'b1);
     wait_cycles(20);
@@ -636,10 +658,12 @@ module tb_hal_msix;
     if (!fn_busy[1]) fail("function 1 not busy with its message queued");
     @(negedge clk);
     fn_quiesce[1] = 1'b1;
-    wait_cycles(100);
-    if (!fn_busy[1]) fail("function 1 idle while its message is queued");
-    req_ready_percent = 100;
+    wait_cycles(3);
+    if (fn_busy[1]) fail("function 1 busy with its queued message dropped");
     end_reset(1, "queued message");
+    if (!(wr_req_valid && wr_req.fn == fn_t'(0)))
+      fail("message of function 0 not offered after the reset");
+    req_ready_percent = 100;
     expect_messages(0, 1, 1, 200, "other function's message");
     check_pending(1, 5, 1'b0, "queued message not pending after the reset");
     event_on(1, 5, 1'b1);
@@ -700,6 +724,7 @@ module tb_hal_msix;
           "flr_pair": test_flr_pair();
           "quiesce": test_quiesce();
           "reset_wait": test_reset_wait();
+          "first_event": test_first_event();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
       end
