@@ -19,6 +19,8 @@ FATAL_CODES = {
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+)")
 STARTPOINT = re.compile(r"^Startpoint ([^,\s]+)")
 CHIP_AREA = re.compile(r"Chip area for module .*: ([0-9.]+)")
+FAILING = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
+CELL_LINE = re.compile(r"^\s*([0-9]+)\s+([0-9.]+)\s+(\S+)$")
 ESTIMATE = re.compile(r"\[FLOW-040\] [^;]*; (.*?), by an estimate")
 
 
@@ -58,6 +60,38 @@ def parse_paths(lines):
     if not paths or any(path["start"] is None for path in paths):
         raise RunError("timing report has no timed path with a start and an end")
     return paths
+
+
+def block_of(pin):
+    # the instance path of a register or macro pin, two levels at most
+    parts = pin.split(".")[:-1]
+    return ".".join(parts[:2]) if parts else "(ports)"
+
+
+def parse_failing(lines):
+    blocks = {}
+    for line in lines:
+        if not line.strip():
+            continue
+        match = FAILING.match(line)
+        if not match:
+            raise RunError(f"failing endpoint line not understood: {line.strip()}")
+        slack = float(match.group(2))
+        for name in {block_of(match.group(1)), block_of(match.group(3))}:
+            count, worst = blocks.get(name, (0, 0.0))
+            blocks[name] = (count + 1, min(worst, slack))
+    return blocks
+
+
+def macro_usage(lines, macros):
+    count = 0
+    area = 0.0
+    for line in lines:
+        match = CELL_LINE.match(line)
+        if match and match.group(3) in macros:
+            count += int(match.group(1))
+            area += float(match.group(2))
+    return count, area
 
 
 def read_results(path):
@@ -116,7 +150,7 @@ def run_one(top, sources, args):
         raise RunError("no netlist written")
 
     found = sections(log_text)
-    for name in ("timing", "area", "end"):
+    for name in ("timing", "failing", "area", "end"):
         if name not in found:
             raise RunError(f"report section {name} missing, log {log_path}")
     with open(os.path.join(out_dir, "timing.rpt"), "w") as handle:
@@ -129,12 +163,16 @@ def run_one(top, sources, args):
     areas = [float(match.group(1)) for match in map(CHIP_AREA.search, found["area"]) if match]
     if len(areas) != 1:
         raise RunError(f"area report holds {len(areas)} chip area lines, expected 1")
+    failing = parse_failing(found["failing"])
+    macros = {os.path.splitext(os.path.basename(lib))[0] for lib in args.macro_libs}
+    macro_count, macro_area = macro_usage(found["area"], macros)
     worst = float(values["worst_slack"])
     if abs(worst - paths[0]["slack"]) > 0.01:
         raise RunError(f"worst slack {worst} differs from the timing report ({paths[0]['slack']})")
     estimate = ESTIMATE.search(log_text)
     return {"top": top, "cells": int(values["cells"]), "area": areas[0], "slack": worst,
             "tns": float(values["total_negative_slack"]), "paths": paths,
+            "failing": failing, "macros": macro_count, "macro_area": macro_area,
             "estimate": estimate.group(1) if estimate else "no layout estimate"}
 
 
@@ -191,9 +229,16 @@ def main():
         if top in results:
             lines.append(f"{top}: tns {results[top]['tns']:.1f} ps, layout estimate: "
                          f"{results[top]['estimate']}")
+            lines.append(f"  macros {results[top]['macros']}, "
+                         f"macro area {results[top]['macro_area']:.1f} um2")
             for path in results[top]["paths"]:
                 lines.append(f"  {path['slack']:9.1f} ps  depth {path['depth']:3}  "
                              f"{path['start']} -> {path['end']}")
+            failing = results[top]["failing"]
+            if failing:
+                lines.append("  failing endpoints by start or end block:")
+            for name, (count, worst) in sorted(failing.items(), key=lambda item: item[1][1]):
+                lines.append(f"  {worst:9.1f} ps  {count:6}  {name}")
     summary = "\n".join(lines) + "\n"
     print(summary)
     with open(os.path.join(args.out, "summary.txt"), "w") as handle:

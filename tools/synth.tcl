@@ -76,6 +76,8 @@ write_netlist $out_dir/$top.v
 # Reports go to standard output, between section lines that synth.py splits on.
 puts "synth-section timing"
 report_checks -path_count 3 -as_given
+puts "synth-section failing"
+report_checks -path_count 100000 -slack_max 0 -format end -as_given
 puts "synth-section area"
 report_cell_usage
 puts "synth-section end"
