@@ -91,6 +91,37 @@ hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ``hal_prp_sgl`` still misses the clock in the device-to-host chunker, where
 the segment cursor is updated from the incoming read beat. It is listed in
 ``known_issues.list``, so ``make synth-units`` fails until that path is
-shortened in the RTL. ``make synth`` of the whole design was last run before
-the unit fixes above (904,597 cells, worst slack -334 ps in the DMA read
-order FIFO, a path since rebuilt) and has not been run again.
+shortened in the RTL.
+
+Whole design
+------------
+
+Measured by ``make synth`` on the RTL of this tree. The cell count and area
+include the RAM macros.
+
+================================ ==============
+Measure                          Value
+================================ ==============
+cells                            915,906
+area                             235,182.8 um2
+RAM macros                       346
+RAM macro area                   98,628.4 um2
+worst setup slack                -258.2 ps
+total negative setup slack       -62,167.8 ps
+================================ ==============
+
+The failing endpoints fall into the blocks below, as listed by
+``build/synth/top/summary.txt``. A path is counted in the block where it
+starts and in the block where it ends, and ``(ports)`` stands for the ports
+of ``hal_top``.
+
+============================ ============ ========= =================================================
+Block                        Slack (ps)   Endpoints Worst path
+============================ ============ ========= =================================================
+``u_prp_sgl.u_walk``         -258.2       512       ``walk_q[0]`` to ``walk_q[0]`` (50 cells)
+``u_cq.u_post``              -132.2       13        ``pick_cq_q`` to ``u_drain_arb.mask_q``
+``u_prp_sgl.u_h2d``          -65.3        48        ``stage_fn_q`` to ``cursor_q``
+``u_arb``                    -42.5        6         ``sel_ptr_q`` to ``onehot_q``
+``u_sq_fetch.u_issue``       -41.9        16        port ``pcie_bme_i`` to ``base_q``, ``size_q``, ``index_q``
+``u_tag_ctx.u_ctx_walk``     -34.3        7         ``read_row_q`` to ``u_prp_sgl.u_walk.walk_q``
+============================ ============ ========= =================================================
