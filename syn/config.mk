@@ -1,0 +1,44 @@
+# layout of one unit in the ASAP7 flow: make pnr UNIT=name
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= hal_power
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# unit=area, each unit read with its area's file list
+UNIT_AREAS := hal_power=admin hal_decode=decode hal_arb=arb hal_ctrl=ctrl \
+              hal_sq_fetch=arb hal_admin=admin
+UNIT_AREA  := $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_AREAS))))
+UNIT_LISTS := $(PROJECT_DIR)/rtl/common.f $(PROJECT_DIR)/rtl/$(UNIT_AREA)/$(UNIT_AREA).f
+
+export VERILOG_FILES = $(PROJECT_DIR)/rtl/pkg/hal_pkg.sv \
+    $(addprefix $(PROJECT_DIR)/,$(shell grep -h -v -e '^[-+#]' -e '^$$' $(UNIT_LISTS)))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/common
+export VERILOG_DEFINES      = -DSYNTHESIS
+export SDC_FILE             = $(PROJECT_DIR)/syn/constraints.sdc
+
+# RAM macros, kept as black boxes in synthesis
+MACROS := $(basename $(notdir $(shell grep -v '^\#' $(PROJECT_DIR)/rtl/macros.f)))
+export SYNTH_BLACKBOXES = $(MACROS)
+export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# timed at the slow corner, hold also at the fast one
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+# Units with many ports for their logic get a lower utilization, so that the
+# die edge holds every pin on every track.
+UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \
+                    hal_sq_fetch=40 hal_admin=40
+export CORE_UTILIZATION  ?= $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_UTILIZATION))))
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
