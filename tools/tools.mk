@@ -11,3 +11,4 @@ tools-check:
 	done
 
 include tools/synth.mk
+include tools/pnr.mk

@@ -1,0 +1,20 @@
+# layout of each unit: gatesyn --orfs, the stock flow with laypnr, eqcheck (outside CI)
+
+PNR_CONFIG ?= syn/config.mk
+PNR_DIR    ?= build/pnr
+PNR_CORES  ?= 3
+PNR_JOBS   ?= 2
+PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl
+
+.PHONY: pnr pnr-units gate-test
+
+pnr: pnr-units gate-test
+
+pnr-units:
+	python3 tools/pnr.py --out $(PNR_DIR) --config $(PNR_CONFIG) --cores $(PNR_CORES) \
+	  --jobs $(PNR_JOBS) $(PNR_UNITS)
+
+# the synthesized top in poppy, from make synth's netlist
+gate-test:
+	python3 tools/gate_test.py --netlist $(SYNTH_DIR)/top/$(TOP)/$(TOP).v --macros $(MACROS_F) \
+	  --out build/gate
