@@ -122,6 +122,7 @@ module hal_cq_post
 
   logic pick_valid_q;
   qidx_t pick_cq_q;
+  logic [NUM_QUEUES-1:0] pick_onehot_q;
 
   logic admit;
 
@@ -156,10 +157,7 @@ module hal_cq_post
   logic [NUM_QUEUES-1:0] eligible_q;
   logic [NUM_QUEUES-1:0] blocked;
   logic [NUM_QUEUES-1:0] drain_request;
-  // the arbiter's one-hot grant is not needed, only its index
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_QUEUES-1:0] drain_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   qidx_t drain_index;
   logic drain_any;
   logic pick_load;
@@ -175,11 +173,10 @@ module hal_cq_post
   end
 
   // one drain per cq in flight, held until the cq space it used is visible
+  // The pick is blocked through its registered one-hot grant rather than a
+  // decode of pick_cq_q, which was too slow in front of the drain arbiter.
   always_comb begin
-    blocked = '0;
-    if (pick_valid_q) begin
-      blocked[pick_cq_q] = 1'b1;
-    end
+    blocked = pick_valid_q ? pick_onehot_q : '0;
     if (s1_valid_q && s1_kind_q == JobDrain) begin
       blocked[s1_cq_q] = 1'b1;
     end
@@ -239,9 +236,11 @@ module hal_cq_post
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_cq_q <= '0;
+      pick_onehot_q <= '0;
     end else if (pick_load) begin
       pick_valid_q <= 1'b1;
       pick_cq_q <= drain_index;
+      pick_onehot_q <= drain_grant;
     end else if (take_drain) begin
       pick_valid_q <= 1'b0;
     end
@@ -457,6 +456,7 @@ module hal_cq_post
   `HAL_ASSERT(never_post_full_a, s2_valid_q && s2_action == ActPost |-> !full)
   `HAL_ASSERT(drain_has_space_a, s2_valid_q && s2_kind_q == JobDrain |-> s2_action != ActPark)
   `HAL_ASSERT(pick_nonempty_a, pick_valid_q |-> pl_nonempty[pick_cq_q])
+  `HAL_ASSERT(pick_onehot_a, pick_valid_q |-> pick_onehot_q == (NUM_QUEUES'(1) << pick_cq_q))
   `HAL_ASSERT(one_source_a, $onehot0({take_rewrite, take_drain, take_new}))
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_clear_checks
