@@ -125,6 +125,7 @@ module hal_arb
   logic [POOL_IDX_W-1:0] sel_base_q;
   logic [POOL_CNT_W:0] sel_limit_q;
   slot_t sel_ptr_q;
+  slot_t sel_start_q;
   count_t sel_burst_left_q;
   count_t sel_burst_full_q;
 
@@ -300,6 +301,8 @@ module hal_arb
       sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[fn_select].sq_base) +
           (POOL_CNT_W + 1)'(grant_i[fn_select].sq_count);
       sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
+      sel_start_q <= (lane_burst_q[fn_select][start_lane] != '0) ?
+          lane_ptr_q[fn_select][start_lane] : lane_ptr_q[fn_select][start_lane] + slot_t'(1);
       sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
       sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
     end
@@ -331,7 +334,9 @@ module hal_arb
   assign pool_candidates = pool_ready & pool_range &
       (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
   assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
-  assign sq_start = (sel_burst_left_q != '0) ? sel_ptr_q : sel_ptr_q + slot_t'(1);
+  // The rotation start is formed in stage 1, because its add was too slow in
+  // front of the queue rotation.
+  assign sq_start = sel_start_q;
 
   hal_arb_rotate #(
       .N(Slots)
@@ -599,5 +604,8 @@ module hal_arb
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
   `HAL_ASSERT(read_fptr_range_a, read_valid_q && sq_rd_state_i.valid |-> fptr <= sq_rd_state_i.size)
   `HAL_ASSERT(onehot_grant_a, onehot_valid_q |-> $onehot(onehot_q))
+  `HAL_ASSERT(select_start_a,
+              select_valid_q |-> sel_start_q == ((sel_burst_left_q != '0) ?
+                  sel_ptr_q : sel_ptr_q + slot_t'(1)))
 
 endmodule
