@@ -92,13 +92,26 @@ module hal_sq_fetch
   block_vector_t retry_drop;
   block_vector_t dropping;
 
+  // Retries follow bus master enable one cycle late, because the port was too
+  // slow in front of the retry select. The DMA retires a read of a function
+  // whose enable is clear, so a retry that starts in that cycle is dropped there.
+  logic [NUM_FN-1:0] bme_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bme_q <= '0;
+    end else begin
+      bme_q <= pcie_bme_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned b = 0; b < Blocks; b++) begin
       free[b] = state_q[b] == BlockFree;
       live[b] = state_q[b] != BlockFree;
       unlanded[b] = state_q[b] inside {BlockFetch, BlockRetry, BlockLand};
       same_sq[b] = live[b] && info_q[b].sq == pick_i.sq;
-      retry_ready[b] = state_q[b] == BlockRetry && pcie_bme_i[info_q[b].fn] &&
+      retry_ready[b] = state_q[b] == BlockRetry && bme_q[info_q[b].fn] &&
                        !fn_quiesce_i[info_q[b].fn];
       retry_drop[b] = state_q[b] == BlockRetry && fn_quiesce_i[info_q[b].fn];
       dropping[b] = state_q[b] == BlockDrop;
