@@ -11,15 +11,18 @@ FAILURE = re.compile(r"^(ERROR|FATAL):|\[ProcAssertFail\]", re.MULTILINE)
 FLOW_HOME = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
 CELL_MODELS = os.path.join(FLOW_HOME, "platforms", "asap7", "verilog", "stdcell")
 
-# name, testbench top, testbench files, plusargs
-RUNS = [
-    ("enable_identify", "hal_tb",
-     ["+incdir+dv/tb", "+incdir+dv/tests", "dv/tb/hal_tb_pkg.sv", "dv/tb/hal_tb_lite.sv",
-      "dv/tb/hal_tb_host_mem.sv", "dv/tb/hal_tb_backend.sv", "dv/tb/hal_tb_fw.sv",
-      "dv/tb/hal_tb_host.sv", "dv/tb/hal_tb.sv"],
-     ["+test=enable_identify"]),
-    ("reset_from_x", "hal_gate_reset_tb", ["dv/gate/hal_gate_reset_tb.sv"], []),
-]
+TOP_TB_LIST = "dv/tb/tb.f"
+RTL_LISTS = ("-f rtl/hal_top.f", "-f rtl/macros.f")
+
+
+def testbench_files():
+    # the top-level testbench's list without the RTL, which the netlist replaces
+    with open(TOP_TB_LIST) as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    for rtl_list in RTL_LISTS:
+        if rtl_list not in lines:
+            raise OSError(f"{TOP_TB_LIST} has no line {rtl_list}")
+    return [line for line in lines if line not in RTL_LISTS]
 
 
 def main():
@@ -38,9 +41,20 @@ def main():
         print(f"gate_test: FAIL, expected five cell model files in {CELL_MODELS}")
         return 1
     os.makedirs(args.out, exist_ok=True)
+    try:
+        top_files = testbench_files()
+    except OSError as error:
+        print(f"gate_test: FAIL, {error}")
+        return 1
+
+    # name, testbench top, testbench files, plusargs
+    runs = [
+        ("enable_identify", "hal_tb", top_files, ["+test=enable_identify"]),
+        ("reset_from_x", "hal_gate_reset_tb", ["dv/gate/hal_gate_reset_tb.sv"], []),
+    ]
 
     failures = []
-    for name, top, files, plusargs in RUNS:
+    for name, top, files, plusargs in runs:
         filelist = os.path.join(args.out, f"{name}.f")
         with open(filelist, "w") as handle:
             handle.write("\n".join(["rtl/pkg/hal_pkg.sv", f"-f {args.macros}"] + models +
@@ -64,7 +78,7 @@ def main():
     if failures:
         print(f"gate_test: FAIL, {' '.join(failures)}")
         return 1
-    print(f"gate_test: PASS, {len(RUNS)} runs on {args.netlist}")
+    print(f"gate_test: PASS, {len(runs)} runs on {args.netlist}")
     return 0
 
 
