@@ -218,13 +218,17 @@ module hal_be_dispatch
     if (!rst_ni) begin
       outstanding_q <= '0;
     end else begin
+      // Both sums are formed before the send decision picks one, because the
+      // decision came too late in front of the adder.
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        outstanding_t added;
         outstanding_t released;
-        added = (s1_send && s1_fn_q == fn_t'(f)) ? outstanding_t'(s1_need) : '0;
+        outstanding_t kept;
+        outstanding_t grown;
         released = (release_valid_i && release_fn_i == fn_t'(f)) ?
             outstanding_t'(release_units_i) : '0;
-        outstanding_q[f] <= outstanding_q[f] + added - released;
+        kept = outstanding_q[f] - released;
+        grown = kept + outstanding_t'(s1_need);
+        outstanding_q[f] <= (s1_send && s1_fn_q == fn_t'(f)) ? grown : kept;
       end
     end
   end
