@@ -102,26 +102,97 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            915,906
-area                             235,182.8 um2
+cells                            927,176
+area                             236,124.4 um2
 RAM macros                       346
 RAM macro area                   98,628.4 um2
-worst setup slack                -258.2 ps
-total negative setup slack       -62,167.8 ps
+worst setup slack                -360.2 ps
+total negative setup slack       -1,180,197.4 ps
 ================================ ==============
 
-The failing endpoints fall into the blocks below, as listed by
-``build/synth/top/summary.txt``. A path is counted in the block where it
-starts and in the block where it ends, and ``(ports)`` stands for the ports
-of ``hal_top``.
+The failing endpoints fall into the paths below, as listed by
+``build/synth/top/summary.txt`` and the failing section of the log. All of
+them are listed in ``known_issues.list``.
 
-============================ ============ ========= =================================================
-Block                        Slack (ps)   Endpoints Worst path
-============================ ============ ========= =================================================
-``u_prp_sgl.u_walk``         -258.2       512       ``walk_q[0]`` to ``walk_q[0]`` (50 cells)
-``u_cq.u_post``              -132.2       13        ``pick_cq_q`` to ``u_drain_arb.mask_q``
-``u_prp_sgl.u_h2d``          -65.3        48        ``stage_fn_q`` to ``cursor_q``
-``u_arb``                    -42.5        6         ``sel_ptr_q`` to ``onehot_q``
-``u_sq_fetch.u_issue``       -41.9        16        port ``pcie_bme_i`` to ``base_q``, ``size_q``, ``index_q``
-``u_tag_ctx.u_ctx_walk``     -34.3        7         ``read_row_q`` to ``u_prp_sgl.u_walk.walk_q``
-============================ ============ ========= =================================================
+=================================================== ============ ==========
+Path                                                Slack (ps)   Endpoints
+=================================================== ============ ==========
+``u_be_port.u_read.read_pointer_q`` to the          -360.2       15,107
+device-to-host chunker (``u_prp_sgl.u_d2h``)
+``u_arb.sel_limit_q`` to ``u_arb.onehot_q``         -194.9       30
+``u_prp_sgl.u_admin.moved_q`` to ``chunk_addr_q``   -135.5       45
+and ``chunk_length_q``
+``u_tag_ctx.u_ctx_be`` read row to                  -63.5        6
+``u_be_port.u_dispatch.outstanding_q``
+``u_prp_sgl.u_walk.walk_q`` to ``walk_q``           -53.3        70
+=================================================== ============ ==========
+
+The worst paths moved between runs of ``make synth`` on this branch, also
+where the RTL on the path had not changed. The three runs before this one
+had worst setup slacks of -258.2 ps, -525.7 ps and -193.6 ps. In the run of
+-525.7 ps, the back-end dispatch took the updated read-outstanding count
+through a ripple-carry adder behind the send decision, and both sums are now
+formed ahead of that decision. Three other paths of those runs were
+shortened in the RTL and have not failed since: the drain pick of
+``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps)
+and bus master enable in front of the fetch retry select of
+``hal_sq_fetch`` (-41.9 ps).
+
+Layout
+------
+
+``make pnr`` lays out units one at a time in the stock ASAP7 flow of
+OpenROAD-flow-scripts (``$FLOW_HOME``, by default ``/opt/orfs/flow``) and then
+runs the synthesized netlist of ``hal_top`` in the simulator. The whole
+design, at over 900,000 cells, is far more than one run of the flow can take
+on the build machine, so only the units in the results table below are laid
+out. The target is not part of CI, and it reads the netlist that
+``make synth`` left in ``build/synth/top/hal_top/``.
+
+Every unit is run from the same two files: ``syn/config.mk``, which holds the
+flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
+constraint file. The unit is named by ``DESIGN_NAME``, which selects its
+area's file list and its core utilization. Each run goes through these steps
+under ``build/pnr/<unit>/``:
+
+#. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
+   macros as black boxes and the register polarity of the RTL
+#. the stock flow from floorplan to the merged GDS, with the macros placed
+   as blocks
+#. timing of the routed design with extracted parasitics at the WC corner
+   (slow cells, 0.63 V, 100 C) and the BC corner (fast cells, 0.77 V, 25 C),
+   a count of signal nets without wires, a wiring check and a design rule
+   check of the routed design
+#. an equivalence check of the routed netlist against a reference written
+   from the unit's RTL, with the macros compared at their pins
+#. a check of the reports, which fails when a section is missing or a line
+   cannot be parsed
+
+A unit passes when every signal net is routed, the router and the final
+check report no design rule violation, setup and hold slack are not negative
+at either corner, and the equivalence check ends with a proof. Flow settings
+that differ from the platform's defaults are listed below.
+
+=========================== ================= =========================================
+Variable                    Value             Reason
+=========================== ================= =========================================
+``CORNERS``                 ``WC BC``         setup and hold at both corners
+``CORE_UTILIZATION``        20 to 40 %        units with many ports for their logic
+                                              get a larger die, so that every pin fits
+``PLACE_PINS_ARGS``         every track       the same, for the pin count
+``MACRO_PLACE_HALO``        2 um              room for the macro pins
+``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
+=========================== ================= =========================================
+
+The equivalence check runs in the mode in which every power-up state of the
+netlist must act as one of the RTL's, with registers free to be merged or
+moved and ``clk_i`` as the only clock. Because the reset is a port of each
+unit and is false-pathed, the deassertion of the reset is not timed.
+
+The synthesized netlist of ``hal_top`` runs the top-level test
+``enable_identify`` in the simulator with the platform's functional cell
+models and the macro models of ``rtl/macros.f``, with delays off. A second
+testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
+every register unknown, holds the reset for 16 cycles, and then checks for
+64 cycles that no valid, ready, interrupt, done or request output is unknown.
+Both runs pass with the netlist of the ``make synth`` run above.
