@@ -152,7 +152,9 @@ out. The target is not part of CI, and it reads the netlist that
 Every unit is run from the same two files: ``syn/config.mk``, which holds the
 flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
-area's file list and its core utilization. Each run goes through these steps
+area's file list and its core utilization, and ``make pnr`` runs the units
+of ``PNR_UNITS`` (by default the four of the results table), two at a time
+with three threads each. Each run goes through these steps
 under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
@@ -183,6 +185,24 @@ Variable                    Value             Reason
 ``MACRO_PLACE_HALO``        2 um              room for the macro pins
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
 =========================== ================= =========================================
+
+Measured by ``make pnr`` on the RTL of this tree. Cells are the placed
+standard cells without taps and fillers, slacks are in ps at 2,778 ps, and
+none of these units holds a RAM macro.
+
+============== ======= =========== =========== ========= ========= ======== ========
+Unit           Cells   Cell area   Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
+                       (um2)
+============== ======= =========== =========== ========= ========= ======== ========
+hal_power      4,310   508.6       47.1x47.1   711.4     964.3     42.4     8.9
+hal_decode     13,477  1,547.4     62.8x62.8   808.8     1,073.1   42.8     11.2
+hal_ctrl       20,927  2,773.9     82.8x82.8   794.6     1,403.3   76.2     29.7
+hal_arb        22,700  2,704.7     79.6x79.6   486.1     1,061.6   61.8     18.9
+============== ======= =========== =========== ========= ========= ======== ========
+
+In every run of the table all signal nets are routed, the router and the
+final check find no violation, and the routed netlist is proved equal to the
+RTL.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
