@@ -202,7 +202,10 @@ hal_arb        22,700  2,704.7     79.6x79.6   486.1     1,061.6   61.8     18.9
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
-RTL.
+RTL. ``hal_sq_fetch`` (32,131 cells and 16 register-file macros) was tried
+twice and still had router violations, 1,223 at 40% core utilization and
+1,560 at 25%, so it is listed in ``known_issues.list`` and left out of the
+default units.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
