@@ -604,8 +604,8 @@ module hal_arb
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
   `HAL_ASSERT(read_fptr_range_a, read_valid_q && sq_rd_state_i.valid |-> fptr <= sq_rd_state_i.size)
   `HAL_ASSERT(onehot_grant_a, onehot_valid_q |-> $onehot(onehot_q))
-  `HAL_ASSERT(select_start_a,
-              select_valid_q |-> sel_start_q == ((sel_burst_left_q != '0) ?
-                  sel_ptr_q : sel_ptr_q + slot_t'(1)))
+  `HAL_ASSERT(
+      select_start_a,
+      select_valid_q |-> sel_start_q == ((sel_burst_left_q != '0) ? sel_ptr_q : sel_ptr_q + slot_t'(1)))
 
 endmodule
