@@ -89,18 +89,19 @@ def lay_out(unit, args):
     if status != 0:
         raise RunError(f"the report failed, log {work}/report.log")
 
-    # reference from the RTL, macros at their pins
+    # reference from the RTL, macros as Liberty cells compared at their pins
     sources = flow_variable(unit, work, args, "VERILOG_FILES")
     includes = flow_variable(unit, work, args, "VERILOG_INCLUDE_DIRS")
     macros = flow_variable(unit, work, args, "SYNTH_BLACKBOXES")
-    libs = [lib for lib in flow_variable(unit, work, args, "WC_LIB_FILES")
-            if os.path.basename(lib).split(".")[0] not in macros]
+    libs = flow_variable(unit, work, args, "WC_LIB_FILES")
     command = ["gatesyn", "ref", "--top", unit, "-D", "SYNTHESIS",
                "-o", "in/ref.v", "--findings", "in/ref.found"]
     for folder in includes:
         command += ["-I", folder]
     for macro in macros:
         command += ["--blackbox", macro]
+    for lib in flow_variable(unit, work, args, "ADDITIONAL_LIBS"):
+        command += ["--lib", lib]
     status = run(command + sources, os.path.join(work, "ref.log"), args.timeout, cwd=equivalence)
     if status != 0:
         raise RunError(f"the reference was not written, log {work}/ref.log")
