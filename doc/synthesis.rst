@@ -153,8 +153,8 @@ Every unit is run from the same two files: ``syn/config.mk``, which holds the
 flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
 area's file list and its core utilization, and ``make pnr`` runs the units
-of ``PNR_UNITS`` (by default the four of the results table), two at a time
-with three threads each. Each run goes through these steps
+of ``PNR_UNITS`` (by default the four units of the results table without
+macros), two at a time with three threads each. Each run goes through these steps
 under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
@@ -186,26 +186,31 @@ Variable                    Value             Reason
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
 =========================== ================= =========================================
 
-Measured by ``make pnr`` on the RTL of this tree. Cells are the placed
-standard cells without taps and fillers, slacks are in ps at 2,778 ps, and
-none of these units holds a RAM macro.
+Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
+with ``PNR_UNITS=hal_admin`` for ``hal_admin``. Cells are the placed standard
+cells without taps and fillers, and slacks are in ps at 2,778 ps.
 
-============== ======= =========== =========== ========= ========= ======== ========
-Unit           Cells   Cell area   Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
-                       (um2)
-============== ======= =========== =========== ========= ========= ======== ========
-hal_power      4,310   508.6       47.1x47.1   711.4     964.3     42.4     8.9
-hal_decode     13,477  1,547.4     62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,927  2,773.9     82.8x82.8   794.6     1,403.3   76.2     29.7
-hal_arb        22,700  2,704.7     79.6x79.6   486.1     1,061.6   61.8     18.9
-============== ======= =========== =========== ========= ========= ======== ========
+============== ======= =========== ============ =========== ========= ========= ======== ========
+Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
+                       (um2)       (um2)
+============== ======= =========== ============ =========== ========= ========= ======== ========
+hal_power      4,310   508.6       none         47.1x47.1   711.4     964.3     42.4     8.9
+hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   42.8     11.2
+hal_ctrl       20,927  2,773.9     none         82.8x82.8   794.6     1,403.3   76.2     29.7
+hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
+hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
+============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
 RTL. ``hal_sq_fetch`` (32,131 cells and 16 register-file macros) was tried
 twice and still had router violations, 1,223 at 40% core utilization and
 1,560 at 25%, so it is listed in ``known_issues.list`` and left out of the
-default units.
+default units. ``hal_msix`` (39,776 cells after synthesis and nine
+register-file macros) was tried once and ended with 922 router violations.
+The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
+``hal_features``, ``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
+been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
