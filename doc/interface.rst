@@ -586,6 +586,11 @@ master enable is clear, or of a function being reset is accepted and dropped.
 Once a packet of a tag has been dropped, every later packet of that tag is
 dropped too, whatever the function's state when it arrives.
 
+While the host write path is ready, the block takes read data at one beat
+per cycle in steady state, for packets of 512 bytes or more interleaved
+between any tags, when the host address of every data byte has the same
+position in its 64-byte beat as the byte's transfer offset.
+
 Firmware interface
 ------------------
 
