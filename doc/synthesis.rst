@@ -100,8 +100,11 @@ walker and mover paths are shortened in the RTL.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree before its last merge,
+which brought the redesigned device-to-host chunker and changes to
+``hal_arb``, ``hal_sq_fetch``, ``hal_cq_post``, ``hal_cq_store``,
+``hal_tag_ctx`` and ``hal_tag_quota``. The whole design has not been
+synthesized since. The cell count and area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
@@ -227,4 +230,5 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass with the netlist of the ``make synth`` run above.
+Both runs pass with the netlist of the ``make synth`` run above, which
+predates the last merge.
