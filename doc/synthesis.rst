@@ -100,50 +100,50 @@ walker and mover paths are shortened in the RTL.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree before its last merge,
-which brought the redesigned device-to-host chunker and changes to
-``hal_arb``, ``hal_sq_fetch``, ``hal_cq_post``, ``hal_cq_store``,
-``hal_tag_ctx`` and ``hal_tag_quota``. The whole design has not been
-synthesized since. The cell count and area include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree. The cell count and area
+include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            927,176
-area                             236,124.4 um2
-RAM macros                       346
-RAM macro area                   98,628.4 um2
-worst setup slack                -360.2 ps
-total negative setup slack       -1,180,197.4 ps
+cells                            943,420
+area                             239,467.0 um2
+RAM macros                       358
+RAM macro area                   99,617.3 um2
+worst setup slack                -157.5 ps
+total negative setup slack       -15,404.4 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
-``build/synth/top/summary.txt`` and the failing section of the log. All of
-them are listed in ``known_issues.list``.
+``build/synth/top/summary.txt`` and the failing section of the log. Every
+one of them ends in the walker or a mover of ``hal_prp_sgl``, and they are
+listed in ``known_issues.list``.
 
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_be_port.u_read.read_pointer_q`` to the          -360.2       15,107
-device-to-host chunker (``u_prp_sgl.u_d2h``)
-``u_arb.sel_limit_q`` to ``u_arb.onehot_q``         -194.9       30
-``u_prp_sgl.u_admin.moved_q`` to ``chunk_addr_q``   -135.5       45
-and ``chunk_length_q``
-``u_tag_ctx.u_ctx_be`` read row to                  -63.5        6
-``u_be_port.u_dispatch.outstanding_q``
-``u_prp_sgl.u_walk.walk_q`` to ``walk_q``           -53.3        70
+``u_prp_sgl.u_walk.walk_q`` to ``walk_q``           -157.5       150
+``u_prp_sgl.u_h2d.stage_fn_q`` to ``cursor_q``      -100.1       114
+``u_prp_sgl.u_admin.req_q`` to ``chunk_length_q``   -95.6        13
+and ``list_addr_q`` to ``entry_addr_q``
+``u_tag_ctx.u_ctx_h2d`` read row to                 -71.2        25
+``u_prp_sgl.u_h2d.cursor_q``
 =================================================== ============ ==========
 
 The worst paths moved between runs of ``make synth`` on this branch, also
-where the RTL on the path had not changed. The three runs before this one
-had worst setup slacks of -258.2 ps, -525.7 ps and -193.6 ps. In the run of
--525.7 ps, the back-end dispatch took the updated read-outstanding count
-through a ripple-carry adder behind the send decision, and both sums are now
-formed ahead of that decision. Three other paths of those runs were
-shortened in the RTL and have not failed since: the drain pick of
-``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps)
-and bus master enable in front of the fetch retry select of
-``hal_sq_fetch`` (-41.9 ps).
+where the RTL on the path had not changed. The four runs before this one
+had worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps and -360.2 ps,
+the last on the RTL before the redesigned device-to-host chunker was merged.
+Four paths of those runs were shortened in the RTL and do not fail in this
+run: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start of
+``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry select
+of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
+back-end dispatch, which was taken through a ripple-carry adder behind the
+send decision (-525.7 ps, then -63.5 ps with both sums formed ahead of that
+decision). Two paths of the earlier runs do not fail in this run either,
+without a change made for them: the arbiter's queue range (``sel_limit_q``
+to ``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the
+device-to-host chunker (-360.2 ps).
 
 Layout
 ------
@@ -230,5 +230,4 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass with the netlist of the ``make synth`` run above, which
-predates the last merge.
+Both runs pass with the netlist of the ``make synth`` run above.
