@@ -274,6 +274,14 @@ CC.EN written to 1 during a controller reset takes effect when the reset
 finishes. The first BAR access after RDY falls or after ``flr_done_o``
 rises is handled as for a disabled function.
 
+The sequence must not slow the other functions by more than a flood of 64
+queues may. While it runs, the average QD1 4 KiB read latency of every other
+running function is at most 25% above its average with the same traffic
+before the reset began, from a submission in which f had 64 commands in
+flight. The bound assumes a read data limit (``FW_FN_RD_LIMIT``) for f, as
+the flood bound does, and holds however long the back end takes to return
+f's tags.
+
 Shutdown
 ~~~~~~~~
 
@@ -503,8 +511,11 @@ vector at once when the CQ is an admin CQ, when the vector's CD bit is set,
 or when both THR and TIME of the function's Interrupt Coalescing value are 0.
 Otherwise it adds to the vector's aggregation count, and the vector fires
 when the count reaches THR + 1 or TIME x 100 us after the first aggregated
-entry, whichever is first, within 2 us of that time. TIME 0 with a nonzero
-THR fires at once.
+entry, whichever is first. TIME 0 with a nonzero THR fires at once. The
+aggregation time starts in the cycle in which the write response of the first
+aggregated entry is accepted, and the vector's message appears on the host
+write address channel within 2 us of TIME x 100 us after that cycle, unless
+the vector is blocked as below.
 
 A vector that fires while its mask bit is set, its function's MSI-X is
 disabled or masked, or its function's bus master enable is clear, sets its

@@ -83,25 +83,27 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    200,681  -213         ``walk_ctx_i`` to ``u_walk.walk_q``
+hal_prp_sgl    204,841  55           ``move_req_valid_i`` to ``u_walk.u_pending``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
 hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ============== ======== ============ =============================================
 
-``hal_prp_sgl`` still misses the clock in the walker, from the context read
-to a walk entry. An earlier run of this tree also showed the host-to-device
-mover's cursor pick at -306 ps. The device-to-host chunker updates its
-cursor from registers, and its worst path has 313 ps of slack in the same
-netlist (the read-ahead segment into ``u_d2h.next_q``), found with the same
-synthesis script and an added report of the chunker's paths. The unit is
-listed in ``known_issues.list``, so ``make synth-units`` fails until the
-walker and mover paths are shortened in the RTL.
+The device-to-host chunker updates its segment cursor from registers, and
+the walker, the host-to-device mover and the admin mover register their
+context and cursor inputs before the arithmetic that used them, so
+``hal_prp_sgl`` meets the clock. Its row above is from ``make synth-units``
+with ``SYNTH_UNITS=hal_prp_sgl=prp_sgl`` on the merged RTL. Its worst path
+starts at a unit input port, which a unit run times against 40% of the
+period.
 
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree before its last merge,
+which brought registered inputs to the walker and the movers of
+``hal_prp_sgl`` and small changes to ``hal_power``, ``hal_ctrl_fn`` and
+``hal_top``. The whole design has not been synthesized since. The cell count
+and area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
@@ -230,4 +232,5 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass with the netlist of the ``make synth`` run above.
+Both runs pass with the netlist of the ``make synth`` run above, which
+predates the last merge.

@@ -89,8 +89,8 @@ module hal_tb;
   logic [NUM_FN-1:0] pcie_bme;
   logic [NUM_FN-1:0] pcie_msix_en;
   logic [NUM_FN-1:0] pcie_msix_fmask;
-  logic [NUM_FN-1:0] flr;
-  logic [NUM_FN-1:0] flr_done;
+  logic [NUM_FN-1:0] pcie_flr;
+  logic [NUM_FN-1:0] pcie_flr_done;
 
   // back end
   logic be_cmd_valid;
@@ -203,8 +203,8 @@ module hal_tb;
     .pcie_bme_i       (pcie_bme),
     .pcie_msix_en_i   (pcie_msix_en),
     .pcie_msix_fmask_i(pcie_msix_fmask),
-    .flr_i            (flr),
-    .flr_done_o       (flr_done),
+    .flr_i            (pcie_flr),
+    .flr_done_o       (pcie_flr_done),
     .be_cmd_valid_o   (be_cmd_valid),
     .be_cmd_ready_i   (be_cmd_ready),
     .be_cmd_o         (be_cmd),
@@ -234,36 +234,37 @@ module hal_tb;
     .temp_kelvin_i    (temp_kelvin)
   );
 
-  hal_tb_host host (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .awvalid_o (s_bar_awvalid),
-    .awready_i (s_bar_awready),
-    .awaddr_o  (s_bar_awaddr),
-    .awprot_o  (s_bar_awprot),
-    .wvalid_o  (s_bar_wvalid),
-    .wready_i  (s_bar_wready),
-    .wdata_o   (s_bar_wdata),
-    .wstrb_o   (s_bar_wstrb),
-    .bvalid_i  (s_bar_bvalid),
-    .bready_o  (s_bar_bready),
-    .bresp_i   (s_bar_bresp),
-    .arvalid_o (s_bar_arvalid),
-    .arready_i (s_bar_arready),
-    .araddr_o  (s_bar_araddr),
-    .arprot_o  (s_bar_arprot),
-    .rvalid_i  (s_bar_rvalid),
-    .rready_o  (s_bar_rready),
-    .rdata_i   (s_bar_rdata),
-    .rresp_i   (s_bar_rresp),
-    .bme_o     (pcie_bme),
-    .msix_en_o (pcie_msix_en),
-    .fmask_o   (pcie_msix_fmask),
-    .flr_o     (flr),
-    .flr_done_i(flr_done)
+  hal_tb_lite #(
+    .ADDR_W(BAR_ADDR_W),
+    .NAME  ("bar slave")
+  ) host_bar (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .awvalid_o(s_bar_awvalid),
+    .awready_i(s_bar_awready),
+    .awaddr_o (s_bar_awaddr),
+    .awprot_o (s_bar_awprot),
+    .wvalid_o (s_bar_wvalid),
+    .wready_i (s_bar_wready),
+    .wdata_o  (s_bar_wdata),
+    .wstrb_o  (s_bar_wstrb),
+    .bvalid_i (s_bar_bvalid),
+    .bready_o (s_bar_bready),
+    .bresp_i  (s_bar_bresp),
+    .arvalid_o(s_bar_arvalid),
+    .arready_i(s_bar_arready),
+    .araddr_o (s_bar_araddr),
+    .arprot_o (s_bar_arprot),
+    .rvalid_i (s_bar_rvalid),
+    .rready_o (s_bar_rready),
+    .rdata_i  (s_bar_rdata),
+    .rresp_i  (s_bar_rresp)
   );
 
-  hal_tb_fw fw (
+  hal_tb_lite #(
+    .ADDR_W(FW_ADDR_W),
+    .NAME  ("firmware slave")
+  ) fw_bus (
     .clk_i    (clk),
     .rst_ni   (rst_n),
     .awvalid_o(s_fw_awvalid),
@@ -284,8 +285,7 @@ module hal_tb;
     .rvalid_i (s_fw_rvalid),
     .rready_o (s_fw_rready),
     .rdata_i  (s_fw_rdata),
-    .rresp_i  (s_fw_rresp),
-    .irq_i    (fw_irq)
+    .rresp_i  (s_fw_rresp)
   );
 
   hal_tb_host_mem mem (
@@ -356,6 +356,41 @@ module hal_tb;
     .credit_count_o(be_credit_count)
   );
 
+  hal_tb_cover port_cover (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .bar_awvalid_i (s_bar_awvalid),
+    .bar_awready_i (s_bar_awready),
+    .bar_awaddr_i  (s_bar_awaddr),
+    .bar_wvalid_i  (s_bar_wvalid),
+    .bar_wready_i  (s_bar_wready),
+    .bar_wdata_i   (s_bar_wdata),
+    .host_arvalid_i(m_host_arvalid),
+    .host_arready_i(m_host_arready),
+    .host_arid_i   (m_host_arid),
+    .host_araddr_i (m_host_araddr),
+    .host_rvalid_i (m_host_rvalid),
+    .host_rready_i (m_host_rready),
+    .host_rid_i    (m_host_rid),
+    .host_rdata_i  (m_host_rdata),
+    .host_rresp_i  (m_host_rresp),
+    .host_rlast_i  (m_host_rlast),
+    .host_awvalid_i(m_host_awvalid),
+    .host_awready_i(m_host_awready),
+    .host_awaddr_i (m_host_awaddr),
+    .host_awlen_i  (m_host_awlen),
+    .host_wvalid_i (m_host_wvalid),
+    .host_wready_i (m_host_wready),
+    .host_wdata_i  (m_host_wdata),
+    .host_wstrb_i  (m_host_wstrb),
+    .flr_i         (pcie_flr),
+    .pm_req_i      (pm_req),
+    .pm_ps_i       (pm_ps),
+    .pm_ack_i      (pm_ack),
+    .temp_valid_i  (temp_valid),
+    .temp_kelvin_i (temp_kelvin)
+  );
+
   // clock, reset and cycle count
 
   longint unsigned max_cycles;
@@ -367,8 +402,32 @@ module hal_tb;
     host_memory = new();
     mem.mem = host_memory;
     clk = 1'b0;
-    rst_n = 1'b0;
+    // reset falls after time 0 so that the asynchronous reset sees an edge
+    // in a simulator that starts every variable at a known value
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
     forever #1 clk = !clk;
+  end
+
+  // host and firmware models, as classes so that their tasks compile once
+  // instead of into every test that calls them
+
+  `include "hal_tb_host.svh"
+  `include "hal_tb_fw.svh"
+
+  hal_tb_host host;
+  hal_tb_fw fw;
+
+  initial begin
+    pcie_bme = '0;
+    pcie_msix_en = '0;
+    pcie_msix_fmask = '0;
+    pcie_flr = '0;
+    wait (model != null);
+    host = new();
+    fw = new();
+    host.start();
+    fw.start();
   end
 
   always @(posedge clk) begin
@@ -485,6 +544,7 @@ module hal_tb;
   `include "hal_tests_model.svh"
   `include "hal_tests_sgl.svh"
   `include "hal_tests_corners.svh"
+  `include "hal_tests_cover.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -497,6 +557,7 @@ module hal_tb;
     if (test == null) test = select_model_test(name);
     if (test == null) test = select_sgl_test(name);
     if (test == null) test = select_corners_test(name);
+    if (test == null) test = select_cover_test(name);
     return test;
   endfunction
 
@@ -512,18 +573,18 @@ module hal_tb;
     void'($urandom(seed));
     if ($value$plusargs("be_credits=%d", be.initial_credits)) ;
     $display("test %s seed %0d", test_name, seed);
-    wait (model != null);
+    wait (host != null && fw != null);
     apply_reset();
     test = create_test(test_name);
     if (test == null) tb_error($sformatf("unknown test %s", test_name));
     else test.run();
-    finish_test();
+    steps.finish_test();
   end
 
   initial begin
     do @(posedge clk); while (cycle < max_cycles);
     tb_error($sformatf("watchdog: test %s ran %0d cycles", test_name, max_cycles));
-    report_outstanding();
+    steps.report_outstanding();
     $error("TEST FAILED");
     $finish;
   end
