@@ -203,9 +203,9 @@ cells without taps and fillers, and slacks are in ps at 2,778 ps.
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
                        (um2)       (um2)
 ============== ======= =========== ============ =========== ========= ========= ======== ========
-hal_power      4,310   508.6       none         47.1x47.1   711.4     964.3     42.4     8.9
+hal_power      4,407   515.5       none         47.3x47.3   701.7     922.0     41.0     14.6
 hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,927  2,773.9     none         82.8x82.8   794.6     1,403.3   76.2     29.7
+hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
 ============== ======= =========== ============ =========== ========= ========= ======== ========
