@@ -99,45 +99,41 @@ period.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree before its last merge,
-which brought registered inputs to the walker and the movers of
-``hal_prp_sgl`` and small changes to ``hal_power``, ``hal_ctrl_fn`` and
-``hal_top``. The whole design has not been synthesized since. The cell count
-and area include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree. The cell count and area
+include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            943,420
-area                             239,467.0 um2
+cells                            945,915
+area                             239,842.6 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -157.5 ps
-total negative setup slack       -15,404.4 ps
+worst setup slack                -232.1 ps
+total negative setup slack       -16,456.7 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
-``build/synth/top/summary.txt`` and the failing section of the log. Every
-one of them ends in the walker or a mover of ``hal_prp_sgl``, and they are
-listed in ``known_issues.list``.
+``build/synth/top/summary.txt`` and the failing section of the log. They
+are listed in ``known_issues.list``.
 
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_prp_sgl.u_walk.walk_q`` to ``walk_q``           -157.5       150
-``u_prp_sgl.u_h2d.stage_fn_q`` to ``cursor_q``      -100.1       114
-``u_prp_sgl.u_admin.req_q`` to ``chunk_length_q``   -95.6        13
-and ``list_addr_q`` to ``entry_addr_q``
-``u_tag_ctx.u_ctx_h2d`` read row to                 -71.2        25
-``u_prp_sgl.u_h2d.cursor_q``
+``u_tag_ctx.u_ctx_be`` read row to                  -232.1       59
+``u_be_port.u_dispatch.outstanding_q``
+``u_prp_sgl.u_admin.moved_q`` to ``u_stage``        -52.9        13
+``u_qstate.u_pointer.commit_count_q`` to            -50.5        284
+``u_arb`` credits, and ``fn_credit_q`` to
+``sel_start_q``
+``u_tag_ctx.u_quota.below_q`` to ``headroom_q``     -9.1         24
 =================================================== ============ ==========
 
 The worst paths moved between runs of ``make synth`` on this branch, also
-where the RTL on the path had not changed. The four runs before this one
-had worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps and -360.2 ps,
-the last on the RTL before the redesigned device-to-host chunker was merged.
-Four paths of those runs were shortened in the RTL and do not fail in this
-run: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start of
+where the RTL on the path had not changed. The five runs before this one
+had worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps and
+-157.5 ps, on the RTL of earlier merges.
+Four paths of those runs were shortened in the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start of
 ``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry select
 of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
 back-end dispatch, which was taken through a ripple-carry adder behind the
@@ -232,5 +228,5 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass with the netlist of the ``make synth`` run above, which
-predates the last merge.
+Both runs pass with the netlist of the ``make synth`` run before the last
+merge (worst slack -157.5 ps), and have not been run on the netlist above.
