@@ -130,18 +130,19 @@ Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
 
 The worst paths moved between runs of ``make synth`` on this branch, also
-where the RTL on the path had not changed. The five runs before this one
-had worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps and
--157.5 ps, on the RTL of earlier merges.
-Four paths of those runs were shortened in the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start of
-``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry select
-of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
+where the RTL on the path had not changed. The five runs before this one had
+worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps and -157.5
+ps, on the RTL of earlier merges. Four paths of those runs were shortened in
+the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start
+of ``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry
+select of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
 back-end dispatch, which was taken through a ripple-carry adder behind the
 send decision (-525.7 ps, then -63.5 ps with both sums formed ahead of that
-decision). Two paths of the earlier runs do not fail in this run either,
-without a change made for them: the arbiter's queue range (``sel_limit_q``
-to ``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the
-device-to-host chunker (-360.2 ps).
+decision, and -232.1 ps in this run). The first three do not fail in this
+run. Two paths of the earlier runs do not fail in this run either, without a
+change made for them: the arbiter's queue range (``sel_limit_q`` to
+``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the device-
+to-host chunker (-360.2 ps).
 
 Layout
 ------
