@@ -141,8 +141,8 @@ send decision (-525.7 ps, then -63.5 ps with both sums formed ahead of that
 decision, and -232.1 ps in this run). The first three do not fail in this
 run. Two paths of the earlier runs do not fail in this run either, without a
 change made for them: the arbiter's queue range (``sel_limit_q`` to
-``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the device-
-to-host chunker (-360.2 ps).
+``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the
+device-to-host chunker (-360.2 ps).
 
 Layout
 ------
