@@ -68,6 +68,28 @@ firmware service, PCIe function state) are forked by each model's
 implements ``run()``; each test file has a function ``select_<file>_test``
 that maps ``+test=NAME`` to a new object of that class.
 
+Verilator builds each testbench in two steps (``tools/simulators.py``).
+Verilator writes the C++ with line and user coverage on and concatenates it
+into eight files, then make compiles them at ``-O1``, because the default
+``-Os`` took over ten minutes per file for ``hal_tb``. Verilator skips itself
+when no source or option changed and make compiles only changed files, so a
+second ``make test`` on unchanged sources does not recompile. The largest
+function of a test in the generated C++ has about 1,800 lines
+(``decode_checks``). The build of ``hal_tb`` was timed with the two commands
+that ``make test`` runs, from an empty directory, on the shared 8-core
+machine while its load average was between 25 and 35, so the wall times
+mostly show the load:
+
+========== ================ ================ ========== ==================
+make jobs  Verilator step   compile step     CPU time   peak memory
+========== ================ ================ ========== ==================
+2          46 s             312 s            494 s      1.8 GiB
+8          49 s             612 s            590 s      3.9 GiB
+========== ================ ================ ========== ==================
+
+The peak memory is the largest sum over the build's processes, sampled every
+second. No single compiler process exceeded 1.8 GiB.
+
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
 on every channel. A write becomes visible to the host model when its response
@@ -415,30 +437,24 @@ bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at
 Runs
 ----
 
-The tests below were run in the simulator, one seed each, on the design as it
-stood when the testbench was first completed. No test has yet run in
-Verilator, because the Verilator build of the testbench with the whole design
-had not finished, so no coverage has been measured either. ``random_mixed``
-ran with seed 1 only, and ``perf_seq_write`` and ``create_delete_checks`` ran
-on an earlier state of the design than the others.
+Every test of ``dv/tests.list`` was run by ``make test`` (``JOBS=4``) after the
+testbench became classes, one seed each, in the simulator and in Verilator.
 
 =================================== ==========================================
 result                              tests
 =================================== ==========================================
-passed                              every test not named below
-failed                              ``bme_clear_inflight`` (no completion after
-                                    bus master enable returns),
-                                    ``coalesce_timing`` (2.28 us late at TIME
+passed in the simulator             every test not named below
+failed in the simulator             ``coalesce_timing`` (2.87 us late at TIME
                                     1)
-measured                            ``coalesce_timing`` 2.28 us at TIME 1 and
-                                    1.76 us at TIME 2, ``perf_seq_write`` 56.8 bytes per cycle,
-                                    ``perf_rand_read`` 1.21 commands per 100
-                                    cycles, ``perf_flood_latency`` +3.2%,
-                                    ``walk_flood_latency`` +11.7%,
-                                    ``rd_limit_fairness`` +5.1%,
+measured in the simulator           ``coalesce_timing`` 2.87 us at TIME 1 and
+                                    0.98 us at TIME 2, ``perf_seq_write``
+                                    56.8 bytes per cycle, ``perf_rand_read``
+                                    1.19 commands per 100 cycles,
+                                    ``perf_flood_latency`` +3.2%,
+                                    ``walk_flood_latency`` +10.0%,
+                                    ``rd_limit_fairness`` +10.6%,
                                     ``arb_shares_wrr`` 625 of 625 rounds exact
                                     and shares exactly ideal
-not run to completion               ``random_mixed`` seeds 2 to 4
 =================================== ==========================================
 
 The SGL tests and the random test as it now stands were run in the simulator,
@@ -456,7 +472,7 @@ queue base fixes were run in the simulator, seed 1, on the design with those
 fixes. They have not run in Verilator yet, because the Verilator build of the
 testbench with one compile job passed the runner's 1,800-second build limit.
 
-=================================== ==========================================
+=================================== ===================================
 result                              tests
 =================================== ==========================================
 passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
@@ -491,3 +507,12 @@ measured                            ``vf_reset_latency`` -3.6% to -5.2%,
                                     and shares exactly ideal,
                                     ``perf_seq_read`` 47.7 bytes per cycle
 =================================== ==========================================
+=======
+Verilator differs from the simulator in two ways that the testbench allows
+for. It starts every variable at a random two-state value, so ``hal_tb``
+drives ``rst_ni`` high at time 0 and low one step later to give the
+asynchronous reset an edge, and its check of quiet outputs during reset
+starts at the second clock edge. It may also run processes of one time step
+in another order, so a BAR or firmware request posted at the clock edge where
+reset ends is kept for the first cycle after reset rather than flushed with
+the requests of the reset.
