@@ -274,6 +274,14 @@ CC.EN written to 1 during a controller reset takes effect when the reset
 finishes. The first BAR access after RDY falls or after ``flr_done_o``
 rises is handled as for a disabled function.
 
+The sequence must not slow the other functions by more than a flood of 64
+queues may. While it runs, the average QD1 4 KiB read latency of every other
+running function is at most 25% above its average with the same traffic
+before the reset began, from a submission in which f had 64 commands in
+flight. The bound assumes a read data limit (``FW_FN_RD_LIMIT``) for f, as
+the flood bound does, and holds however long the back end takes to return
+f's tags.
+
 Shutdown
 ~~~~~~~~
 
@@ -344,8 +352,9 @@ the next list page. Every list entry must be page aligned. During the list
 walk, a misaligned entry gives Invalid PRP Offset and a list read error gives
 Data Transfer Error. An SGL walk follows segment and last-segment
 descriptors. More than 32 data blocks give Invalid Number of SGL Descriptors,
-a bit bucket or unknown descriptor gives SGL Descriptor Type Invalid, and a
-data-block total shorter than the transfer gives Data SGL Length Invalid.
+a bit bucket, an unknown descriptor or any descriptor with a subtype other
+than 0 gives SGL Descriptor Type Invalid, and a data-block total shorter than
+the transfer gives Data SGL Length Invalid.
 Walk errors complete the command before it reaches the back end.
 
 Commands that pass go to the back end in the order they become ready, served
@@ -503,8 +512,11 @@ vector at once when the CQ is an admin CQ, when the vector's CD bit is set,
 or when both THR and TIME of the function's Interrupt Coalescing value are 0.
 Otherwise it adds to the vector's aggregation count, and the vector fires
 when the count reaches THR + 1 or TIME x 100 us after the first aggregated
-entry, whichever is first, within 2 us of that time. TIME 0 with a nonzero
-THR fires at once.
+entry, whichever is first. TIME 0 with a nonzero THR fires at once. The
+aggregation time starts in the cycle in which the write response of the first
+aggregated entry is accepted, and the vector's message appears on the host
+write address channel within 2 us of TIME x 100 us after that cycle, unless
+the vector is blocked as below.
 
 A vector that fires while its mask bit is set, its function's MSI-X is
 disabled or masked, or its function's bus master enable is clear, sets its
@@ -585,6 +597,11 @@ of a tag that has already completed with an error, of a function whose bus
 master enable is clear, or of a function being reset is accepted and dropped.
 Once a packet of a tag has been dropped, every later packet of that tag is
 dropped too, whatever the function's state when it arrives.
+
+While the host write path is ready, the block takes read data at one beat
+per cycle in steady state, for packets of 512 bytes or more interleaved
+between any tags, when the host address of every data byte has the same
+position in its 64-byte beat as the byte's transfer offset.
 
 Firmware interface
 ------------------

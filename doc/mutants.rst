@@ -164,11 +164,11 @@ id unit    file                  kind    operator              status caught by
 3  admin   hal_admin_mbx.sv:194  control zero-to-one           killed admin_access_handshake
 4  admin   hal_admin_move.sv:173 data    zero-to-one           killed admin_access_handshake
 5  admin   hal_admin_cmd.sv:204  data    plus-to-minus         killed admin_admin
-6  prp_sgl hal_prp_walk.sv:302   control ne-to-eq              killed prp_sgl_prp_sweep
-7  prp_sgl hal_h2d_mover.sv:547  control invert-if             killed prp_sgl_abort_bound
-8  prp_sgl hal_h2d_mover.sv:388  data    next-to-current       killed prp_sgl_prp_sweep
-9  prp_sgl hal_h2d_mover.sv:593  data    zero-to-one           killed prp_sgl_prp_sweep
-10 prp_sgl hal_h2d_mover.sv:541  data    one-to-zero           killed prp_sgl_abort_bound
+6  prp_sgl hal_prp_walk.sv:353   control ne-to-eq              killed prp_sgl_prp_sweep
+7  prp_sgl hal_h2d_mover.sv:576  control invert-if             killed prp_sgl_abort_bound
+8  prp_sgl hal_h2d_mover.sv:417  data    next-to-current       killed prp_sgl_prp_sweep
+9  prp_sgl hal_h2d_mover.sv:636  data    zero-to-one           killed prp_sgl_prp_sweep
+10 prp_sgl hal_h2d_mover.sv:570  data    one-to-zero           killed prp_sgl_abort_bound
 12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
 13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
 15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset

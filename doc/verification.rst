@@ -31,6 +31,8 @@ file                   content
 ``hal_tb_backend.sv``  flash back end ``be`` on ``be_*``
 ``hal_tb_lite.sv``     AXI4-Lite master used by the host and the firmware
 ``hal_tb_cover.sv``    cover groups sampled at the ports
+``hal_tb_sgl.sv``      SGL lists with guard bytes around every described
+                       buffer and segment
 ``hal_tb_steps.svh``   class of the steps shared by the tests and the
                        end-of-test checks, base class ``hal_test``
 ``dv/tests/*.svh``     the tests, one class each
@@ -117,11 +119,52 @@ no byte outside a buffer               each AXI write strobe must fall in a
 entry fetched once                     a second read of one SQ entry is an error
 failed decode touches nothing          buffers of a command that fails a decode
                                        check are never read or written
+SGL walk                               the model walks each list in host memory
+                                       and predicts its status; a failed walk
+                                       moves no data and sends no back-end
+                                       command
+guard bytes                            every byte around and between the
+                                       buffers and segments of an SGL list,
+                                       and past the transfer in a longer list,
+                                       is unchanged when the command completes
 ordering rules 1 and 2                 data writes of a command are acknowledged
                                        before its CQ entry is written; messages
                                        never outnumber acknowledged entries
 interrupts                             with coalescing off and nothing masked,
                                        one message per CQ entry on each vector
+messages per vector (``random_mixed``) the model fires a vector on each entry,
+                                       or on THR + 1 aggregated entries or TIME
+                                       x 100 us after the first, at any point
+                                       from 2 us before to 2 us after; at least
+                                       one and at most one message per fire,
+                                       none 400 cycles after the vector was
+                                       blocked, a message within 4,000 cycles
+                                       of a fire of an unblocked vector, and
+                                       PBA bits of blocked vectors as the model
+                                       has them
+timer fire window (``random_mixed``)   an entry inside the window counts in the
+                                       open aggregation, and a message inside
+                                       it is taken as the timer fire; the
+                                       aggregation that the design may have
+                                       opened with that entry is not modelled,
+                                       so until it has expired the vector may
+                                       send a message without a fire and fire
+                                       its open aggregation early
+end of ``random_mixed``                the test waits until every open
+                                       aggregation has fired and its message
+                                       limit has passed before the end checks
+power states (``random_mixed``)        acknowledged changes to another state,
+                                       power state events to another state and
+                                       ``FW_PWR_STATE`` equal the states
+                                       requested through Power Management; a
+                                       request of the current state (function
+                                       0 reloads its saved state on reset) is
+                                       not a change
+commands under reset                   a command outstanding when its function
+                                       is reset may complete before the reset
+                                       starts or be dropped; none completes
+                                       after it, and its writes leave the
+                                       blocks unknown to the model
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -223,8 +266,66 @@ test                             stimulus and expected result                   
 ``perf_rand_read``               4 KiB reads on 64 SQs, 2,000-cycle back end             requirements
 ``perf_flood_latency``           function 0 floods 64 SQs with 4 KiB reads under a read  requirements
                                  limit of 16 units, function 1 QD1 latency
-``random_mixed``                 three functions, random commands, forms and errors,     requirements
-                                 back-pressure and latency on every port, four seeds
+``random_mixed``                 all 16 functions with random commands, PRP, single      requirements
+                                 block and list forms and decode errors, back-pressure
+                                 and latency on every port, each function disturbed in
+                                 mid traffic by a controller reset, an FLR, a bus
+                                 master enable toggle, a vector or function mask, and
+                                 power state changes on function 0; eight seeds
+``sgl_list_shapes``              lists of 1 to 32 blocks at byte addresses and odd       interface spec
+                                 lengths in up to eight segments, some straddling a
+                                 page, a last segment holding one descriptor, both LBA
+                                 sizes; each written with one list and read back with
+                                 another and with PRP, then written with PRP and read
+                                 with a list
+``sgl_list_128k``                128 KiB over 32 blocks in one and in eight segments;    interface spec
+                                 33 blocks give Invalid Number of SGL Descriptors at
+                                 128 KiB and at 4 KiB; eight 128 KiB lists in flight
+``sgl_list_errors``              bit bucket, types 4, 5 and Fh and subtypes 1 and Fh     interface spec
+                                 inside a segment give SGL Descriptor Type Invalid;
+                                 lists 1 byte and 512 bytes short give Data SGL Length
+                                 Invalid, lists 1 byte and 4 KiB long succeed; a
+                                 segment or last segment descriptor inside the last
+                                 segment gives Invalid SGL Segment Descriptor; a read
+                                 error on the first, third or last segment gives Data
+                                 Transfer Error; no back-end command for any of them
+``sgl_link_subtype``             segment and last segment descriptors with subtype 1     interface spec
+                                 and 2 inside a segment give SGL Descriptor Type Invalid
+``sgl_list_mixed``               600 commands, half of them lists, with single blocks    interface spec
+                                 and PRP, host back-pressure and a slow back end
+``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
+                                 an FLR, then a CC.EN clear, of function 2 with 64
+                                 commands in flight and a 12,000-cycle back-end abort
+``thermal_throttle_rate``        entries fetched in 100 us at stage 1 and 2 with 6 and 2 interface spec
+                                 picks per us and one entry per pick
+``thermal_smart_counters``       stays in stage 1 and 2 at one cycle per us, then quick  interface spec
+                                 crossings; transition and time counters and events
+                                 against the test's own count
+``coalesce_time_points``         one entry at TIME 1, 2 and 5 with 400-cycle host        requirements
+                                 latency, from the entry's write response to the
+                                 message's write address
+``top_arb_fn_weights``           functions backlogged at weights 3/1, then 5/1/2 with a  requirements
+                                 burst of 2 in the first; rounds and shares by function
+``reset_alone_rst``              ``rst_ni`` under traffic of three functions; BAR and    requirements
+                                 firmware writes and reads and a temperature sample in
+                                 the first cycle after reset
+``reset_alone_cc_en``            CC.EN clear of function 1 under traffic of three        requirements
+                                 functions; register, doorbell, firmware and sensor
+                                 accesses right after RDY falls
+``reset_alone_flr``              FLR of function 1 as above, accesses right after        requirements
+                                 ``flr_done_o`` rises
+``reset_alone_shn_normal``,      normal and abrupt shutdown of function 1 as above; no   requirements
+``reset_alone_shn_abrupt``       fetched command left, no fetch after SHST reads 10b
+``bme_clear_reads``,             ``bme_clear_inflight`` with reads only, writes only,    DR1, R2-1
+``bme_clear_writes``,            and reads and writes under one SGL data block each
+``bme_clear_sgl``
+``perf_seq_read``                128 KiB reads, 400-cycle write responses: bytes per     requirements
+                                 cycle
+``msix_across_reset``            a message of function 1 behind a stalled address or     interface spec
+                                 data channel, then CC.EN clear or FLR; no write to the
+                                 old message address after the reset ends
+``queue_base_alignment``         Create I/O CQ and SQ at 4 KiB past an 8 KiB page at     interface spec
+                                 MPS 1 and at 200h past a page at MPS 0 and 1
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
@@ -301,14 +402,24 @@ on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``
 coalesced interrupt time error               ``coalesce_timing``              within 2 us
-fetches per round and 10,000-command shares  ``arb_shares_wrr``               exact, within
-                                                                              one burst
+fetches per round and 10,000-command shares  ``arb_shares_wrr``,              exact, within
+                                             ``top_arb_fn_weights``           one burst
+QD1 4 KiB read latency of other functions    ``vf_reset_latency``             at most +25%
+during an FLR or CC.EN clear of a function
+entries fetched per us at thermal stage 1    ``thermal_throttle_rate``        the programmed
+and 2, one entry per pick                                                     rate, within
+                                                                              one us
+coalesced interrupt, entry write response to ``coalesce_time_points``         within 2 us
+message write address
+bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at least 44
+400-cycle host write responses
 ============================================ ================================ ==============
 
 Runs
 ----
 
-Every test of ``dv/tests.list`` was run by ``make test`` (``JOBS=4``) after the
+Every test of ``dv/tests.list`` as it stood before the SGL and corner tests
+were merged was run by ``make test`` (``JOBS=4``) after the
 testbench became classes, one seed each, in the simulator and in Verilator.
 
 =================================== ==========================================
@@ -331,10 +442,62 @@ failed in Verilator                 ``coalesce_timing`` (2.24 us late at TIME
                                     1, 1.77 us at TIME 2)
 =================================== ==========================================
 
-The whole ``make -k lint test elab coverage`` with ``JOBS=4`` took 55 minutes
+Before the SGL and corner tests were merged, the whole
+``make -k lint test elab coverage`` with ``JOBS=4`` took 55 minutes
 on the shared 8-core machine at a load average between 25 and 60. Its
 coverage step failed on the cover points and the cover group bin listed in
 the coverage document.
+
+The SGL tests and the random test as it now stands were run in the simulator,
+one seed each, after the testbench classes were merged. None of them has run
+in Verilator yet.
+
+The eight ``random_mixed`` seeds (1, 2, 3, 4, 17, 29, 101 and 4242) were run
+in the simulator after the interrupt model was given the timer fire window,
+shared messages and the wait for open aggregations, and the power model
+stopped counting requests of the current state. All eight passed. They have
+not run in Verilator.
+
+The corner-case tests and the tests of the bus master enable, MSI-X reset and
+queue base fixes were run in the simulator, seed 1, on the design with those
+fixes. They have not run in Verilator yet, because the Verilator build of the
+testbench with one compile job passed the runner's 1,800-second build limit.
+
+=================================== ==========================================
+result                              tests
+=================================== ==========================================
+passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
+                                    ``sgl_list_errors``, ``sgl_list_mixed``
+failed                              ``sgl_link_subtype`` (links with a nonzero
+                                    subtype are followed)
+passed                              ``vf_reset_latency``,
+                                    ``thermal_smart_counters``,
+                                    ``coalesce_time_points``,
+                                    ``top_arb_fn_weights``,
+                                    ``reset_alone_rst``,
+                                    ``reset_alone_cc_en``,
+                                    ``reset_alone_shn_normal``,
+                                    ``reset_alone_shn_abrupt``,
+                                    ``perf_seq_read``, ``bme_clear_reads``,
+                                    ``bme_clear_writes``, ``bme_clear_sgl``,
+                                    ``msix_across_reset``,
+                                    ``queue_base_alignment``
+failed                              ``thermal_throttle_rate`` (one pick per
+                                    us more than programmed),
+                                    ``reset_alone_flr`` (an access after
+                                    ``flr_done_o`` rises, with ``flr_i``
+                                    still high, has no effect)
+measured                            ``vf_reset_latency`` -3.6% to -5.2%,
+                                    ``thermal_throttle_rate`` 700 and 300
+                                    entries in 100 us for 600 and 200,
+                                    ``thermal_smart_counters`` 4 and 3
+                                    transitions and 1 s and 1 s as counted,
+                                    ``coalesce_time_points`` 0.26, 0.38 and
+                                    0.64 us early at TIME 1, 2 and 5,
+                                    ``top_arb_fn_weights`` every round exact
+                                    and shares exactly ideal,
+                                    ``perf_seq_read`` 47.7 bytes per cycle
+=================================== ==========================================
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``

@@ -107,7 +107,8 @@ package hal_tb_pkg;
 
   typedef enum int {
     FORM_AUTO_PRP,
-    FORM_SGL_DATA
+    FORM_SGL_DATA,
+    FORM_SGL_LIST
   } data_form_e;
 
   // host memory and the buffers the host has handed to the controller
@@ -141,6 +142,9 @@ package hal_tb_pkg;
       return (first < base + size) && (last >= base);
     endfunction
   endclass
+
+  // data blocks of one sgl list, as the specification limits them
+  localparam int SGL_MAX_BLOCKS = 32;
 
   class hal_tb_mem;
     line_t lines[u64];
@@ -259,11 +263,19 @@ package hal_tb_pkg;
       for (int i = 0; i < bytes; i++) put_byte(address + u64'(i), value[8*i+:8]);
     endfunction
 
+    function bit read_error_pending(u64 base, u64 size);
+      for (u64 a = base & ~u64'(63); a < base + size; a += 64)
+        if (read_error_lines.exists(a >> 6) && read_error_lines[a >> 6] > 0) return 1;
+      return 0;
+    endfunction
+
     function void violation(string message);
       violation_count++;
       tb_error({"host memory: ", message});
     endfunction
   endclass
+
+  hal_tb_mem host_memory;
 
   // firmware-visible configuration, as the firmware model has written it
 
@@ -338,6 +350,12 @@ package hal_tb_pkg;
     bit done;
     hal_cqe_t cqe;
     int bad_host_accesses;
+    // sgl list arena and its guard bytes
+    u64 arena_base;
+    u64 arena_size;
+    u64 guard_base[$];
+    int guard_len[$];
+    bit walk_error;
 
     function string describe();
       return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
@@ -499,6 +517,7 @@ package hal_tb_pkg;
         if (!(kind inside {SGL_TYPE_DATA_BLOCK, SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT}) ||
             subtype != 0)
           return status_generic(SC_SGL_TYPE_INVALID);
+        if (kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
       end else begin
         u64 first = page - (s.dptr1 % page);
         if (s.dptr1[1:0] != 0) return status_generic(SC_PRP_OFFSET_INVALID);
@@ -507,6 +526,42 @@ package hal_tb_pkg;
         if (u64'(length) > first + page && s.dptr2[2:0] != 0)
           return status_generic(SC_PRP_OFFSET_INVALID);
       end
+      return STATUS_SUCCESS;
+    endfunction
+
+    // walk of an sgl list in host memory from a segment or last segment
+    // descriptor: the first failure decides, and a short total fails at the end
+    function hal_status_t sgl_walk(hal_sgl_desc_t link, int length);
+      u64 total = 0;
+      int blocks = 0;
+      for (int hop = 0; hop < 256; hop++) begin
+        bit last = (link.sgl_id[7:4] == SGL_TYPE_LAST_SEGMENT);
+        int count = int'(link.length / 16);
+        bit chained = 0;
+        hal_sgl_desc_t next;
+        if (host_memory.read_error_pending(link.address, u64'(link.length)))
+          return status_generic(SC_DATA_TRANSFER_ERROR);
+        for (int i = 0; i < count; i++) begin
+          hal_sgl_desc_t entry = host_memory.get_entry(link.address + u64'(16 * i), 16);
+          if (entry.sgl_id[3:0] != SGL_SUBTYPE_ADDRESS) return status_generic(SC_SGL_TYPE_INVALID);
+          case (entry.sgl_id[7:4])
+            SGL_TYPE_DATA_BLOCK: begin
+              blocks++;
+              if (blocks > SGL_MAX_BLOCKS) return status_generic(SC_INVALID_SGL_COUNT);
+              total += u64'(entry.length);
+            end
+            SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT: begin
+              if (last) return status_generic(SC_INVALID_SGL_SEGMENT);
+              next = entry;
+              chained = 1;
+            end
+            default: return status_generic(SC_SGL_TYPE_INVALID);
+          endcase
+        end
+        if (!chained) break;
+        link = next;
+      end
+      if (total < u64'(length)) return status_generic(SC_DATA_SGL_LENGTH_INVALID);
       return STATUS_SUCCESS;
     endfunction
 
@@ -655,7 +710,269 @@ package hal_tb_pkg;
     endfunction
   endclass
 
+  // interrupt state of one vector
+  class hal_tb_vector;
+    int fn;
+    int vector;
+    int aggregated;
+    longint unsigned aggregated_since;
+    longint unsigned span;
+    int required;
+    longint unsigned required_since;
+    longint unsigned extra;
+    longint unsigned doubt_until;
+    bit optional;
+    bit pending;
+    bit blocked;
+    longint unsigned blocked_since;
+    longint unsigned last_fire;
+    longint unsigned last_message;
+    longint unsigned entries;
+    longint unsigned messages;
+    longint unsigned fires;
+  endclass
+
+  // msi-x messages as the specification gives them: an entry fires its vector
+  // at once or aggregates under the function's coalescing value; a fire owes a
+  // message, or sets the pending bit while the vector is masked or its
+  // function's msi-x, mask or bus master enable blocks it. Fires that share a
+  // message owe one message and allow one per fire.
+  class hal_tb_irq_model;
+    hal_tb_vector vectors[int];
+    int unsigned cycles_per_us = 360;
+    int unsigned tolerance = 720;
+    int unsigned share_window = 400;
+    int unsigned message_limit = 4000;
+    int unsigned block_grace = 400;
+    longint unsigned quiet_until[NUM_FN];
+    bit quiet[NUM_FN];
+    longint unsigned errors;
+    longint unsigned messages_checked;
+
+    function hal_tb_vector get(int fn, int vector);
+      int key = vector_key(fn, vector);
+      if (!vectors.exists(key)) begin
+        hal_tb_vector state = new();
+        state.fn = fn;
+        state.vector = vector;
+        state.optional = 1;
+        vectors[key] = state;
+      end
+      return vectors[key];
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      tb_error({"interrupt model: ", message});
+    endfunction
+
+    function bit judged(int fn);
+      return !quiet[fn] && cycle >= quiet_until[fn];
+    endfunction
+
+    function void fire(hal_tb_vector state, longint unsigned due);
+      state.fires++;
+      state.last_fire = cycle;
+      if (state.blocked) state.pending = 1;
+      else begin
+        if (state.required == 0) state.required_since = due;
+        state.required++;
+      end
+    endfunction
+
+    // the timer fire of the open aggregation may come anywhere from 2 us
+    // before to 2 us after its time
+    function bit in_window(hal_tb_vector state);
+      return state.aggregated > 0 && cycle + tolerance >= state.aggregated_since + state.span;
+    endfunction
+
+    // an acknowledged cq entry on the vector; immediate for the admin cq, a
+    // set CD bit or TIME 0
+    function void entry(int fn, int vector, bit immediate, logic [31:0] coalescing);
+      hal_tb_vector state = get(fn, vector);
+      int threshold = int'(coalescing[7:0]) + 1;
+      state.entries++;
+      state.span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
+      if (immediate || coalescing[15:8] == 0) begin
+        fire(state, cycle);
+        return;
+      end
+
+      // an entry inside the window joins the open aggregation unless the
+      // design has already fired, in which case it opens a new one that the
+      // model does not track, so messages are accepted loosely until that
+      // one has expired
+      if (in_window(state))
+        state.doubt_until = cycle + state.span + tolerance + message_limit;
+      if (state.aggregated == 0) state.aggregated_since = cycle;
+      state.aggregated++;
+      if (state.aggregated >= threshold) begin
+        state.aggregated = 0;
+        fire(state, cycle);
+      end
+    endfunction
+
+    function void tick(int fn, int vector, logic [31:0] coalescing);
+      hal_tb_vector state = get(fn, vector);
+      state.span = longint'(coalescing[15:8]) * 100 * cycles_per_us;
+      if (state.aggregated > 0 && cycle >= state.aggregated_since + state.span + tolerance) begin
+        state.aggregated = 0;
+        // a message that landed inside the window may carry this fire too
+        if (!state.blocked && state.required == 0 &&
+            state.last_message + tolerance >= state.aggregated_since + state.span - tolerance) begin
+          state.fires++;
+          state.last_fire = cycle;
+          state.extra++;
+        end else fire(state, cycle);
+      end
+      if (judged(fn) && !state.blocked && state.required > 0 &&
+          cycle > state.required_since + message_limit) begin
+        fail($sformatf("fn %0d vector %0d: no message %0d cycles after it fired (%0d entries, %0d messages, coalescing %h)",
+                       fn, vector, cycle - state.required_since, state.entries, state.messages,
+                       coalescing));
+        state.required = 0;
+      end
+    endfunction
+
+    function void block(int fn, int vector, bit blocked);
+      hal_tb_vector state = get(fn, vector);
+      if (blocked == state.blocked) return;
+      state.blocked = blocked;
+      if (blocked) begin
+        state.blocked_since = cycle;
+        // an owed message becomes pending unless it is already on its way
+        if (state.required > 0) begin
+          state.pending = 1;
+          state.optional = 1;
+          state.extra += state.required - 1;
+          state.required = 0;
+        end
+      end else if (state.pending) begin
+        state.pending = 0;
+        state.required = 1;
+        state.required_since = cycle;
+      end
+    endfunction
+
+    function void message(int fn, int vector);
+      hal_tb_vector state = get(fn, vector);
+      bit check = judged(fn);
+      bit explained = 1;
+      state.messages++;
+      if (check) messages_checked++;
+      if (check && state.blocked && cycle > state.blocked_since + block_grace)
+        fail($sformatf("fn %0d vector %0d: message %0d cycles after the vector was blocked", fn,
+                       vector, cycle - state.blocked_since));
+
+      // which fire the message belongs to
+      if (state.required > 0) begin
+        state.extra += state.required - 1;
+        state.optional = (cycle < state.last_fire + share_window);
+        state.required = 0;
+      end else if (state.blocked && state.pending) begin
+        state.pending = 0;
+        state.optional = 1;
+      end else if (in_window(state)) begin
+        state.fires++;
+        state.last_fire = cycle;
+        state.aggregated = 0;
+        state.optional = 0;
+      end else if (state.aggregated > 0 && cycle < state.doubt_until) begin
+        // the design's aggregation began earlier than the model's
+        state.fires++;
+        state.last_fire = cycle;
+        state.aggregated = 0;
+        state.optional = 0;
+        state.doubt_until = cycle + state.span + tolerance + message_limit;
+      end else if (state.extra > 0) state.extra--;
+      else if (state.optional) state.optional = 0;
+      else if (cycle >= state.doubt_until) explained = 0;
+      state.last_message = cycle;
+
+      if (check && !explained)
+        fail($sformatf("fn %0d vector %0d: message without a fire (%0d entries, %0d aggregated)",
+                       fn, vector, state.entries, state.aggregated));
+    endfunction
+
+    // a reset of the function clears its coalescing state; messages are not
+    // judged until it runs again
+    function void quiesce(int fn, bit on);
+      quiet[fn] = on;
+      foreach (vectors[key])
+        if (vectors[key].fn == fn) begin
+          vectors[key].aggregated = 0;
+          vectors[key].required = 0;
+          vectors[key].extra = 0;
+          vectors[key].doubt_until = 0;
+          vectors[key].optional = 0;
+          vectors[key].pending = 0;
+        end
+
+      // entries acknowledged while the function was not judged may still
+      // have their messages on the way
+      if (!on) begin
+        quiet_until[fn] = cycle + block_grace;
+        foreach (vectors[key]) if (vectors[key].fn == fn) vectors[key].optional = 1;
+      end
+    endfunction
+
+    function bit pending_known(int fn, int vector, output bit pending);
+      hal_tb_vector state = get(fn, vector);
+      pending = state.pending;
+      return judged(fn) && state.blocked && cycle > state.blocked_since + block_grace &&
+          cycle > state.last_fire + block_grace && !state.optional;
+    endfunction
+
+    // the last cycle at which an open aggregation or a doubtful one can
+    // still send a message
+    function longint unsigned settle_cycle();
+      longint unsigned latest = 0;
+      foreach (vectors[key]) begin
+        hal_tb_vector state = vectors[key];
+        if (quiet[state.fn]) continue;
+        if (state.aggregated > 0 &&
+            state.aggregated_since + state.span + tolerance + message_limit > latest)
+          latest = state.aggregated_since + state.span + tolerance + message_limit;
+        if (state.doubt_until > latest) latest = state.doubt_until;
+        if (state.required > 0 && !state.blocked && state.required_since + message_limit > latest)
+          latest = state.required_since + message_limit;
+      end
+      return latest;
+    endfunction
+  endclass
+
+  // device power states requested through Power Management, in order
+  class hal_tb_power_model;
+    int current;
+    int expected[$];
+
+    function void request(int ps);
+      if (ps == current) return;
+      current = ps;
+      expected.push_back(ps);
+    endfunction
+
+    // a request of the state the device is already in is not a change
+    function void check(int acknowledged[$]);
+      int observed[$];
+      int state = 0;
+      foreach (acknowledged[i])
+        if (acknowledged[i] != state) begin
+          observed.push_back(acknowledged[i]);
+          state = acknowledged[i];
+        end
+      tb_check(observed.size() == expected.size(),
+               $sformatf("%0d power state changes, the model predicts %0d", observed.size(),
+                         expected.size()));
+      foreach (observed[i])
+        if (i < expected.size())
+          tb_check(observed[i] == expected[i], $sformatf("power state change %0d to ps %0d, expected ps %0d",
+                                                        i, observed[i], expected[i]));
+    endfunction
+  endclass
+
   hal_tb_model model;
-  hal_tb_mem host_memory;
+  hal_tb_irq_model irq_model = new();
+  hal_tb_power_model power_model = new();
 
 endpackage
