@@ -181,7 +181,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         runs = {}
         builds = {}
-        for simulator in chosen:
+        # builds go first so that they overlap the runs of the other simulator
+        for simulator in sorted(chosen, key=lambda name: not simulators.needs_build(name)):
             os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
             if simulator == "verilator":
                 os.makedirs(COVERAGE_ROOT, exist_ok=True)

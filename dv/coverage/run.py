@@ -143,6 +143,24 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def read_unreached(path):
+    """Each line: cover point or bin name, reason. A missing file lists none."""
+    listed = {}
+    problems = []
+    if not os.path.exists(path):
+        return listed, problems
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split(None, 1)
+            if not words:
+                continue
+            if len(words) < 2 or not words[1].strip():
+                problems.append(f"{path}:{number}: {words[0]} is listed without a reason")
+                continue
+            listed[words[0]] = words[1].strip()
+    return listed, problems
+
+
 def report_bins(bins):
     """Cover group bins one per line, grouped by group and point."""
     text = []
@@ -162,7 +180,7 @@ def report_bins(bins):
     return head, text, missed
 
 
-def report(lines, branches, covers, threshold):
+def report(lines, branches, covers, threshold, listed):
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
     files = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (source, _), value in lines.items():
@@ -208,9 +226,13 @@ def report(lines, branches, covers, threshold):
                    f" {totals[2]:7}/{totals[3]:<6} {branch_total:5.1f}%")
     reached = sum(1 for value in covers.values() if value)
     summary.append(f"cover points reached: {reached} of {len(covers)}")
+    unlisted = 0
     for (source, line, name), value in sorted(covers.items()):
         if not value:
-            summary.append(f"  never reached: {name} ({source}:{line})")
+            reason = listed.get(name)
+            unlisted += reason is None
+            summary.append(f"  never reached: {name} ({source}:{line})"
+                           + (f", listed: {reason}" if reason else ""))
 
     problems = []
     if not totals[1] or not totals[3]:
@@ -219,8 +241,8 @@ def report(lines, branches, covers, threshold):
         problems.append(f"line coverage {line_total:.1f}% is below {threshold}%")
     if branch_total < threshold:
         problems.append(f"branch coverage {branch_total:.1f}% is below {threshold}%")
-    if reached < len(covers):
-        problems.append(f"{len(covers) - reached} cover points never reached")
+    if unlisted:
+        problems.append(f"{unlisted} cover points never reached and not listed as unreached")
     return "\n".join(summary), "\n".join(text), problems
 
 
@@ -241,6 +263,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--unreached", default="dv/coverage/unreached.txt",
+                        help="cover points and bins known to be unreached, each with its reason")
     parser.add_argument("--only", help="report over the tests whose name matches this regular expression")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--threshold", type=float, default=90.0)
@@ -297,12 +321,15 @@ def main():
     for exclusion in exclusions:
         if not exclusion["used"] and not args.only:
             problems.append(f"{exclusion['where']}: exclusion matches no coverage point")
-    summary, detail, figures = report(lines, branches, covers, args.threshold)
+    listed, listing_problems = read_unreached(args.unreached)
+    problems += listing_problems
+    summary, detail, figures = report(lines, branches, covers, args.threshold, listed)
     bin_head, bin_text, missed_bins = report_bins(bins)
+    unlisted_bins = [name for name in missed_bins if name not in listed]
     if not bins:
         problems.append("no cover group data")
-    elif missed_bins:
-        problems.append(f"{len(missed_bins)} cover group bins never hit")
+    elif unlisted_bins:
+        problems.append(f"{len(unlisted_bins)} cover group bins never hit and not listed as unreached")
     with open(os.path.join(BUILD_ROOT, "report.txt"), "w") as handle:
         handle.write(summary + "\n" + "\n".join(bin_head) + "\n\n" + detail + "\n\ncover group bins\n"
                      + "\n".join(bin_text) + "\n")
