@@ -12,7 +12,8 @@ file is missing or older than its build, then merges the files with
 ``verilator_coverage`` and reports over ``rtl/`` and the cover groups. The
 testbenches, the ``dv/`` models and the macro models in ``rtl/macros/`` are
 not counted. The target fails when line or branch coverage of the whole RTL
-is below 90%, when a cover point or a cover group bin is never hit, when a
+is below 90%, when a cover point or a cover group bin is never hit and is not
+listed in ``dv/coverage/unreached.txt`` with its reason, when a
 test has no data from the current build, when a line of the merged data
 cannot be read, or when an exclusion is malformed or matches nothing.
 
