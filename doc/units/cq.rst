@@ -32,15 +32,17 @@ which the state read in S1 cannot see yet. A read in the cycle of a
 doorbell, which can only make the CQ look fuller.
 
 A new completion parks when its function's bus master enable is clear, when
-its CQ is full, or when its CQ has parked entries. Parked entries include one
+its function is held (below), when its CQ is full, or when its CQ has parked
+entries. Parked entries include one
 being appended in S3 and one just popped in S1, so a later completion never
 overtakes a parked one. Park lists are linked through the tags with one list
 per CQ. Head and tail pointers are flops and the next pointers a 1,024-entry
 memory.
 
 Draining is a level condition. A CQ is a drain candidate while its list is
-not empty, ``cq_space`` is set and its function's bus master enable is set,
-or while its function is quiesced. The condition is registered and a
+not empty, ``cq_space`` is set and its function's bus master enable is set
+and the function is not held, or while its function is quiesced. The
+condition is registered, from the cycle after the list fills, and a
 round-robin arbiter over the 272 CQs picks one candidate into a pick
 register. A CQ has at most one drain in flight and is blocked until one cycle
 after its drain commits, when ``cq_space`` shows the new tail. A drain
@@ -63,6 +65,14 @@ DMA_RETIRED  keep the tag on its function's retire list; it is written again to
              the same slot with the same content once bus master enable is set,
              or freed if the function is quiesced
 ============ ====================================================================
+
+A function is held from a cycle in which its bus master enable is clear or it
+is quiesced until every entry it posted is answered with DMA_OK or DMA_ERROR,
+dropped, or the function is cleared. ``hal_cq_store`` counts these entries
+per function. A retired entry stays counted until it is written again, so
+while it waits no later entry of its CQ is posted or drained. A bus master
+enable that is clear for only a few cycles can still retire an entry in the
+entry FIFO and let the one behind it reach the host first.
 
 A job of a quiesced function is dropped in S2 and its tag freed, which covers
 new completions, parked entries (drained while quiesced) and retired entries.
@@ -96,6 +106,8 @@ test                       case
 ``cq_head_db_during_park`` doorbell from 3 cycles before to 7 after a head read
 ``cq_drain_finds_full``    two wait on a full CQ of 2 and one slot is freed
 ``cq_irq_after_write_ack`` interrupt-driven host, writes answered out of order
+``cq_bme_rewrite_order``   two completions from 3 cycles before to 7 after bus
+                           master enable returns to three retired entries
 ========================== ===================================================
 
 MSI-X (hal_msix)

@@ -72,6 +72,8 @@ module hal_cq
   cq_slot_t entry_slot;
   cq_notice_t entry_notice;
   logic drop_valid;
+  logic drop_rewrite;
+  logic [NUM_FN-1:0] fn_hold;
 
   hal_cq_post u_post (
       .clk_i             (clk_i),
@@ -107,7 +109,9 @@ module hal_cq
       .entry_slot_o      (entry_slot),
       .entry_notice_o    (entry_notice),
       .drop_valid_o      (drop_valid),
+      .drop_rewrite_o    (drop_rewrite),
       .pcie_bme_i        (pcie_bme_i),
+      .fn_hold_i         (fn_hold),
       .fn_quiesce_i      (fn_quiesce_i),
       .fn_clear_i        (fn_clear_i)
   );
@@ -124,6 +128,7 @@ module hal_cq
       .entry_slot_i   (entry_slot),
       .entry_notice_i (entry_notice),
       .drop_valid_i   (drop_valid),
+      .drop_rewrite_i (drop_rewrite),
       .rewrite_valid_o(rewrite_valid),
       .rewrite_tag_o  (rewrite_tag),
       .rewrite_take_i (rewrite_take),
@@ -144,6 +149,7 @@ module hal_cq
       .pcie_bme_i     (pcie_bme_i),
       .fn_quiesce_i   (fn_quiesce_i),
       .fn_clear_i     (fn_clear_i),
+      .fn_hold_o      (fn_hold),
       .fatal_valid_o  (fatal_valid_o),
       .fatal_fn_o     (fatal_fn_o)
   );

@@ -52,9 +52,11 @@ module hal_cq_post
     output cq_slot_t   entry_slot_o,
     output cq_notice_t entry_notice_o,
     output logic       drop_valid_o,
+    output logic       drop_rewrite_o,
 
     // function state
     input logic [NUM_FN-1:0] pcie_bme_i,
+    input logic [NUM_FN-1:0] fn_hold_i,
     input logic [NUM_FN-1:0] fn_quiesce_i,
     input logic [NUM_FN-1:0] fn_clear_i
 );
@@ -169,8 +171,10 @@ module hal_cq_post
     if (!rst_ni) begin
       eligible_q <= '0;
     end else begin
+      // a list is eligible one cycle after it fills, once cq_fn_q names its function
       for (int unsigned q = 0; q < QUEUES; q++) begin
-        eligible_q[q] <= (cq_space_i[q] && pcie_bme_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]];
+        eligible_q[q] <= pl_nonempty[q] && ((cq_space_i[q] && pcie_bme_i[cq_fn_q[q]] &&
+            !fn_hold_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]]);
       end
     end
   end
@@ -363,7 +367,7 @@ module hal_cq_post
       s2_action = ActRewrite;
     end else if (s2_kind_q == JobDrain) begin
       s2_action = ActPost;
-    end else if (!pcie_bme_i[s2_fn_q] || full || list_busy) begin
+    end else if (!pcie_bme_i[s2_fn_q] || fn_hold_i[s2_fn_q] || full || list_busy) begin
       s2_action = ActPark;
     end else begin
       s2_action = ActPost;
@@ -425,6 +429,7 @@ module hal_cq_post
   assign entry_post_o = s3_post;
   assign entry_tag_o = s3_tag_q;
   assign drop_valid_o = s3_valid_q && s3_action_q == ActDrop;
+  assign drop_rewrite_o = drop_valid_o && s3_kind_q == JobRewrite;
 
   always_comb begin
     entry_o.req.addr = {s3_base_q, MIN_PAGE_SHIFT'(0)} +

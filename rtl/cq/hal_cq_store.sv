@@ -17,6 +17,7 @@ module hal_cq_store
     input cq_slot_t   entry_slot_i,
     input cq_notice_t entry_notice_i,
     input logic       drop_valid_i,
+    input logic       drop_rewrite_i,
 
     // retired entries to write again
     output logic     rewrite_valid_o,
@@ -45,6 +46,7 @@ module hal_cq_store
     input  logic [NUM_FN-1:0] pcie_bme_i,
     input  logic [NUM_FN-1:0] fn_quiesce_i,
     input  logic [NUM_FN-1:0] fn_clear_i,
+    output logic [NUM_FN-1:0] fn_hold_o,
     output logic              fatal_valid_o,
     output fn_t               fatal_fn_o
 );
@@ -278,6 +280,39 @@ module hal_cq_store
   assign free_valid_o = rsp_free || drop_valid;
   assign free_tag_o   = rsp_free ? rsp_tag_q : drop_tag;
 
+  // posted entries of each function not yet answered or dropped
+  // Once bus master enable is cleared, a retired entry is written again only
+  // after it passes the pipeline a second time, so new entries of the function
+  // are held until every entry posted before them is answered.
+  typedef logic [TAG_W:0] owed_t;
+
+  owed_t [NUM_FN-1:0] owed_q;
+  owed_t [NUM_FN-1:0] owed_d;
+  logic [NUM_FN-1:0] hold_q;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      owed_d[f] = owed_q[f] + owed_t'(entry_post_i && entry_notice_i.fn == fn_t'(f)) -
+          owed_t'(rsp_free && notice.fn == fn_t'(f)) -
+          owed_t'(drop_rewrite_i && entry_notice_i.fn == fn_t'(f));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      hold_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        owed_q[f] <= fn_clear_i[f] ? '0 : owed_d[f];
+        hold_q[f] <= !pcie_bme_i[f] || fn_quiesce_i[f] ||
+            (hold_q[f] && owed_d[f] != '0 && !fn_clear_i[f]);
+      end
+    end
+  end
+
+  assign fn_hold_o = hold_q;
+
   // assertions
 
   `HAL_ASSERT_KNOWN(wr_req_valid_known_a, wr_req_valid_o)
@@ -285,6 +320,7 @@ module hal_cq_store
   `HAL_ASSERT_KNOWN(free_valid_known_a, free_valid_o)
   `HAL_ASSERT_KNOWN(irq_valid_known_a, irq_valid_o)
   `HAL_ASSERT_KNOWN(fatal_valid_known_a, fatal_valid_o)
+  `HAL_ASSERT_KNOWN(fn_hold_known_a, fn_hold_o)
   `HAL_ASSERT(wr_req_stable_a, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable
                                (wr_req_o))
   `HAL_ASSERT(wr_beat_stable_a, wr_beat_valid_o && !wr_beat_ready_i |=> wr_beat_valid_o && $stable
@@ -298,6 +334,12 @@ module hal_cq_store
   `HAL_ASSERT(issued_no_underflow_a, rsp_valid_q |-> issued_q != '0)
   `HAL_ASSERT(post_is_entry_a, entry_post_i |-> entry_valid_i)
   `HAL_ASSERT(rewrite_granted_a, rewrite_take_i |-> rewrite_valid_o)
+  `HAL_ASSERT(drop_rewrite_is_drop_a, drop_rewrite_i |-> drop_valid_i)
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_owed_checks
+    `HAL_ASSERT(owed_range_a, 32'(owed_q[f]) <= NUM_TAGS)
+    `HAL_ASSERT(owed_no_underflow_a, owed_q[f] == '0 |-> 32'(owed_d[f]) <= 1 || fn_clear_i[f])
+    `HAL_ASSERT(retired_held_a, rl_nonempty[f] |-> hold_q[f] || fn_clear_i[f])
+  end
 
 `ifndef SYNTHESIS
   // writes awaiting their response

@@ -151,6 +151,9 @@ module tb_hal_cq;
 
   // queue state model
   qptr_t q_tail[NumCq];
+  qptr_t write_slot[NumCq];
+  bit order_check;
+  int order_faults;
   qptr_t q_head[NumCq];
   logic q_phase[NumCq];
   qptr_t sq_head[NumSq];
@@ -436,6 +439,17 @@ module tb_hal_cq;
           end else begin
             w.resp = DMA_OK;
           end
+          // entries that reach the host land in slot order
+          if (order_check && w.resp != DMA_RETIRED && k >= 0 && k < NumCq) begin
+            int slot;
+            slot = int'((r.addr - HostBase - CqStride * k) >> 4);
+            if (slot != int'(write_slot[k])) begin
+              fail($sformatf("cq %0d entry written to slot %0d, expected slot %0d", k, slot,
+                             write_slot[k]));
+              order_faults++;
+            end
+            write_slot[k] = advance(qptr_t'(slot), cq_size[k]);
+          end
           if (retired[w.tag]) begin
             if (w.addr != retired_addr[w.tag] || w.cqe != retired_cqe[w.tag])
               fail($sformatf("tag %0d rewritten with another entry", w.tag));
@@ -650,6 +664,7 @@ module tb_hal_cq;
 
   task automatic reset_cq_model(int k);
     q_tail[k] = '0;
+    write_slot[k] = '0;
     q_head[k] = '0;
     q_phase[k] = 1'b1;
     host_head[k] = '0;
@@ -1094,6 +1109,11 @@ module tb_hal_cq;
   endtask
 
   task automatic test_bme_retire();
+    // a bus master enable clear of a few cycles can retire an entry and let
+    // the one queued behind it be written first, so slot order is not checked
+    order_check = 1'b0;
+    sq_weight[2] = 3;
+    sq_weight[4] = 3;
     latency_min = 20;
     latency_max = 200;
     issue(2500);
@@ -1111,6 +1131,42 @@ module tb_hal_cq;
     drain_all();
     if (rewrites == 0) fail("no entry was retired and rewritten");
     $display("bme_retire: %0d entries rewritten", rewrites);
+    check_interrupts();
+  endtask
+
+  task automatic test_bme_rewrite_order();
+    // three entries of cq 1 are retired while bus master enable of function 1
+    // is clear. two more completions of the cq come at every offset around its
+    // return and must reach the host after the rewritten three.
+    int rewrites_before;
+    directed_defaults();
+    consume_percent[1] = 100;
+    ring_percent[1] = 100;
+    rewrites_before = rewrites;
+    for (int offset = -3; offset < 8; offset++) begin
+      longint at;
+      req_ready_percent = 0;
+      at = cycle + 4;
+      schedule(2, at);
+      schedule(2, at + 1);
+      schedule(2, at + 2);
+      wait_cycles(14);
+      pcie_bme[1] <= 1'b0;
+      wait_cycles(2);
+      req_ready_percent = 100;
+      wait_cycles(30);
+      at = cycle + 6;
+      schedule(2, at + longint'(offset));
+      schedule(2, at + longint'(offset) + 1);
+      wait_cycles(6);
+      pcie_bme[1] <= 1'b1;
+      settle(600, $sformatf("offset %0d", offset));
+      script_tags.delete();
+    end
+    if (rewrites - rewrites_before < 33) fail("fewer entries were retired than scheduled");
+    $display("bme_rewrite_order: %0d entries rewritten, %0d out of order",
+             rewrites - rewrites_before, order_faults);
+    drain_all();
     check_interrupts();
   endtask
 
@@ -1181,6 +1237,7 @@ module tb_hal_cq;
     end
     irq_ready_percent = 30;
     latency_max = 150;
+    order_check = 1'b0;
     issue(5000);
     for (int i = 0; i < 8; i++) begin
       wait_cycles($urandom_range(500, 1500));
@@ -1224,6 +1281,8 @@ module tb_hal_cq;
       req_cycle[t] = -1;
     end
     late_accepts = 0;
+    order_check = 1'b1;
+    order_faults = 0;
     rd_on_write = 0;
     db_land_cycle = -1;
     ctx_tag = '0;
@@ -1271,6 +1330,7 @@ module tb_hal_cq;
       "drain_finds_full": test_drain_finds_full();
       "irq_after_write_ack": test_irq_after_write_ack();
       "bme_retire": test_bme_retire();
+      "bme_rewrite_order": test_bme_rewrite_order();
       "quiesce": test_quiesce();
       "write_error": test_write_error();
       "stress": test_stress();
