@@ -75,6 +75,8 @@ module cq_post_formal
   cq_slot_t entry_slot;
   cq_notice_t entry_notice;
   logic drop_valid;
+  logic drop_rewrite;
+  logic [NUM_FN-1:0] fn_hold;
   logic wr_req_valid;
   hal_dma_wr_req_t wr_req;
   logic wr_beat_valid;
@@ -126,6 +128,8 @@ module cq_post_formal
       .entry_slot_o      (entry_slot),
       .entry_notice_o    (entry_notice),
       .drop_valid_o      (drop_valid),
+      .drop_rewrite_o    (drop_rewrite),
+      .fn_hold_i         (fn_hold),
       .pcie_bme_i        (bme),
       .fn_quiesce_i      ('0),
       .fn_clear_i        ('0)
@@ -143,6 +147,7 @@ module cq_post_formal
       .entry_slot_i   (entry_slot),
       .entry_notice_i (entry_notice),
       .drop_valid_i   (drop_valid),
+      .drop_rewrite_i (drop_rewrite),
       .rewrite_valid_o(rewrite_valid),
       .rewrite_tag_o  (rewrite_tag),
       .rewrite_take_i (rewrite_take),
@@ -158,6 +163,7 @@ module cq_post_formal
       .free_valid_o   (free_valid),
       .free_tag_o     (free_tag),
       .irq_valid_o    (irq_valid),
+      .fn_hold_o      (fn_hold),
       .irq_ready_i    (irq_ready_i),
       .irq_o          (unused_irq),
       .pcie_bme_i     (bme),
