@@ -7,7 +7,8 @@ through it and reported faults they could show. A second review of the plan
 added six cases. Each row gives the failing case, its severity, the fix that
 the design carries, and the test or run that covers it. Tests are top-level
 tests (``dv/tests``) unless marked as unit tests or model runs. Every test
-named here passes in the simulator unless the row says otherwise.
+named here passes in the simulator and in Verilator unless the row says
+otherwise.
 
 First review
 ------------
@@ -34,8 +35,9 @@ First review
        to the mover's count. The back-end abort follows the function's last
        started packet. Completions and messages are held until the bit is set
        again or the function is reset.
-     - ``bme_clear_inflight`` (fails, listed in ``known_issues.list``); DMA
-       unit test (retire)
+     - ``bme_clear_inflight``, ``bme_clear_reads``, ``bme_clear_writes``,
+       ``bme_clear_sgl``; DMA unit test (retire); back-end port unit test
+       ``be_port_bme_resume``; PRP unit test ``prp_sgl_bme_clear``
    * - DR2
      - A driver leaves an Asynchronous Event Request with firmware and clears
        CC.EN or shuts down. The quiesce waits for a tag that firmware only
@@ -142,8 +144,7 @@ Second review
      - Retired requests get their own response. The completion engine keeps
        the tag and writes the same slot again when the bit returns, the fetch
        unit repeats the read, and MSI-X sets the pending bit.
-     - ``bme_clear_inflight`` (fails, listed in ``known_issues.list``); CQ
-       unit test ``cq_bme_retire``
+     - ``bme_clear_inflight``; CQ unit test ``cq_bme_retire``
    * - R2-2
      - A 128 KiB Write gets an early back-end error after 10 of its 256
        chunks. The join sees no data in flight, completes it and frees the
