@@ -144,7 +144,8 @@ Second review
      - Retired requests get their own response. The completion engine keeps
        the tag and writes the same slot again when the bit returns, the fetch
        unit repeats the read, and MSI-X sets the pending bit.
-     - ``bme_clear_inflight``; CQ unit test ``cq_bme_retire``
+     - ``bme_clear_inflight``; CQ unit tests ``cq_bme_retire`` and
+       ``cq_bme_rewrite_order``
    * - R2-2
      - A 128 KiB Write gets an early back-end error after 10 of its 256
        chunks. The join sees no data in flight, completes it and frees the
