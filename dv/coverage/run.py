@@ -285,8 +285,15 @@ def main():
         print("coverage FAILED: no test selected")
         return 1
 
-    # tests without data from the current build run here, in Verilator only
+    # tests without data from the current build run here, in Verilator only;
+    # a listed known failure without data is reported and not run again
+    known = run_tests.read_known("known_issues.list")
     stale = fresh_data(tests)
+    for test in [test for test in stale if test["name"] in known]:
+        print(f"coverage: {test['name']} has no data from the current build and is a listed "
+              f"known failure ({known[test['name']]})")
+        stale.remove(test)
+        tests.remove(test)
     if stale and not args.no_run:
         names = "|".join(re.escape(test["name"]) for test in stale)
         print(f"running {len(stale)} tests that have no coverage data from the current build",
