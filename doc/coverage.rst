@@ -83,36 +83,30 @@ uncovered until a test is added.
 Results
 -------
 
-The table below was measured by ``make coverage`` over the data of one
-``make test`` run (``JOBS=4``) of all 156 tests of ``dv/tests.list``, the 48
-top-level tests included, on the merged design. Every test wrote its data
-file, and every test passed except ``coalesce_timing``, a known issue whose
-data is counted. The exclusions remove 26 lines of the RAM wrappers. Line and
-branch coverage are above 90% in every unit except the branches of
-``admin``, and above 90% in total.
+The table below was measured by ``make coverage`` over the data of the
+``make test`` run of ``.ci/run`` on a clean clone, with all 183 tests of
+``dv/tests.list`` in Verilator, before the last change to the completion
+engine (holding a function's new CQ entries until its retired entries are
+written again). Every test wrote its data file except
+``thermal_smart_counters``, which exceeded the runner's time limit in
+Verilator and is listed in ``known_issues.list``. Failing tests count. The
+exclusions remove 26 lines of the RAM wrappers.
 
 ========== ===================== =====================
 Unit       Lines                 Branches
 ========== ===================== =====================
-admin      1326 of 1397 (94.9%)  631 of 712 (88.6%)
-arb        505 of 512 (98.6%)    236 of 241 (97.9%)
+admin      1329 of 1400 (94.9%)  634 of 714 (88.8%)
+arb        511 of 518 (98.6%)    238 of 243 (97.9%)
 common     134 of 134 (100%)     50 of 50 (100%)
-cq         480 of 480 (100%)     223 of 223 (100%)
+cq         505 of 505 (100%)     235 of 235 (100%)
 ctrl       679 of 689 (98.5%)    299 of 306 (97.7%)
 decode     349 of 349 (100%)     148 of 148 (100%)
-dma        423 of 427 (99.1%)    214 of 216 (99.1%)
-prp_sgl    867 of 909 (95.4%)    362 of 386 (93.8%)
-total      4763 of 4897 (97.3%)  2163 of 2282 (94.8%)
+dma        425 of 429 (99.1%)    214 of 216 (99.1%)
+prp_sgl    1097 of 1131 (97.0%)  462 of 478 (96.7%)
+total      5029 of 5155 (97.6%)  2280 of 2390 (95.4%)
 ========== ===================== =====================
 
-The target still fails, because 10 of the 63 cover points and one of the 88
-cover group bins were never hit. The cover points not reached are
-``slots_full_c`` and ``resume_c`` (``hal_admin_cmd``), ``read_write_race_c``
-(``hal_admin_fw_if``), ``cmd_fifo_full_c`` and ``both_completions_c``
-(``hal_admin_mbx``), ``fw_waits_for_mover_c`` (``hal_admin_move``),
-``restore_two_c`` (``hal_features_ivc``), ``quiesce_drop_check_c``
-(``hal_msix``), ``sweep_and_event_c`` (``hal_msix_coalesce``) and
-``all_ids_used_c`` (``hal_dma_wr``). The cover group bin not hit is
-``io_commands.opcode_by_pointer`` for a Read whose first descriptor is an SGL
-segment or last segment, because no top-level test yet builds a Read with an
-SGL segment list.
+Every one of the 88 cover group bins was hit. Of the 70 cover points, 59
+were reached. The other eleven are listed in ``dv/coverage/unreached.txt``,
+each with the condition that no test produces, and ``make coverage`` fails on
+any unreached point or bin that is not listed there.

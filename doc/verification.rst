@@ -418,86 +418,37 @@ bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at
 Runs
 ----
 
-Every test of ``dv/tests.list`` as it stood before the SGL and corner tests
-were merged was run by ``make test`` (``JOBS=4``) after the
-testbench became classes, one seed each, in the simulator and in Verilator.
+``.ci/run`` was run on a clean clone before the last change to the
+completion engine (holding a function's new CQ entries until its retired
+entries are written again). All 183 tests of ``dv/tests.list`` ran in both
+simulators: 360 runs passed, ``coalesce_timing`` failed in both as listed,
+and four runs failed.
 
 =================================== ==========================================
-result                              tests
+run                                 result
 =================================== ==========================================
-passed in the simulator             every test not named below
-failed in the simulator             ``coalesce_timing`` (2.87 us late at TIME
-                                    1)
-measured in the simulator           ``coalesce_timing`` 2.87 us at TIME 1 and
-                                    0.98 us at TIME 2, ``perf_seq_write``
-                                    56.8 bytes per cycle, ``perf_rand_read``
-                                    1.19 commands per 100 cycles,
-                                    ``perf_flood_latency`` +3.2%,
-                                    ``walk_flood_latency`` +10.0%,
-                                    ``rd_limit_fairness`` +10.6%,
-                                    ``arb_shares_wrr`` 625 of 625 rounds exact
-                                    and shares exactly ideal
-passed in Verilator                 every test not named below
-failed in Verilator                 ``coalesce_timing`` (2.24 us late at TIME
-                                    1, 1.77 us at TIME 2)
+``random_mixed_seed3``, simulator   an entry of fn 15 CQ 2 reached the host
+                                    ahead of an earlier entry rewritten after
+                                    a bus master enable clear; fixed by the
+                                    change above
+``random_mixed_seed1``, Verilator   read data of fn 7 differs after a bus
+                                    master enable toggle, listed
+``random_mixed_seed29``, Verilator  read data of fn 10 differs after an FLR;
+                                    passed on the final design
+``thermal_smart_counters``,         exceeded the 900-second limit per test,
+Verilator                           listed
 =================================== ==========================================
 
-Before the SGL and corner tests were merged, the whole
-``make -k lint test elab coverage`` with ``JOBS=4`` took 55 minutes
-on the shared 8-core machine at a load average between 25 and 60. Its
-coverage step failed on the cover points and the cover group bin listed in
-the coverage document.
+After the change, the CQ and MSI-X unit tests, the top-level CQ tests,
+``bme_clear_inflight``, ``bme_clear_reads`` and ``random_mixed`` seeds 1, 3
+and 17 were run in the simulator, and the eight ``random_mixed`` seeds in
+Verilator. All passed except ``random_mixed_seed1`` in Verilator, with the
+same read data fault. The completion posting proof was run again and passed.
+The full ``.ci/run`` was not repeated on the final design.
 
-The SGL tests and the random test as it now stands were run in the simulator,
-one seed each, after the testbench classes were merged. None of them has run
-in Verilator yet.
-
-The eight ``random_mixed`` seeds (1, 2, 3, 4, 17, 29, 101 and 4242) were run
-in the simulator after the interrupt model was given the timer fire window,
-shared messages and the wait for open aggregations, and the power model
-stopped counting requests of the current state. All eight passed. They have
-not run in Verilator.
-
-The corner-case tests and the tests of the bus master enable, MSI-X reset and
-queue base fixes were run in the simulator, seed 1, on the design with those
-fixes. They have not run in Verilator yet, because the Verilator build of the
-testbench with one compile job passed the runner's 1,800-second build limit.
-
-=================================== ==========================================
-result                              tests
-=================================== ==========================================
-passed                              ``sgl_list_shapes``, ``sgl_list_128k``,
-                                    ``sgl_list_errors``, ``sgl_list_mixed``
-failed                              ``sgl_link_subtype`` (links with a nonzero
-                                    subtype are followed)
-passed                              ``vf_reset_latency``,
-                                    ``thermal_smart_counters``,
-                                    ``coalesce_time_points``,
-                                    ``top_arb_fn_weights``,
-                                    ``reset_alone_rst``,
-                                    ``reset_alone_cc_en``,
-                                    ``reset_alone_shn_normal``,
-                                    ``reset_alone_shn_abrupt``,
-                                    ``perf_seq_read``, ``bme_clear_reads``,
-                                    ``bme_clear_writes``, ``bme_clear_sgl``,
-                                    ``msix_across_reset``,
-                                    ``queue_base_alignment``
-failed                              ``thermal_throttle_rate`` (one pick per
-                                    us more than programmed),
-                                    ``reset_alone_flr`` (an access after
-                                    ``flr_done_o`` rises, with ``flr_i``
-                                    still high, has no effect)
-measured                            ``vf_reset_latency`` -3.6% to -5.2%,
-                                    ``thermal_throttle_rate`` 700 and 300
-                                    entries in 100 us for 600 and 200,
-                                    ``thermal_smart_counters`` 4 and 3
-                                    transitions and 1 s and 1 s as counted,
-                                    ``coalesce_time_points`` 0.26, 0.38 and
-                                    0.64 us early at TIME 1, 2 and 5,
-                                    ``top_arb_fn_weights`` every round exact
-                                    and shares exactly ideal,
-                                    ``perf_seq_read`` 47.7 bytes per cycle
-=================================== ==========================================
+The measured figures of that run are given in the README. In Verilator the
+top-level testbench runs several times slower than in the simulator (for
+example ``walk_flood_latency`` took 689 s against 201 s).
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
