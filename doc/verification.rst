@@ -439,12 +439,14 @@ run                                 result
 Verilator                           listed
 =================================== ==========================================
 
-After the change, the CQ and MSI-X unit tests, the top-level CQ tests,
-``bme_clear_inflight``, ``bme_clear_reads`` and ``random_mixed`` seeds 1, 3
-and 17 were run in the simulator, and the eight ``random_mixed`` seeds in
-Verilator. All passed except ``random_mixed_seed1`` in Verilator, with the
-same read data fault. The completion posting proof was run again and passed.
-The full ``.ci/run`` was not repeated on the final design.
+After the change, every test of ``dv/tests.list`` was run again by
+``dv/run_tests.py`` in both simulators on the final design. All passed
+except the listed ones: ``coalesce_timing`` in both, ``random_mixed_seed1``
+in Verilator with the same read data fault, and ``thermal_smart_counters`` in
+Verilator, which again exceeded the time limit. ``make formal`` (11 of 11
+proofs) and ``make mutants`` (30 of 30 rows killed or waived) passed on the
+final design as well. ``.ci/run`` as a whole was not repeated on a fresh
+clone.
 
 The measured figures of that run are given in the README. In Verilator the
 top-level testbench runs several times slower than in the simulator (for
