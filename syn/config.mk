@@ -9,7 +9,8 @@ PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 # unit=area, each unit read with its area's file list
 UNIT_AREAS := hal_power=admin hal_decode=decode hal_arb=arb hal_ctrl=ctrl \
               hal_sq_fetch=arb hal_admin=admin hal_msix=cq hal_be_port=dma \
-              hal_cq=cq hal_features=admin hal_dma=dma
+              hal_cq=cq hal_features=admin hal_dma=dma hal_qstate=ctrl \
+              hal_tag_ctx=decode hal_prp_sgl=prp_sgl
 UNIT_AREA  := $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_AREAS))))
 UNIT_LISTS := $(PROJECT_DIR)/rtl/common.f $(PROJECT_DIR)/rtl/$(UNIT_AREA)/$(UNIT_AREA).f
 
@@ -38,7 +39,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # die edge holds every pin on every track.
 UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \
                     hal_sq_fetch=40 hal_admin=40 hal_msix=40 hal_be_port=40 \
-                    hal_cq=40 hal_features=40 hal_dma=40
+                    hal_cq=40 hal_features=40 hal_dma=40 hal_qstate=40 \
+                    hal_tag_ctx=40 hal_prp_sgl=40
 export CORE_UTILIZATION  ?= $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_UTILIZATION))))
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO  = 1
