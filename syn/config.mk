@@ -23,10 +23,19 @@ export SDC_FILE             = $(PROJECT_DIR)/syn/constraints.sdc
 # RAM macros, kept as black boxes in synthesis
 MACROS := $(basename $(notdir $(shell grep -v '^\#' $(PROJECT_DIR)/rtl/macros.f)))
 export SYNTH_BLACKBOXES = $(MACROS)
-export ADDITIONAL_LEFS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# The macro abstracts are read from copies whose obstructions cover the whole
+# macro, written under the run's folder (macro_lef.py tells why).
+MACRO_LEF_SOURCE := $(or $(PLATFORM_DIR),$(FLOW_HOME)/platforms/$(PLATFORM))/lef
+MACRO_LEF_COPIES := $(abspath $(or $(WORK_HOME),$(PROJECT_DIR)/build/pnr))/lef
+export ADDITIONAL_LEFS := $(shell python3 $(PROJECT_DIR)/syn/macro_lef.py $(MACRO_LEF_COPIES) \
+    $(foreach macro,$(MACROS),$(MACRO_LEF_SOURCE)/$(macro).lef))
+ifeq ($(strip $(ADDITIONAL_LEFS)),)
+  $(error the macro LEF copies were not written)
+endif
 
 # timed at the slow corner, hold also at the fast one
 export CORNER       = WC
