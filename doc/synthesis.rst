@@ -160,7 +160,7 @@ flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
 area's file list and its core utilization, and ``make pnr`` runs the units
 of ``PNR_UNITS`` (by default the four units of the results table without
-macros), two at a time with three threads each. Each run goes through these steps
+macros and ``hal_msix``), two at a time with three threads each. Each run goes through these steps
 under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
@@ -190,11 +190,18 @@ Variable                    Value             Reason
 ``PLACE_PINS_ARGS``         every track       the same, for the pin count
 ``MACRO_PLACE_HALO``        2 um              room for the macro pins
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
+``ADDITIONAL_LEFS``         copies of the     the register-file abstracts leave M4
+                            macro LEF files,  open between their edge pins and their
+                            each obstructed   supply stripes, where the router's vias
+                            layer blocked     on the pins break the spacing rules
+                            over the whole
+                            macro
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
-with ``PNR_UNITS=hal_admin`` for ``hal_admin``. Cells are the placed standard
-cells without taps and fillers, and slacks are in ps at 2,778 ps.
+with ``PNR_UNITS=hal_admin`` for ``hal_admin`` and ``PNR_UNITS=hal_msix`` for
+``hal_msix``. Cells are the placed standard cells without taps and fillers,
+and slacks are in ps at 2,778 ps.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -205,6 +212,7 @@ hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   
 hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
+hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     69.0     31.5
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -212,9 +220,9 @@ final check find no violation, and the routed netlist is proved equal to the
 RTL. ``hal_sq_fetch`` (32,131 cells and 16 register-file macros) was tried
 twice and still had router violations, 1,223 at 40% core utilization and
 1,560 at 25%, so it is listed in ``known_issues.list`` and left out of the
-default units. ``hal_msix`` (39,776 cells after synthesis and nine
-register-file macros) was tried once and ended with 922 router violations.
-The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
+default units. Both runs, and a first run of ``hal_msix`` with 922
+violations, were made before the macro abstracts were read with full
+obstructions. The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
 ``hal_features``, ``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
 been laid out.
 
