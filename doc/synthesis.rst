@@ -160,8 +160,8 @@ flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
 area's file list and its core utilization, and ``make pnr`` runs the units
 of ``PNR_UNITS`` (by default the four units of the results table without
-macros, ``hal_msix`` and ``hal_sq_fetch``), two at a time with three threads
-each. Each run goes through these steps under ``build/pnr/<unit>/``:
+macros, ``hal_msix``, ``hal_sq_fetch`` and ``hal_cq``), two at a time with
+three threads each. Each run goes through these steps under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
    macros as black boxes and the register polarity of the RTL
@@ -199,8 +199,8 @@ Variable                    Value             Reason
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
-with ``PNR_UNITS`` set to the unit for ``hal_admin``, ``hal_msix`` and
-``hal_sq_fetch``. Cells are the placed standard cells without taps and fillers,
+with ``PNR_UNITS`` set to the unit for ``hal_admin``, ``hal_msix``,
+``hal_sq_fetch`` and ``hal_cq``. Cells are the placed standard cells without taps and fillers,
 and slacks are in ps at 2,778 ps.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
@@ -214,15 +214,18 @@ hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
 hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     69.0     31.5
 hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
+hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
 RTL. Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
-and 1,560 at 25%, and ``hal_msix`` with 922. The other units
-(``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``, ``hal_features``,
-``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not been laid out.
+and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
+``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
+timed with no delay outside the unit. The other units (``hal_qstate``,
+``hal_tag_ctx``, ``hal_features``, ``hal_prp_sgl``, ``hal_dma`` and
+``hal_be_port``) have not been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
