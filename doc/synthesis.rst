@@ -159,8 +159,8 @@ Every unit is run from the same two files: ``syn/config.mk``, which holds the
 flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
 area's file list and its core utilization, and ``make pnr`` runs the units
-of ``PNR_UNITS`` (by default the four units of the results table without
-macros and ``hal_msix``), two at a time with three threads each. Each run goes through these steps
+of ``PNR_UNITS`` (by default every unit of the results table but
+``hal_admin``), two at a time with three threads each. Each run goes through these steps
 under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
@@ -199,9 +199,9 @@ Variable                    Value             Reason
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
-with ``PNR_UNITS=hal_admin`` for ``hal_admin`` and ``PNR_UNITS=hal_msix`` for
-``hal_msix``. Cells are the placed standard cells without taps and fillers,
-and slacks are in ps at 2,778 ps.
+with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix`` and
+``hal_features``. Cells are the placed standard cells without taps and
+fillers, and slacks are in ps at 2,778 ps.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -213,6 +213,7 @@ hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
 hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     69.0     31.5
+hal_features   74,955  10,682.7    none         155.6x155.6 672.1     1,360.9   80.2     30.8
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -223,7 +224,7 @@ twice and still had router violations, 1,223 at 40% core utilization and
 default units. Both runs, and a first run of ``hal_msix`` with 922
 violations, were made before the macro abstracts were read with full
 obstructions. The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
-``hal_features``, ``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
+``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
 been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
