@@ -82,7 +82,13 @@ reads and 64 writes are outstanding. Read data may return in any order across
 IDs and interleaved. RRESP or BRESP of SLVERR or DECERR is an error of that
 request only (see `Errors`_). CQ entries and MSI-X messages have priority
 over bulk data writes. A request of a function whose bus master enable is
-clear, or that is being reset, is never issued on the bus.
+clear, or that is being reset, when it reaches the request stage of the DMA is
+retired there and never issued on the bus. The request stage reads
+``pcie_bme_i`` in the cycle it accepts a request. Requests accepted before the
+enable falls wait in the address queues, which hold two reads and two writes,
+so at most two reads and two writes of the function are raised on the address
+channels after the cycle in which ``pcie_bme_i`` falls, each in order behind
+the requests ahead of it.
 
 PCIe function state and FLR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
