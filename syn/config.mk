@@ -43,6 +43,10 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold repair again after clock tree and global route, with more buffers
+export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_grt.tcl
+
 # floorplan
 # Units with many ports for their logic get a lower utilization, so that the
 # die edge holds every pin on every track.

@@ -1,0 +1,7 @@
+# The flow's own repair stops at 20% hold buffers, which is too few where
+# wide input ports feed registers and macros directly. The repair is run
+# again with a higher cap, only at the ends that still miss hold.
+estimate_parasitics -placement
+repair_timing -hold -hold_margin 0 -hold_missed_only -max_buffer_percent 60 -verbose
+detailed_placement
+check_placement -verbose
