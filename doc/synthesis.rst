@@ -196,12 +196,19 @@ Variable                    Value             Reason
                             layer blocked     on the pins break the spacing rules
                             over the whole
                             macro
+``POST_CTS_TCL``,           ``hold_cts.tcl``, the flow's hold repair stops at buffers
+``POST_GLOBAL_ROUTE_TCL``   ``hold_grt.tcl``  for 20% of the instances, too few where
+                                              wide input ports feed registers and
+                                              macros directly, so hold is repaired
+                                              again at the ends that still miss it,
+                                              with a cap of 60%
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch`` and ``hal_cq``. Cells are the placed
-standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
+``hal_features``, ``hal_sq_fetch``, ``hal_cq`` and ``hal_be_port``. Cells are
+the placed standard cells without taps and fillers, and slacks are in ps at
+2,778 ps.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -216,6 +223,7 @@ hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     
 hal_features   74,955  10,682.7    none         155.6x155.6 672.1     1,360.9   80.2     30.8
 hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
 hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
+hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -224,9 +232,12 @@ RTL. Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with no delay outside the unit. The other units (``hal_qstate``,
-``hal_tag_ctx``, ``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
-been laid out.
+timed with no delay outside the unit. Only ``hal_be_port`` was laid out with
+the second hold repair. Without it, the same unit missed hold by 163.4 ps at
+WC and 125.9 ps at BC, from the input ``be_cpl_i`` to the read address of a
+register-file macro and from the input ``ctx_i`` to the registers of the
+dispatch command FIFO. The other units (``hal_qstate``, ``hal_tag_ctx``,
+``hal_prp_sgl`` and ``hal_dma``) have not been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
