@@ -36,22 +36,13 @@ module hal_features
 
   `include "hal_assert.svh"
 
-  // saved-valid bits, one per saveable feature
+  // saved-valid bits of the per-function features
   typedef struct packed {
-    logic hctm;
-    logic apst;
     logic ivc;
     logic ic;
     logic vwc;
-    logic pm;
     logic arb;
   } saved_valid_t;
-
-  // power management value, cdw11 bits 7:0
-  typedef struct packed {
-    logic [2:0] wh;
-    logic [PS_W-1:0] ps;
-  } pm_value_t;
 
   // the current volatile write cache enable, read only, in the spare word of each block
   localparam logic [5:0] FeatVwcCurrent = 6'h38;
@@ -110,15 +101,12 @@ module hal_features
   saved_valid_t [NUM_FN-1:0] saved_valid_q;
 
   // device-wide values, owned by function 0
-  logic [2:0] pm_hint_q;
-  pm_value_t pm_default_q;
-  pm_value_t pm_saved_q;
-  logic apste_current_q;
-  logic apste_default_q;
-  logic apste_saved_q;
-  hal_hctm_t hctm_current_q;
-  hal_hctm_t hctm_default_q;
-  hal_hctm_t hctm_saved_q;
+  logic [31:0] device_current;
+  logic [31:0] device_default;
+  logic [31:0] device_saved;
+  logic device_saved_valid;
+  logic apst_saved_valid;
+  logic [31:0] device_rdata;
 
   // request pipeline
   state_e state_q;
@@ -227,10 +215,10 @@ module hal_features
         saved_any = saved_valid_q[fn].arb;
       end
       FID_POWER_MGMT: begin
-        value_current = 32'({pm_hint_q, device_ps_i});
-        value_default = 32'(pm_default_q);
-        value_saved = 32'(pm_saved_q);
-        saved_any = saved_valid_q[0].pm;
+        value_current = device_current;
+        value_default = device_default;
+        value_saved = device_saved;
+        saved_any = device_saved_valid;
         changeable = function0_q;
         value_invalid = req_q.cdw11[PS_W-1:0] > npss_i;
       end
@@ -264,18 +252,18 @@ module hal_features
         value_invalid = !iv_valid_q;
       end
       FID_APST: begin
-        value_current = 32'(apste_current_q);
-        value_default = 32'(apste_default_q);
-        value_saved = 32'(apste_saved_q);
-        saved_any = saved_valid_q[0].apst;
+        value_current = device_current;
+        value_default = device_default;
+        value_saved = device_saved;
+        saved_any = device_saved_valid;
         changeable = function0_q;
         value_invalid = apst_invalid;
       end
       FID_HCTM: begin
-        value_current = hctm_current_q;
-        value_default = hctm_default_q;
-        value_saved = hctm_saved_q;
-        saved_any = saved_valid_q[0].hctm;
+        value_current = device_current;
+        value_default = device_default;
+        value_saved = device_saved;
+        saved_any = device_saved_valid;
         changeable = function0_q;
         value_invalid = req_q.cdw11[31:16] != '0 && req_q.cdw11[15:0] != '0 &&
                         req_q.cdw11[15:0] <= req_q.cdw11[31:16];
@@ -363,11 +351,11 @@ module hal_features
       .stage_invalid_o   (apst_invalid),
       .load_valid_i      (apst_load),
       .load_sel_i        (req_q.sel),
-      .load_saved_valid_i(saved_valid_q[0].apst),
+      .load_saved_valid_i(apst_saved_valid),
       .commit_valid_i    (apst_commit),
       .commit_save_i     (req_q.sv),
       .restore_i         (apst_restore),
-      .restore_saved_i   (saved_valid_q[0].apst),
+      .restore_saved_i   (apst_saved_valid),
       .reg_valid_i       (apst_reg_valid),
       .reg_write_i       (reg_write),
       .reg_table_i       (reg_addr[9:8]),
@@ -417,15 +405,6 @@ module hal_features
       queues_set_q <= '0;
       queues_q <= '0;
       saved_valid_q <= '0;
-      pm_hint_q <= '0;
-      pm_default_q <= '0;
-      pm_saved_q <= '0;
-      apste_current_q <= 1'b0;
-      apste_default_q <= 1'b0;
-      apste_saved_q <= 1'b0;
-      hctm_current_q <= '0;
-      hctm_default_q <= '0;
-      hctm_saved_q <= '0;
     end else begin
       // firmware
       if (fw_write_block) begin
@@ -442,40 +421,21 @@ module hal_features
             saved_valid_q[reg_fn].vwc <= reg_wdata[FID_VWC[4:0]];
             saved_valid_q[reg_fn].ic  <= reg_wdata[FID_INT_COALESCING[4:0]];
             saved_valid_q[reg_fn].ivc <= reg_wdata[FID_INT_VECTOR_CFG[4:0]];
-            if (reg_device) begin
-              saved_valid_q[0].pm   <= reg_wdata[FID_POWER_MGMT[4:0]];
-              saved_valid_q[0].apst <= reg_wdata[FID_APST[4:0]];
-              saved_valid_q[0].hctm <= reg_wdata[FID_HCTM[4:0]];
-            end
           end
           default: ;
         endcase
-        if (reg_device) begin
-          unique case (reg_offset)
-            FW_FEAT_PM_DEFAULT: pm_default_q <= reg_wdata[7:0];
-            FW_FEAT_PM_SAVED: pm_saved_q <= reg_wdata[7:0];
-            FW_FEAT_APST_DEFAULT: apste_default_q <= reg_wdata[0];
-            FW_FEAT_APST_SAVED: apste_saved_q <= reg_wdata[0];
-            FW_FEAT_HCTM_DEFAULT: hctm_default_q <= reg_wdata;
-            FW_FEAT_HCTM_SAVED: hctm_saved_q <= reg_wdata;
-            default: ;
-          endcase
-        end
       end
 
       // set features
       if (set_now) begin
         unique case (req_q.fid)
           FID_ARBITRATION: arb_current_q[fn] <= arb_from_dword(req_q.cdw11);
-          FID_POWER_MGMT: pm_hint_q <= req_q.cdw11[7:5];
           FID_VWC: vwc_current_q[fn] <= req_q.cdw11[0];
           FID_NUM_QUEUES: begin
             queues_q[fn] <= queues_request_q;
             queues_set_q[fn] <= 1'b1;
           end
           FID_INT_COALESCING: ic_current_q[fn] <= req_q.cdw11[15:0];
-          FID_APST: apste_current_q <= req_q.cdw11[0];
-          FID_HCTM: hctm_current_q <= req_q.cdw11;
           default: ;
         endcase
       end
@@ -484,10 +444,6 @@ module hal_features
           FID_ARBITRATION: begin
             arb_saved_q[fn] <= arb_from_dword(req_q.cdw11);
             saved_valid_q[fn].arb <= 1'b1;
-          end
-          FID_POWER_MGMT: begin
-            pm_saved_q <= req_q.cdw11[7:0];
-            saved_valid_q[0].pm <= 1'b1;
           end
           FID_VWC: begin
             vwc_saved_q[fn] <= req_q.cdw11[0];
@@ -498,14 +454,6 @@ module hal_features
             saved_valid_q[fn].ic <= 1'b1;
           end
           FID_INT_VECTOR_CFG: saved_valid_q[fn].ivc <= 1'b1;
-          FID_APST: begin
-            apste_saved_q <= req_q.cdw11[0];
-            saved_valid_q[0].apst <= 1'b1;
-          end
-          FID_HCTM: begin
-            hctm_saved_q <= req_q.cdw11;
-            saved_valid_q[0].hctm <= 1'b1;
-          end
           default: ;
         endcase
       end
@@ -519,13 +467,33 @@ module hal_features
           queues_set_q[f]  <= 1'b0;
         end
       end
-      if (fn_clear_i[0]) begin
-        pm_hint_q <= saved_valid_q[0].pm ? pm_saved_q.wh : pm_default_q.wh;
-        apste_current_q <= saved_valid_q[0].apst ? apste_saved_q : apste_default_q;
-        hctm_current_q <= saved_valid_q[0].hctm ? hctm_saved_q : hctm_default_q;
-      end
     end
   end
+
+  // power management, apst enable and hctm
+  hal_features_device u_device (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fw_write_i        (fw_write_block && reg_device),
+      .fw_offset_i       (reg_offset),
+      .fw_wdata_i        (reg_wdata),
+      .fw_rdata_o        (device_rdata),
+      .fid_i             (req_q.fid),
+      .set_i             (set_now),
+      .save_i            (save_now),
+      .cdw11_i           (req_q.cdw11),
+      .current_o         (device_current),
+      .default_o         (device_default),
+      .saved_o           (device_saved),
+      .saved_valid_o     (device_saved_valid),
+      .apst_saved_valid_o(apst_saved_valid),
+      .clear_i           (fn_clear_i[0]),
+      .device_ps_i       (device_ps_i),
+      .hctm_o            (hctm_o),
+      .apst_enable_o     (apst_enable_o),
+      .host_ps_valid_o   (host_ps_valid_o),
+      .host_ps_o         (host_ps_o)
+  );
 
   // interrupt vector configuration, per vector
   logic [NUM_FN-1:0] ivc_saved_valid;
@@ -555,29 +523,6 @@ module hal_features
       .get_saved_o  (ivc_saved_cd),
       .vector_cd_o  (vector_cd_o)
   );
-
-  // power state requests from a set or a reset of function 0
-  logic host_ps_valid_q;
-  logic [PS_W-1:0] host_ps_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_ps_valid_q <= 1'b0;
-      host_ps_q <= '0;
-    end else begin
-      host_ps_valid_q <= 1'b0;
-      if (fn_clear_i[0]) begin
-        host_ps_valid_q <= 1'b1;
-        host_ps_q <= saved_valid_q[0].pm ? pm_saved_q.ps : pm_default_q.ps;
-      end else if (set_now && req_q.fid == FID_POWER_MGMT) begin
-        host_ps_valid_q <= 1'b1;
-        host_ps_q <= req_q.cdw11[PS_W-1:0];
-      end
-    end
-  end
-
-  assign host_ps_valid_o = host_ps_valid_q;
-  assign host_ps_o = host_ps_q;
 
   // response
   logic rsp_valid_q;
@@ -636,25 +581,23 @@ module hal_features
         unique case (reg_offset)
           FW_FEAT_ARB_DEFAULT: block_rdata_q <= arb_to_dword(arb_default_q[reg_fn]);
           FW_FEAT_ARB_SAVED: block_rdata_q <= arb_to_dword(arb_saved_q[reg_fn]);
-          FW_FEAT_PM_DEFAULT: block_rdata_q <= reg_device ? 32'(pm_default_q) : '0;
-          FW_FEAT_PM_SAVED: block_rdata_q <= reg_device ? 32'(pm_saved_q) : '0;
+          FW_FEAT_PM_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
+          FW_FEAT_PM_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_VWC_DEFAULT: block_rdata_q <= 32'(vwc_default_q[reg_fn]);
           FW_FEAT_VWC_SAVED: block_rdata_q <= 32'(vwc_saved_q[reg_fn]);
           FW_FEAT_IC_DEFAULT: block_rdata_q <= 32'(ic_default_q[reg_fn]);
           FW_FEAT_IC_SAVED: block_rdata_q <= 32'(ic_saved_q[reg_fn]);
           FW_FEAT_IVC_DEFAULT: block_rdata_q <= {15'b0, ivc_default_q[reg_fn], 16'b0};
-          FW_FEAT_APST_DEFAULT: block_rdata_q <= reg_device ? 32'(apste_default_q) : '0;
-          FW_FEAT_APST_SAVED: block_rdata_q <= reg_device ? 32'(apste_saved_q) : '0;
-          FW_FEAT_HCTM_DEFAULT: block_rdata_q <= reg_device ? hctm_default_q : '0;
-          FW_FEAT_HCTM_SAVED: block_rdata_q <= reg_device ? hctm_saved_q : '0;
+          FW_FEAT_APST_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
+          FW_FEAT_APST_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
+          FW_FEAT_HCTM_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
+          FW_FEAT_HCTM_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_SAVED_VALID: begin
+            block_rdata_q <= reg_device ? device_rdata : '0;
             block_rdata_q[FID_ARBITRATION[4:0]] <= saved_valid_q[reg_fn].arb;
-            block_rdata_q[FID_POWER_MGMT[4:0]] <= saved_valid_q[reg_fn].pm;
             block_rdata_q[FID_VWC[4:0]] <= saved_valid_q[reg_fn].vwc;
             block_rdata_q[FID_INT_COALESCING[4:0]] <= saved_valid_q[reg_fn].ic;
             block_rdata_q[FID_INT_VECTOR_CFG[4:0]] <= saved_valid_q[reg_fn].ivc;
-            block_rdata_q[FID_APST[4:0]] <= saved_valid_q[reg_fn].apst;
-            block_rdata_q[FID_HCTM[4:0]] <= saved_valid_q[reg_fn].hctm;
           end
           FeatVwcCurrent: block_rdata_q <= 32'(vwc_current_q[reg_fn]);
           default: block_rdata_q <= '0;
@@ -667,13 +610,9 @@ module hal_features
 
   assign reg_rdata_o = apst_read_q ? apst_reg_rdata : block_rdata_q;
 
-  assign arb_feat_o = arb_current_q;
-  assign coalesce_o = ic_current_q;
-  assign hctm_o = hctm_current_q;
-  assign apst_enable_o = apste_current_q;
+  assign arb_feat_o  = arb_current_q;
+  assign coalesce_o  = ic_current_q;
 
-  // virtual functions never hold a saved device-wide feature
-  `HAL_ASSERT(device_saved_valid_a, (saved_valid_q[NUM_FN-1:1] & {(NUM_FN - 1) {7'b1100010}}) == '0)
   `HAL_ASSERT(req_stable_a, state_q != StIdle |-> !req_ready_o)
   `HAL_ASSERT(one_response_a, rsp_valid_o |=> !rsp_valid_o)
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
@@ -683,7 +622,6 @@ module hal_features
   `HAL_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
   `HAL_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
-  `HAL_ASSERT_KNOWN(host_ps_valid_known_a, host_ps_valid_o)
   `HAL_COVER(save_event_c, save_now)
 
 endmodule
