@@ -21,7 +21,6 @@ module cq_post_formal
     input logic                  wr_req_ready_i,
     input logic                  wr_beat_ready_i,
     input logic                  wr_rsp_valid_i,
-    input logic                  wr_rsp_retired_i,
     input logic                  irq_ready_i
 );
 
@@ -33,6 +32,7 @@ module cq_post_formal
     tag_t   tag;
     queue_t cq;
     qptr_t  slot;
+    logic   retired;
   } write_t;
 
   localparam qptr_t Size = qptr_t'(SLOTS - 1);
@@ -266,12 +266,15 @@ module cq_post_formal
   assign post_cq  = wr_cq;
   assign post_cid = entry.cqe.cid;
 
-  // entry writes: requests, then their beats, then responses in order
+  // entry writes: requests, then their beats, then responses in order. As in
+  // the dma, a request is retired when its function is off in the cycle it is
+  // accepted, and only the others reach host memory, in beat order.
   write_t [Writes-1:0] beat_queue_q;
   logic [2:0] beat_count_q;
   write_t [Writes-1:0] response_queue_q;
   logic [QUEUES-1:0][SLOTS-1:0] written_q;
   logic [2:0] response_count_q;
+  qptr_t [QUEUES-1:0] write_next_q;
   logic req_fire;
   logic beat_fire;
   write_t req_write;
@@ -282,12 +285,13 @@ module cq_post_formal
   assign req_write = '{
           tag: tag_t'(wr_req.cookie),
           cq: queue_t'(wr_req.addr[MIN_PAGE_SHIFT+:QueueWidth+1] - 1'b1),
-          slot: qptr_t'(wr_req.addr[MIN_PAGE_SHIFT-1:$clog2(CQE_BYTES)])
+          slot: qptr_t'(wr_req.addr[MIN_PAGE_SHIFT-1:$clog2(CQE_BYTES)]),
+          retired: !bme[wr_req.fn]
       };
   assign beat_cqe = wr_beat.data[$bits(hal_cqe_t)-1:0];
   assign wr_rsp = '{
           cookie: DMA_COOKIE_W'(response_queue_q[0].tag),
-          resp: wr_rsp_retired_i ? DMA_RETIRED : DMA_OK
+          resp: response_queue_q[0].retired ? DMA_RETIRED : DMA_OK
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,6 +308,7 @@ module cq_post_formal
       response_queue_q <= '0;
       response_count_q <= '0;
       written_q <= '0;
+      write_next_q <= '0;
     end else begin
       if (take_new) begin
         busy_q[cpl_index] <= 1'b1;
@@ -342,13 +347,16 @@ module cq_post_formal
         for (int unsigned i = 0; i + 1 < Writes; i++) begin
           response_queue_q[i] <= response_queue_q[i+1];
         end
-        if (!wr_rsp_retired_i) begin
+        if (!response_queue_q[0].retired) begin
           answered_q[response_queue_q[0].tag[TagIndexWidth-1:0]] <= 1'b1;
           written_q[response_queue_q[0].cq][response_queue_q[0].slot] <= 1'b1;
         end
       end
       if (beat_fire) begin
         response_queue_q[response_count_q-3'(wr_rsp_valid_i)] <= beat_queue_q[0];
+        if (!beat_queue_q[0].retired) begin
+          write_next_q[beat_queue_q[0].cq] <= next_slot(beat_queue_q[0].slot);
+        end
       end
       response_count_q <= response_count_q + 3'(beat_fire) - 3'(wr_rsp_valid_i);
     end
@@ -390,6 +398,7 @@ module cq_post_formal
   logic post_with_room;
   logic post_at_tail;
   logic write_to_its_slot;
+  logic write_in_slot_order;
   logic free_after_answer;
   logic queues_bounded;
 
@@ -400,6 +409,8 @@ module cq_post_formal
       (entry_slot.slot == tail_q[post_cq] && cq_wr_tail == next_slot(tail_q[post_cq]));
   assign write_to_its_slot = !beat_fire ||
       (beat_count_q != '0 && beat_cqe.cid == expect_q[beat_queue_q[0].cq][beat_queue_q[0].slot]);
+  assign write_in_slot_order = !beat_fire || beat_count_q == '0 || beat_queue_q[0].retired ||
+      beat_queue_q[0].slot == write_next_q[beat_queue_q[0].cq];
   assign free_after_answer = !free_valid ||
       (32'(free_tag) < TAGS && busy_q[free_tag[TagIndexWidth-1:0]] &&
        answered_q[free_tag[TagIndexWidth-1:0]]);
@@ -426,6 +437,7 @@ module cq_post_formal
       assert (post_with_room);
       assert (post_at_tail);
       assert (write_to_its_slot);
+      assert (write_in_slot_order);
       assert (free_after_answer);
       assert (queues_bounded);
     end

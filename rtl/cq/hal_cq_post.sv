@@ -115,6 +115,7 @@ module hal_cq_post
   qidx_t s3_cq_q;
   fn_t s3_fn_q;
   qptr_t s3_slot_q;
+  cq_seq_t s3_seq_q;
   qptr_t s3_next_tail_q;
   logic s3_next_phase_q;
   page_addr_t s3_base_q;
@@ -402,6 +403,7 @@ module hal_cq_post
       s3_cq_q <= s2_cq_q;
       s3_fn_q <= s2_fn_q;
       s3_slot_q <= (s2_kind_q == JobRewrite) ? s2_slot_q.slot : tail;
+      s3_seq_q <= s2_slot_q.seq;
       s3_next_tail_q <= next_tail;
       s3_next_phase_q <= next_phase;
       s3_base_q <= state.base;
@@ -440,7 +442,13 @@ module hal_cq_post
     entry_o.cqe = s3_cqe_q;
   end
 
-  assign entry_slot_o   = '{slot: s3_slot_q, phase: s3_cqe_q.phase, sqhd: qptr_t'(s3_cqe_q.sqhd)};
+  // the store numbers new posts itself, so seq only matters for a rewrite
+  assign entry_slot_o = '{
+          slot: s3_slot_q,
+          phase: s3_cqe_q.phase,
+          sqhd: qptr_t'(s3_cqe_q.sqhd),
+          seq: s3_seq_q
+      };
   assign entry_notice_o = '{fn: s3_fn_q, cq: s3_cq_q, vector: s3_vector_q, ien: s3_ien_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -62,9 +62,23 @@ module hal_cq_store
 
   typedef logic [IssuedWidth-1:0] issued_t;
 
+  typedef struct packed {
+    cq_entry_t entry;
+    cq_seq_t   seq;
+  } out_t;
+
   logic rsp_valid_q;
   tag_t rsp_tag_q;
   hal_dma_resp_e rsp_resp_q;
+
+  // write order of each function
+  // Entries of a function are numbered as they are posted and go to the bus
+  // strictly in that order. An entry whose turn has not come (one ahead of it
+  // was retired) is sent round the retire list again without a bus request.
+  cq_seq_t [NUM_FN-1:0] post_seq_q;
+  cq_seq_t [NUM_FN-1:0] next_seq_q;
+  cq_seq_t push_seq;
+  cq_slot_t push_slot;
 
   // every job in the pipeline may need an entry, a drop and an interrupt slot,
   // and writes not yet answered hold their interrupt slot
@@ -130,20 +144,34 @@ module hal_cq_store
       .read_data_o    (rewrite_slot_o),
       .write_enable_i (entry_post_i),
       .write_address_i(entry_tag_i),
-      .write_data_i   (entry_slot_i)
+      .write_data_i   (push_slot)
   );
+
+  assign push_seq = entry_post_i ? post_seq_q[entry_i.req.fn] : entry_slot_i.seq;
+
+  always_comb begin
+    push_slot = entry_slot_i;
+    push_slot.seq = push_seq;
+  end
 
   // entry write requests, each followed by its one beat
   logic out_push_ready;
   logic out_valid;
-  cq_entry_t out_data;
+  out_t out_push;
+  out_t out_data;
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
   logic beat_push_ready;
   hal_cqe_t beat_cqe;
+  fn_t head_fn;
+  logic head_turn;
+  logic head_written;
   logic req_fire;
+  logic divert;
+
+  assign out_push = '{entry: entry_i, seq: push_seq};
 
   hal_fifo #(
-      .data_t(cq_entry_t),
+      .data_t(out_t),
       .DEPTH (OutDepth)
   ) u_out (
       .clk_i      (clk_i),
@@ -151,16 +179,46 @@ module hal_cq_store
       .flush_i    (1'b0),
       .in_valid_i (entry_valid_i),
       .in_ready_o (out_push_ready),
-      .in_data_i  (entry_i),
+      .in_data_i  (out_push),
       .out_valid_o(out_valid),
-      .out_ready_i(req_fire),
+      .out_ready_i(req_fire || divert),
       .out_data_o (out_data),
       .count_o    (out_count)
   );
 
-  assign wr_req_valid_o = out_valid && 32'(beat_count) < BeatDepth;
-  assign wr_req_o = out_data.req;
+  assign head_fn = out_data.entry.req.fn;
+  assign head_turn = out_data.seq == next_seq_q[head_fn];
+
+  assign wr_req_valid_o = out_valid && head_turn && 32'(beat_count) < BeatDepth;
+  assign wr_req_o = out_data.entry.req;
   assign req_fire = wr_req_valid_o && wr_req_ready_i;
+
+  // the dma retires a request whose function is off in the cycle it is accepted
+  assign head_written = req_fire && pcie_bme_i[head_fn] && !fn_quiesce_i[head_fn];
+
+  // an entry out of turn is answered as retired, in a cycle without a dma response
+  assign divert = out_valid && !head_turn && !wr_rsp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_seq_q <= '0;
+      next_seq_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        if (fn_clear_i[f]) begin
+          post_seq_q[f] <= '0;
+          next_seq_q[f] <= '0;
+        end else begin
+          if (entry_post_i && entry_i.req.fn == fn_t'(f)) begin
+            post_seq_q[f] <= post_seq_q[f] + cq_seq_t'(1);
+          end
+          if (head_written && head_fn == fn_t'(f)) begin
+            next_seq_q[f] <= next_seq_q[f] + cq_seq_t'(1);
+          end
+        end
+      end
+    end
+  end
 
   hal_fifo #(
       .data_t(hal_cqe_t),
@@ -171,7 +229,7 @@ module hal_cq_store
       .flush_i    (1'b0),
       .in_valid_i (req_fire),
       .in_ready_o (beat_push_ready),
-      .in_data_i  (out_data.cqe),
+      .in_data_i  (out_data.entry.cqe),
       .out_valid_o(wr_beat_valid_o),
       .out_ready_i(wr_beat_ready_i),
       .out_data_o (beat_cqe),
@@ -189,13 +247,17 @@ module hal_cq_store
   logic irq_push_ready;
   hal_irq_event_t irq_push_data;
 
+  tag_t answer_tag;
+
+  assign answer_tag = wr_rsp_valid_i ? tag_t'(wr_rsp_i.cookie) : tag_t'(out_data.entry.req.cookie);
+
   hal_ram_1r1w #(
       .WIDTH($bits(cq_notice_t)),
       .DEPTH(NUM_TAGS)
   ) u_notice (
       .clk_i          (clk_i),
-      .read_enable_i  (wr_rsp_valid_i),
-      .read_address_i (tag_t'(wr_rsp_i.cookie)),
+      .read_enable_i  (wr_rsp_valid_i || divert),
+      .read_address_i (answer_tag),
       .read_data_o    (notice),
       .write_enable_i (entry_post_i),
       .write_address_i(entry_tag_i),
@@ -208,10 +270,10 @@ module hal_cq_store
       rsp_tag_q   <= '0;
       rsp_resp_q  <= DMA_OK;
     end else begin
-      rsp_valid_q <= wr_rsp_valid_i;
-      if (wr_rsp_valid_i) begin
-        rsp_tag_q  <= tag_t'(wr_rsp_i.cookie);
-        rsp_resp_q <= wr_rsp_i.resp;
+      rsp_valid_q <= wr_rsp_valid_i || divert;
+      if (wr_rsp_valid_i || divert) begin
+        rsp_tag_q  <= answer_tag;
+        rsp_resp_q <= wr_rsp_valid_i ? wr_rsp_i.resp : DMA_RETIRED;
       end
     end
   end
@@ -281,9 +343,9 @@ module hal_cq_store
   assign free_tag_o   = rsp_free ? rsp_tag_q : drop_tag;
 
   // posted entries of each function not yet answered or dropped
-  // Once bus master enable is cleared, a retired entry is written again only
-  // after it passes the pipeline a second time, so new entries of the function
-  // are held until every entry posted before them is answered.
+  // Once bus master enable is cleared, new entries of the function are held
+  // until every entry posted before them is answered, so they do not circle
+  // through the retire list behind a retired one.
   typedef logic [TAG_W:0] owed_t;
 
   owed_t [NUM_FN-1:0] owed_q;
@@ -330,6 +392,7 @@ module hal_cq_store
   `HAL_ASSERT(drop_no_overflow_a, drop_valid_i |-> drop_push_ready)
   `HAL_ASSERT(irq_no_overflow_a, irq_push |-> irq_push_ready)
   `HAL_ASSERT(beat_no_overflow_a, req_fire |-> beat_push_ready)
+  `HAL_ASSERT(divert_out_of_turn_a, divert |-> out_valid && !head_turn && !req_fire)
   `HAL_ASSERT(issued_range_a, 32'(issued_q) + 32'(irq_count) <= IrqDepth)
   `HAL_ASSERT(issued_no_underflow_a, rsp_valid_q |-> issued_q != '0)
   `HAL_ASSERT(post_is_entry_a, entry_post_i |-> entry_valid_i)
@@ -340,6 +403,9 @@ module hal_cq_store
     `HAL_ASSERT(owed_no_underflow_a, owed_q[f] == '0 |-> 32'(owed_d[f]) <= 1 || fn_clear_i[f])
     `HAL_ASSERT(retired_held_a, rl_nonempty[f] |-> hold_q[f] || fn_clear_i[f])
   end
+
+  `HAL_COVER(divert_c, divert)
+  `HAL_COVER(retire_at_accept_c, req_fire && !head_written)
 
 `ifndef SYNTHESIS
   // writes awaiting their response
@@ -396,6 +462,38 @@ module hal_cq_store
   `HAL_ASSERT(irq_after_response_a,
               irq_push |-> rsp_valid_q && rsp_resp_q == DMA_OK && writing_shadow[rsp_tag_q])
   `HAL_ASSERT(no_write_while_writing_a, entry_valid_i |-> !writing_shadow[entry_tag_i])
+
+  // the dma retires exactly the requests accepted while their function is off,
+  // and no entry of a function is left in the entry fifo when it is cleared
+  logic [NUM_TAGS-1:0] retire_shadow;
+  logic divert_shadow_q;
+  int unsigned queued_shadow[NUM_FN];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_shadow <= '0;
+      divert_shadow_q <= 1'b0;
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        queued_shadow[f] <= 0;
+      end
+    end else begin
+      if (req_fire) begin
+        retire_shadow[tag_t'(out_data.entry.req.cookie)] <= !head_written;
+      end
+      divert_shadow_q <= divert;
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        queued_shadow[f] <= queued_shadow[f] +
+            ((entry_valid_i && entry_i.req.fn == fn_t'(f)) ? 1 : 0) -
+            (((req_fire || divert) && head_fn == fn_t'(f)) ? 1 : 0);
+      end
+    end
+  end
+
+  `HAL_ASSERT(retire_as_accepted_a, rsp_valid_q && !divert_shadow_q |->
+              (rsp_resp_q == DMA_RETIRED) == retire_shadow[rsp_tag_q])
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_clear_checks
+    `HAL_ASSERT(clear_fifo_empty_a, fn_clear_i[f] |-> queued_shadow[f] == 0)
+  end
 `endif
 
 endmodule

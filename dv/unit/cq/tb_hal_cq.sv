@@ -198,6 +198,7 @@ module tb_hal_cq;
   int parked_hint;
   int fatal_seen;
   hal_dma_wr_req_t req_queue[$];
+  bit req_retire_queue[$];
   write_t pending[$];
 
   // scripted completions and doorbells, by the cycle they are taken
@@ -415,14 +416,18 @@ module tb_hal_cq;
         if (req_cycle[tag_t'(wr_req.cookie)] < 0) req_cycle[tag_t'(wr_req.cookie)] = cycle;
         write_head[tag_t'(wr_req.cookie)] = sq_head_full[int'(ctx_mem[tag_t'(wr_req.cookie)].sq) - 10];
         req_queue.push_back(wr_req);
+        // the dma decides to retire a request in the cycle it accepts it
+        req_retire_queue.push_back(!pcie_bme[wr_req.fn] || fn_quiesce[wr_req.fn]);
       end
       if (wr_beat_valid && wr_beat_ready) begin
         write_t w;
         hal_dma_wr_req_t r;
+        bit retire_now;
         if (req_queue.size() == 0) begin
           fail("beat without request");
         end else begin
           r = req_queue.pop_front();
+          retire_now = req_retire_queue.pop_front();
           if (!wr_beat.last) fail("single beat without last");
           w.tag  = tag_t'(r.cookie);
           w.addr = r.addr;
@@ -432,7 +437,7 @@ module tb_hal_cq;
           k = (r.addr >= HostBase) ? int'((r.addr - HostBase) / CqStride) : -1;
           if (k < 0 || k >= NumCq) fail("write outside every cq");
           if (r.fn != ctx_mem[w.tag].fn) fail("write carries the wrong function");
-          if (!pcie_bme[r.fn] || fn_quiesce[r.fn]) begin
+          if (retire_now) begin
             w.resp = DMA_RETIRED;
           end else if (k == error_cq && chance(error_percent)) begin
             w.resp = DMA_ERROR;
@@ -1109,11 +1114,10 @@ module tb_hal_cq;
   endtask
 
   task automatic test_bme_retire();
-    // a bus master enable clear of a few cycles can retire an entry and let
-    // the one queued behind it be written first, so slot order is not checked
-    order_check = 1'b0;
+    // a slow dma keeps entries queued, so a clear finds some to retire
     sq_weight[2] = 3;
     sq_weight[4] = 3;
+    req_ready_percent = 30;
     latency_min = 20;
     latency_max = 200;
     issue(2500);
@@ -1135,16 +1139,19 @@ module tb_hal_cq;
   endtask
 
   task automatic test_bme_rewrite_order();
-    // three entries of cq 1 are retired while bus master enable of function 1
-    // is clear. two more completions of the cq come at every offset around its
-    // return and must reach the host after the rewritten three.
+    // three entries of cq 1 wait at the dma when bus master enable of
+    // function 1 is cleared, and the first is retired. two more completions of
+    // the cq come at every offset around its return and must reach the host
+    // after the three.
     int rewrites_before;
+    int round_start;
     directed_defaults();
     consume_percent[1] = 100;
     ring_percent[1] = 100;
     rewrites_before = rewrites;
     for (int offset = -3; offset < 8; offset++) begin
       longint at;
+      round_start = rewrites;
       req_ready_percent = 0;
       at = cycle + 4;
       schedule(2, at);
@@ -1162,11 +1169,48 @@ module tb_hal_cq;
       pcie_bme[1] <= 1'b1;
       settle(600, $sformatf("offset %0d", offset));
       script_tags.delete();
+      if (rewrites == round_start) fail($sformatf("offset %0d: no entry was retired", offset));
     end
-    if (rewrites - rewrites_before < 33) fail("fewer entries were retired than scheduled");
     $display("bme_rewrite_order: %0d entries rewritten, %0d out of order",
              rewrites - rewrites_before, order_faults);
     drain_all();
+    check_interrupts();
+  endtask
+
+  task automatic test_bme_short_clear();
+    // bus master enable of function 1 or 3 is cleared for 1, 2, 3 or 5 cycles
+    // at random points while both keep their cqs busy
+    int lengths[4] = '{1, 2, 3, 5};
+    int clears[4] = '{0, 0, 0, 0};
+    sq_weight[2] = 4;
+    sq_weight[4] = 3;
+    sq_weight[5] = 3;
+    cq_size[1] = qptr_t'(15);
+    reset_cq_model(1);
+    cpl_gap_percent = 10;
+    req_ready_percent = 80;
+    beat_ready_percent = 60;
+    latency_min = 5;
+    latency_max = 80;
+    issue(4000);
+    while (to_issue.size() > 200) begin
+      int pick;
+      int f;
+      wait_cycles($urandom_range(5, 40));
+      pick = $urandom_range(0, 3);
+      f = chance(50) ? 1 : 3;
+      pcie_bme[f] <= 1'b0;
+      wait_cycles(lengths[pick]);
+      pcie_bme[f] <= 1'b1;
+      clears[pick]++;
+    end
+    drain_all();
+    if (rewrites == 0) fail("no entry was retired and rewritten");
+    for (int i = 0; i < 4; i++) begin
+      if (clears[i] == 0) fail($sformatf("no clear of %0d cycles", lengths[i]));
+    end
+    $display("bme_short_clear: %0d, %0d, %0d and %0d clears of 1, 2, 3 and 5 cycles, %0d entries rewritten",
+             clears[0], clears[1], clears[2], clears[3], rewrites);
     check_interrupts();
   endtask
 
@@ -1237,7 +1281,6 @@ module tb_hal_cq;
     end
     irq_ready_percent = 30;
     latency_max = 150;
-    order_check = 1'b0;
     issue(5000);
     for (int i = 0; i < 8; i++) begin
       wait_cycles($urandom_range(500, 1500));
@@ -1331,6 +1374,7 @@ module tb_hal_cq;
       "irq_after_write_ack": test_irq_after_write_ack();
       "bme_retire": test_bme_retire();
       "bme_rewrite_order": test_bme_rewrite_order();
+      "bme_short_clear": test_bme_short_clear();
       "quiesce": test_quiesce();
       "write_error": test_write_error();
       "stress": test_stress();
