@@ -471,7 +471,7 @@ module hal_cq_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_shadow <= '0;
+      retire_shadow   <= '0;
       divert_shadow_q <= 1'b0;
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         queued_shadow[f] <= 0;

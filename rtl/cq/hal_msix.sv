@@ -50,7 +50,6 @@ module hal_msix
   `include "hal_assert.svh"
 
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned EventDepth = 32;
   localparam int unsigned InitWidth = $clog2(NUM_VECTORS);
   localparam int unsigned OutstandingWidth = $clog2(EventDepth + 1);
@@ -64,11 +63,6 @@ module hal_msix
     logic [31:0] address_high;
     logic [31:0] address_low;
   } entry_t;
-
-  typedef struct packed {
-    hal_dma_wr_req_t req;
-    logic [31:0]     data;
-  } out_t;
 
   typedef struct packed {
     fn_t  fn;
@@ -515,12 +509,12 @@ module hal_msix
   end
 
   // check against the mask and function state as the message leaves
-  fn_t  check_fn;
+  fn_t check_fn;
   logic check_blocked;
   logic check_drop;
   logic out_push;
   logic out_push_ready;
-  out_t out_push_data;
+  hal_dma_wr_req_t out_push_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -541,137 +535,43 @@ module hal_msix
   assign out_push = check_valid_q && !check_blocked && !check_drop;
 
   always_comb begin
-    out_push_data.req.addr = {
-      table_read_data.address_high, table_read_data.address_low[31:2], 2'b00
-    };
-    out_push_data.req.length = CHUNK_LEN_W'(MessageBytes);
-    out_push_data.req.fn = check_fn;
-    out_push_data.req.cookie = DMA_COOKIE_W'(check_vector_q);
-    out_push_data.data = table_read_data.data;
+    out_push_req.addr = {table_read_data.address_high, table_read_data.address_low[31:2], 2'b00};
+    out_push_req.length = CHUNK_LEN_W'(MessageBytes);
+    out_push_req.fn = check_fn;
+    out_push_req.cookie = DMA_COOKIE_W'(check_vector_q);
   end
 
   // message writes, each followed by its one beat
-  logic out_valid;
-  out_t out_data;
-  logic [$clog2(OutDepth+1)-1:0] beat_count;
-  logic beat_push_ready;
-  logic [31:0] beat_data;
+  logic send_drop;
+  logic send_busy;
   logic req_fire;
   vec_t request_vector;
-  logic request_shown_q;
-  logic request_quiesced;
-  logic request_drop;
-  logic out_pop;
 
-  // output queue of two messages. a message behind the head is marked dropped
-  // when its function's reset begins, so that the reset does not wait for a
-  // stalled dma to take another function's message at the head.
-  out_t head_q;
-  out_t tail_q;
-  logic head_valid_q;
-  logic tail_valid_q;
-  logic head_dropped_q;
-  logic tail_dropped_q;
-  logic tail_drop;
-
-  assign out_valid = head_valid_q;
-  assign out_data = head_q;
-  assign out_count = OutCountWidth'(head_valid_q) + OutCountWidth'(tail_valid_q);
-  assign out_push_ready = !tail_valid_q;
-  assign tail_drop = tail_valid_q && !tail_dropped_q && fn_quiesce_i[tail_q.req.fn];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q   <= 1'b0;
-      tail_valid_q   <= 1'b0;
-      head_dropped_q <= 1'b0;
-      tail_dropped_q <= 1'b0;
-    end else if (out_pop) begin
-      head_valid_q   <= tail_valid_q || out_push;
-      tail_valid_q   <= tail_valid_q && out_push;
-      head_dropped_q <= tail_valid_q && (tail_dropped_q || tail_drop);
-      tail_dropped_q <= 1'b0;
-    end else begin
-      head_valid_q   <= head_valid_q || out_push;
-      tail_valid_q   <= tail_valid_q || (head_valid_q && out_push);
-      tail_dropped_q <= tail_valid_q && (tail_dropped_q || tail_drop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_pop) begin
-      head_q <= tail_valid_q ? tail_q : out_push_data;
-    end else if (out_push && !head_valid_q) begin
-      head_q <= out_push_data;
-    end
-    if (out_push && (tail_valid_q || (head_valid_q && !out_pop))) begin
-      tail_q <= out_push_data;
-    end
-  end
-
-  // a message of a function in reset is dropped unless the dma has already
-  // seen its request, which must then stay until taken
-  assign request_quiesced = fn_quiesce_i[out_data.req.fn];
-  assign request_drop = out_valid && (head_dropped_q || (request_quiesced && !request_shown_q));
-  assign out_pop = req_fire || request_drop;
-  assign wr_req_valid_o = out_valid && !head_dropped_q && 32'(beat_count) < OutDepth &&
-      (!request_quiesced || request_shown_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_shown_q <= 1'b0;
-    end else begin
-      request_shown_q <= wr_req_valid_o && !wr_req_ready_i;
-    end
-  end
-
-  assign wr_req_o = out_data.req;
-  assign req_fire = wr_req_valid_o && wr_req_ready_i;
-  assign request_vector = out_data.req.cookie[VEC_W-1:0];
-
-  hal_fifo #(
-      .data_t(logic [31:0]),
-      .DEPTH (OutDepth)
-  ) u_beat (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (req_fire),
-      .in_ready_o (beat_push_ready),
-      .in_data_i  (out_data.data),
-      .out_valid_o(wr_beat_valid_o),
-      .out_ready_i(wr_beat_ready_i),
-      .out_data_o (beat_data),
-      .count_o    (beat_count)
+  hal_msix_send #(
+      .Depth(OutDepth)
+  ) u_send (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_valid_i   (out_push),
+      .push_ready_o   (out_push_ready),
+      .push_req_i     (out_push_req),
+      .push_data_i    (table_read_data.data),
+      .count_o        (out_count),
+      .drop_o         (send_drop),
+      .busy_o         (send_busy),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_beat_valid_o(wr_beat_valid_o),
+      .wr_beat_ready_i(wr_beat_ready_i),
+      .wr_beat_o      (wr_beat_o),
+      .fn_quiesce_i   (fn_quiesce_i),
+      .fn_busy_o      (fn_busy_o)
   );
 
-  // the data is repeated in every dword lane and the strobes pick one
-  assign wr_beat_o.data = {(HOST_DATA_W / 32) {beat_data}};
-  assign wr_beat_o.last = 1'b1;
-
-  assign message_busy   = check_valid_q || out_valid || wr_beat_valid_o;
-
-  // messages of each function waiting for the dma and not dropped. a reset of
-  // the function must not end while one waits, because the dma would send a
-  // request it takes after the reset to an address the new driver has not
-  // programmed.
-  logic [NUM_FN-1:0][OutCountWidth-1:0] fn_queued_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fn_queued_q <= '0;
-    end else begin
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        fn_queued_q[f] <= fn_queued_q[f] + OutCountWidth'(out_push && check_fn == fn_t'(f)) -
-            OutCountWidth'(out_pop && !head_dropped_q && out_data.req.fn == fn_t'(f)) -
-            OutCountWidth'(tail_drop && tail_q.req.fn == fn_t'(f));
-      end
-    end
-  end
-
-  for (genvar f = 0; f < NUM_FN; f++) begin : g_fn_busy
-    assign fn_busy_o[f] = fn_queued_q[f] != '0;
-  end
+  assign req_fire = wr_req_valid_o && wr_req_ready_i;
+  assign request_vector = wr_req_o.cookie[VEC_W-1:0];
+  assign message_busy = check_valid_q || send_busy;
 
   // responses, a message retired during a reset of its function is not owed again
   fn_t response_fn;
@@ -690,7 +590,7 @@ module hal_msix
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + outstanding_t'(out_push) - outstanding_t'(wr_rsp_valid_i) -
-          outstanding_t'(request_drop);
+          outstanding_t'(send_drop);
     end
   end
 
@@ -721,25 +621,15 @@ module hal_msix
 
   `HAL_ASSERT_KNOWN(bar_ready_known_a, bar_req_ready_o)
   `HAL_ASSERT_KNOWN(bar_rsp_known_a, bar_rsp_valid_o)
-  `HAL_ASSERT_KNOWN(wr_req_valid_known_a, wr_req_valid_o)
-  `HAL_ASSERT_KNOWN(wr_beat_valid_known_a, wr_beat_valid_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
-  `HAL_ASSERT(wr_req_stable_a, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable
-                               (wr_req_o))
-  `HAL_ASSERT(wr_beat_stable_a, wr_beat_valid_o && !wr_beat_ready_i |=> wr_beat_valid_o && $stable
-                                (wr_beat_o))
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
   `HAL_ASSERT(out_no_overflow_a, out_push |-> out_push_ready)
-  `HAL_ASSERT(tail_behind_head_a, tail_valid_q |-> head_valid_q)
-  `HAL_ASSERT(dropped_not_shown_a, head_valid_q && head_dropped_q |-> !request_shown_q)
-  `HAL_ASSERT(beat_no_overflow_a, req_fire |-> beat_push_ready)
   `HAL_ASSERT(error_no_overflow_a, error_push |-> error_push_ready)
   `HAL_ASSERT(outstanding_no_underflow_a, wr_rsp_valid_i |-> outstanding_q != '0)
   `HAL_ASSERT(one_bar_access_a, bar_busy_q |-> !bar_req_ready_o)
   `HAL_ASSERT(table_port_free_a, !(bar_fire && message_read))
   `HAL_ASSERT(pick_owed_a, pick_load |-> owed_q[pick_vector])
   `HAL_ASSERT(no_masked_message_a, req_fire |-> !mask_q[request_vector])
-  `HAL_ASSERT(no_quiesced_request_a, wr_req_valid_o && !request_shown_q |-> !request_quiesced)
   `HAL_ASSERT(no_quiesced_owed_a, (owed_q & quiesced & $past(quiesced)) == '0)
   `HAL_ASSERT(clear_in_table_a, clear_valid_q |-> clear_high_q <= (VEC_W + 1)'(NUM_VECTORS))
   `HAL_ASSERT(no_table_write_in_flight_a, table_write && !init_q |-> !message_busy)
@@ -751,8 +641,6 @@ module hal_msix
   `HAL_COVER(retire_owed_c, retire_owed)
   `HAL_COVER(flr_clear_c, clear_vectors_q != '0 && flr_vectors_q)
   `HAL_COVER(clear_queued_c, $countones(clear_request) > 1)
-  `HAL_COVER(quiesce_drop_request_c, request_drop)
-  `HAL_COVER(quiesce_drop_tail_c, tail_drop && request_shown_q)
   `HAL_COVER(quiesce_drop_check_c, check_drop)
   `HAL_COVER(quiesce_retire_c, wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !retire_owed)
 
@@ -774,20 +662,6 @@ module hal_msix
   end
 
   `HAL_ASSERT(message_claimed_a, out_push |-> claimed_shadow[check_vector_q] != 0)
-
-  // the per-function counts add up to the queue occupancy
-  int unsigned queued_total;
-
-  always_comb begin
-    queued_total = 0;
-    for (int unsigned f = 0; f < NUM_FN; f++) begin
-      queued_total += 32'(fn_queued_q[f]);
-    end
-  end
-
-  `HAL_ASSERT(
-      fn_queued_total_a,
-      queued_total == 32'(out_count) - 32'(head_valid_q && head_dropped_q) - 32'(tail_valid_q && tail_dropped_q))
 `endif
 
 endmodule
