@@ -143,9 +143,12 @@ Second review
      - high
      - Retired requests get their own response. The completion engine keeps
        the tag and writes the same slot again when the bit returns, the fetch
-       unit repeats the read, and MSI-X sets the pending bit.
-     - ``bme_clear_inflight``; CQ unit tests ``cq_bme_retire`` and
-       ``cq_bme_rewrite_order``
+       unit repeats the read, and MSI-X sets the pending bit. Entries of a
+       function go to the bus in the order they were posted, so an entry
+       queued behind a retired one is sent round the retire list too, however
+       short the clear.
+     - ``bme_clear_inflight``; CQ unit tests ``cq_bme_retire``,
+       ``cq_bme_rewrite_order`` and ``cq_bme_short_clear``
    * - R2-2
      - A 128 KiB Write gets an early back-end error after 10 of its 256
        chunks. The join sees no data in flight, completes it and frees the

@@ -84,6 +84,10 @@ Properties
        the entry posted to the slot it addresses
    * - ``hal_cq_store``
      - a tag is freed only after a successful write response for its entry
+   * - ``hal_cq_store``
+     - entry writes of each CQ reach host memory in slot order, a request
+       being retired when its function's bus master enable is clear in the
+       cycle it is accepted
    * - ``hal_tag_ctx``
      - a tag is handed out only while free, and held tags plus the free list
        count always make up every tag
@@ -250,7 +254,10 @@ when new completions no longer wait behind parked ones (at cycle 8), the tag
 proof when released tags are not subtracted from the held count (cycle 13),
 and the arbitration proof when the high class gets one entry more than its
 weight (cycle 8). The fetch proof failed at cycle 11 on a harness error while
-it was written, which showed deliveries within its bound.
+it was written, which showed deliveries within its bound. The slot order
+check of the posting proof fails at cycle 9 on the completion engine as it
+was before entries were numbered per function, where a request retired at
+acceptance lets the next entry of its CQ reach host memory first.
 
 Limits
 ------

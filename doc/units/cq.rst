@@ -6,8 +6,9 @@ Completion engine (hal_cq)
 
 The engine is split along its pipeline. ``hal_cq_post`` selects jobs, keeps
 the park lists and runs stages S0 to S3. ``hal_cq_store`` holds what follows
-a commit: the entry writes, the write responses, the retire lists with the
-slot of every post, and the interrupt and drop FIFOs. ``hal_cq`` only
+a commit: the entry writes and their order per function, the write responses,
+the retire lists with the slot of every post, and the interrupt and drop
+FIFOs. ``hal_cq`` only
 connects the two, and the types they share are in ``hal_cq_pkg``.
 
 The engine takes one job per cycle into a four-stage pipeline. A job is a new
@@ -70,9 +71,19 @@ A function is held from a cycle in which its bus master enable is clear or it
 is quiesced until every entry it posted is answered with DMA_OK or DMA_ERROR,
 dropped, or the function is cleared. ``hal_cq_store`` counts these entries
 per function. A retired entry stays counted until it is written again, so
-while it waits no later entry of its CQ is posted or drained. A bus master
-enable that is clear for only a few cycles can still retire an entry in the
-entry FIFO and let the one behind it reach the host first.
+while it waits no later entry of its CQ is posted or drained.
+
+Entries already past S3 when bus master enable falls are kept in order by
+number. ``hal_cq_store`` numbers the posts of each function and keeps the
+number of the entry due next. The DMA retires a request whose function has
+bus master enable clear or is quiesced in the cycle it is accepted, so the
+store knows at acceptance whether the entry is written and only then moves
+on to the next number. The entry FIFO issues a request only for the entry that
+is due. An entry at the FIFO head whose turn has not come, because an earlier
+one was retired, is answered as retired without a bus request, in a cycle
+without a DMA response, and joins the retire list. A rewrite that comes round
+ahead of its turn is sent round again, so after a clear of any length every
+entry of a function reaches the host once and in the order it was posted.
 
 A job of a quiesced function is dropped in S2 and its tag freed, which covers
 new completions, parked entries (drained while quiesced) and retired entries.
@@ -91,7 +102,8 @@ memory                        depth width   contents
 park next pointers            1,024 10      next tag in a CQ's park list
 retire next pointers          1,024 10      next tag in a function's list
 payload                       1,024 47      status and DW0, written at accept
-slot                          1,024 25      slot, phase and SQHD of a post
+slot                          1,024 35      slot, phase, SQHD and number of a
+                                            post
 notice                        1,024 23      function, CQ, vector, IEN
 ============================= ===== ======= ===============================
 
@@ -107,7 +119,9 @@ test                       case
 ``cq_drain_finds_full``    two wait on a full CQ of 2 and one slot is freed
 ``cq_irq_after_write_ack`` interrupt-driven host, writes answered out of order
 ``cq_bme_rewrite_order``   two completions from 3 cycles before to 7 after bus
-                           master enable returns to three retired entries
+                           master enable returns to three waiting entries
+``cq_bme_short_clear``     bus master enable of function 1 or 3 cleared for 1,
+                           2, 3 or 5 cycles at random points under load
 ========================== ===================================================
 
 MSI-X (hal_msix)
