@@ -175,7 +175,7 @@ module hal_power
     issue_ps = host_ps_q;
     issue_reason = ReasonHost;
     if (!pm_req_q) begin
-      if (host_pending_q) begin
+      if (host_pending_q && host_ps_q != device_ps_q) begin
         issue = 1'b1;
       end else if (wake_due) begin
         issue = 1'b1;
@@ -196,7 +196,8 @@ module hal_power
     end else if (host_ps_valid_i) begin
       host_pending_q <= 1'b1;
       host_ps_q <= host_ps_i;
-    end else if (issue && issue_reason == ReasonHost) begin
+    end else if (!pm_req_q) begin
+      // a request of the state the device is already in needs no handshake
       host_pending_q <= 1'b0;
     end
   end
@@ -388,6 +389,7 @@ module hal_power
   `HAL_ASSERT(idle_count_range_a, idle_us_q < us_count_t'(UsPerMs))
   `HAL_ASSERT(no_pick_nonop_a, ps_nonop_i[device_ps_o] |-> !pick_allow_o)
   `HAL_ASSERT(no_issue_while_pending_a, pm_req_q |-> !issue)
+  `HAL_ASSERT(host_changes_state_a, issue && issue_reason == ReasonHost |-> issue_ps != device_ps_q)
   `HAL_ASSERT_KNOWN(pm_req_known_a, pm_req_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
   `HAL_ASSERT_KNOWN(pick_allow_known_a, pick_allow_o)
@@ -395,5 +397,6 @@ module hal_power
   `HAL_COVER(wake_c, issue && issue_reason == ReasonWake)
   `HAL_COVER(autonomous_c, issue && issue_reason == ReasonAutonomous)
   `HAL_COVER(host_during_request_c, pm_req_q && host_ps_valid_i)
+  `HAL_COVER(host_same_state_c, !pm_req_q && host_pending_q && host_ps_q == device_ps_q)
 
 endmodule

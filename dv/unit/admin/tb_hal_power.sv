@@ -371,6 +371,39 @@ module tb_hal_power;
     wait_state(0, 1000);
   endtask
 
+  // a host request of the state the device is in, as after a reset of
+  // function 0, gives no handshake and no event; one of another state does
+  task automatic test_host_same_state();
+    int events_before;
+    repeat (50) @(negedge clk);
+    request_cycles.delete();
+    request_states.delete();
+    events_before = events.size();
+    host_ps_valid = 1'b1;
+    host_ps = device_ps;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    repeat (300) @(negedge clk);
+    check("requests of the current state", request_cycles.size(), 0);
+    check("events of the current state", events.size() - events_before, 0);
+
+    // the same state asked for while another is being requested is a change
+    ack_latency = 200;
+    host_ps_valid = 1'b1;
+    host_ps = 5'd1;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    host_ps_valid = 1'b1;
+    host_ps = 5'd0;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    wait_state(1, 1000);
+    wait_state(0, 1000);
+    ack_latency = AckLatency;
+    check("requests around a pending one", request_cycles.size(), 2);
+  endtask
+
   // thermal stages, smart counters and the pick budget
   task automatic test_thermal();
     logic [31:0] word;
@@ -520,6 +553,7 @@ module tb_hal_power;
     test_apst_scenario();
     test_wake();
     test_host_and_idle();
+    test_host_same_state();
     test_thermal();
     test_throttle_pipeline();
 
