@@ -7,20 +7,22 @@ event FIFO. ``hal_features`` keeps the feature values and ``hal_power`` runs
 the ticks, power states and thermal stages. The admin unit is split into the
 modules below, all in ``rtl/admin``.
 
-================== ============================================================
-module             contents
-================== ============================================================
-hal_admin_fw_if    AXI4-Lite slave, address decode, feature and power buses
-hal_admin_cfg      global, per-function, namespace and power state registers
-hal_admin_cmd      admin command sequencer and the delete slots
-hal_admin_mbx      mailbox command FIFO, tag table, completion merge
-hal_admin_move     data move engine, mailbox data buffer, APST routing
-hal_admin_evt      event FIFO
-hal_features_apst  APST tables and staging buffer
-hal_features_ivc   per-vector CD bits of Interrupt Vector Configuration and
-                   their reload after a function reset
-hal_power_thermal  thermal stage, pick budget, SMART counters
-================== ============================================================
+=================== ===========================================================
+module              contents
+=================== ===========================================================
+hal_admin_fw_if     AXI4-Lite slave, address decode, feature and power buses
+hal_admin_cfg       global, per-function, namespace and power state registers
+hal_admin_cmd       admin command sequencer and the delete slots
+hal_admin_mbx       mailbox command FIFO, tag table, completion merge
+hal_admin_move      data move engine, mailbox data buffer, APST routing
+hal_admin_evt       event FIFO
+hal_features_apst   APST tables and staging buffer
+hal_features_ivc    per-vector CD bits of Interrupt Vector Configuration and
+                    their reload after a function reset
+hal_features_device Power Management, APST enable and HCTM values of function
+                    0, and the power state requests of a set or a reset
+hal_power_thermal   thermal stage, pick budget, SMART counters
+=================== ===========================================================
 
 Firmware slave
 --------------
@@ -159,7 +161,10 @@ after the idle condition began or after the last acknowledged change. The
 device is idle when every function holds only AERs and no running function
 has a ready SQ. With no request pending, a host request is issued first,
 then a wake, then an autonomous transition. A host request that arrives
-while another request is pending waits for its acknowledge. ``pick_allow``
+while another request is pending waits for its acknowledge. A host request of
+the state the device is already in is dropped without a handshake or an
+event, which is the usual case when a reset of function 0 reloads its
+Power Management value. ``pick_allow``
 is low in a non-operational state, while one is requested, and while the
 pick budget of the current microsecond is spent.
 

@@ -181,7 +181,8 @@ until it is taken. The DMA retires that request,
 and the retire response drops it. The arbiter sees a quiesce one cycle after
 it is raised, and a message it picks in that cycle is dropped at the check.
 
-The output queue holds two messages. A message behind the head is marked
+The output queue of two messages, the message beats and the busy count of
+each function are in ``hal_msix_send``. A message behind the head is marked
 dropped in the cycle after its function's quiesce is seen, and it leaves
 without a request when it reaches the head, even if the reset has ended by
 then. ``fn_busy[f]`` is high while a message of function f that is not
