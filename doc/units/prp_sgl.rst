@@ -3,7 +3,8 @@ PRP and SGL engine
 
 ``hal_prp_sgl`` turns a command's data pointer into a list of segments and
 moves the data between host memory and the back end. It contains the segment
-store (``hal_seg_store``), the walker (``hal_prp_walk``), the host-to-device
+store (``hal_seg_store``), the walker (``hal_prp_walk``, with the rules for
+one list entry or descriptor in ``hal_prp_walk_entry``), the host-to-device
 mover (``hal_h2d_mover``), the device-to-host chunker (``hal_d2h_chunker``)
 and the admin mover (``hal_admin_mover``). Per-function lists linked through
 the tags (``hal_tag_list``) hold the pending walks and the write-data lists.

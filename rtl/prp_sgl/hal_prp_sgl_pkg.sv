@@ -32,6 +32,37 @@ package hal_prp_sgl_pkg;
     seg_t seg;
   } seg_row_t;
 
+  // one list walk of the walker, from its setup to its retirement
+  typedef enum logic [2:0] {
+    WalkIdle,
+    WalkInit,
+    WalkRead,
+    WalkIssue,
+    WalkWait,
+    WalkDone
+  } walk_state_e;
+
+  typedef struct packed {
+    walk_state_e state;
+    tag_t tag;
+    fn_t fn;
+    hal_form_e form;
+    logic [3:0] mps;
+    logic has_slot;
+    logic [SEG_SLOT_W-1:0] slot;
+    logic [7:0] error;
+    logic finished;
+    haddr_t read_addr;
+    logic [31:0] read_left;
+    seg_len_t remaining;
+    logic [SEG_NUM_W:0] entries_left;
+    logic [PAGE_W-1:0] page_entries_left;
+    logic [SEG_NUM_W:0] stored;
+    logic [31:0] segment_left;
+    logic last_segment;
+    logic [7:0] descriptors;
+  } walk_t;
+
   function automatic logic [PAGE_W-1:0] page_bytes(logic [3:0] mps);
     return PAGE_W'(1) << (MIN_PAGE_SHIFT + 32'(mps));
   endfunction

@@ -54,43 +54,12 @@ module hal_prp_walk
   typedef logic [WALK_IDX_W-1:0] walk_idx_t;
   typedef logic [NUM_WALKS-1:0] walk_mask_t;
 
-  typedef enum logic [2:0] {
-    WalkIdle,
-    WalkInit,
-    WalkRead,
-    WalkIssue,
-    WalkWait,
-    WalkDone
-  } walk_state_e;
-
-  typedef struct packed {
-    walk_state_e state;
-    tag_t tag;
-    fn_t fn;
-    hal_form_e form;
-    logic [3:0] mps;
-    logic has_slot;
-    logic [SEG_SLOT_W-1:0] slot;
-    logic [7:0] error;
-    logic finished;
-    haddr_t read_addr;
-    logic [31:0] read_left;
-    seg_len_t remaining;
-    logic [SEG_NUM_W:0] entries_left;
-    logic [PAGE_W-1:0] page_entries_left;
-    logic [SEG_NUM_W:0] stored;
-    logic [31:0] segment_left;
-    logic last_segment;
-    logic [7:0] descriptors;
-  } walk_t;
-
   typedef struct packed {
     walk_idx_t walk;
     logic [LANE_W-1:0] lane;
     logic [CHUNK_LEN_W-1:0] length;
   } list_read_t;
 
-  localparam int unsigned MaxDescriptors = 64;
   localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
   localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
 
@@ -338,10 +307,7 @@ module hal_prp_walk
   logic [HOST_DATA_W/64-1:0][63:0] beat_qwords;
   logic [HOST_DATA_W/128-1:0][127:0] beat_descriptors;
   logic [63:0] prp_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // reserved descriptor bits
   hal_sgl_desc_t descriptor;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic store;
   seg_t store_seg;
   walk_t updated;
@@ -390,99 +356,16 @@ module hal_prp_walk
   end
 
   // entry rules
-  always_comb begin
-    logic [PAGE_W-1:0] page;
-    logic [PAGE_W-1:0] entry_page_offset;
-    logic [PAGE_W-1:0] new_page_entries;
-    logic [SEG_NUM_W:0] region_entries;
-    seg_len_t block_length;
-    logic covers;
-    logic last_in_segment;
-    logic [3:0] kind;
-
-    updated = current_q;
-    store = 1'b0;
-    store_seg = '0;
-    page = page_bytes(current_q.mps);
-    entry_page_offset = PAGE_W'(prp_entry) & (page - PAGE_W'(1));
-    new_page_entries = (page - entry_page_offset) >> 3;
-    region_entries = '0;
-    block_length = '0;
-    covers = 1'b0;
-    last_in_segment = current_q.segment_left == 32'd16;
-    kind = descriptor.sgl_id[7:4];
-
-    if (beat_error_q) begin
-      if (updated.error == '0) begin
-        updated.error = SC_DATA_TRANSFER_ERROR;
-      end
-    end else if (skip_beat) begin
-      store = 1'b0;
-    end else if (!sgl) begin
-      if (current_q.entries_left > (SEG_NUM_W + 1)'(1) && current_q.page_entries_left == PAGE_W'(1)) begin
-        // chain to the next list page
-        if (prp_entry[2:0] != '0) begin
-          updated.error = SC_PRP_OFFSET_INVALID;
-        end else begin
-          region_entries = (PAGE_W'(current_q.entries_left) < new_page_entries) ?
-              current_q.entries_left : (SEG_NUM_W + 1)'(new_page_entries);
-          updated.read_addr = prp_entry;
-          updated.read_left = 32'(region_entries) << 3;
-          updated.page_entries_left = new_page_entries;
-        end
-      end else if (entry_page_offset != '0) begin
-        updated.error = SC_PRP_OFFSET_INVALID;
-      end else begin
-        store = 1'b1;
-        store_seg.addr = prp_entry;
-        store_seg.length = min_len(current_q.remaining, seg_len_t'(page));
-        updated.remaining = current_q.remaining - store_seg.length;
-        updated.entries_left = current_q.entries_left - (SEG_NUM_W + 1)'(1);
-        updated.page_entries_left = current_q.page_entries_left - PAGE_W'(1);
-        updated.stored = current_q.stored + (SEG_NUM_W + 1)'(1);
-        updated.finished = updated.entries_left == '0;
-      end
-    end else begin
-      updated.segment_left = current_q.segment_left - 32'd16;
-      updated.descriptors  = current_q.descriptors + 8'd1;
-      if (32'(current_q.descriptors) >= MaxDescriptors) begin
-        updated.error = SC_INVALID_SGL_COUNT;
-      end else if (kind == SGL_TYPE_DATA_BLOCK && descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
-        // the block reaches the transfer end, taken from the compare rather
-        // than from the remaining count after the subtract
-        covers = descriptor.length >= 32'(current_q.remaining);
-        block_length = covers ? current_q.remaining : seg_len_t'(descriptor.length);
-        if (block_length != '0) begin
-          if (current_q.stored == MaxEntries) begin
-            updated.error = SC_INVALID_SGL_COUNT;
-          end else begin
-            store = 1'b1;
-            store_seg.addr = descriptor.address;
-            store_seg.length = block_length;
-            updated.stored = current_q.stored + (SEG_NUM_W + 1)'(1);
-            updated.remaining = current_q.remaining - block_length;
-          end
-        end
-        updated.finished = covers && updated.error == '0;
-        if (last_in_segment && !updated.finished && updated.error == '0) begin
-          updated.error = current_q.last_segment ? SC_DATA_SGL_LENGTH_INVALID : SC_INVALID_SGL_SEGMENT;
-        end
-      end else if ((kind == SGL_TYPE_SEGMENT || kind == SGL_TYPE_LAST_SEGMENT) &&
-                   descriptor.sgl_id[3:0] == SGL_SUBTYPE_ADDRESS) begin
-        if (!last_in_segment || current_q.last_segment || descriptor.length == '0 ||
-            descriptor.length[3:0] != '0 || descriptor.address[3:0] != '0) begin
-          updated.error = SC_INVALID_SGL_SEGMENT;
-        end else begin
-          updated.read_addr = descriptor.address;
-          updated.read_left = descriptor.length;
-          updated.segment_left = descriptor.length;
-          updated.last_segment = kind == SGL_TYPE_LAST_SEGMENT;
-        end
-      end else begin
-        updated.error = SC_SGL_TYPE_INVALID;
-      end
-    end
-  end
+  hal_prp_walk_entry u_entry (
+      .walk_i      (current_q),
+      .prp_entry_i (prp_entry),
+      .descriptor_i(descriptor),
+      .error_i     (beat_error_q),
+      .skip_i      (skip_beat),
+      .walk_o      (updated),
+      .store_o     (store),
+      .store_seg_o (store_seg)
+  );
 
   assign seg_write_valid_o = entry_valid_q && beat_valid_q && store;
   assign seg_write_row_o = {current_q.slot, current_q.stored[SEG_IDX_W-1:0]};
