@@ -78,8 +78,10 @@ number. ``hal_cq_store`` numbers the posts of each function and keeps the
 number of the entry due next. The DMA retires a request whose function has
 bus master enable clear or is quiesced in the cycle it is accepted, so the
 store knows at acceptance whether the entry is written and only then moves
-on to the next number. The entry FIFO issues a request only for the entry that
-is due. An entry at the FIFO head whose turn has not come, because an earlier
+on to the next number. The entry at the head of the entry FIFO moves into an
+issue register, where its turn is worked out as it moves up, so the request
+valid comes from flops. A request is issued only for the entry that is due.
+An entry in the issue register whose turn has not come, because an earlier
 one was retired, is answered as retired without a bus request, in a cycle
 without a DMA response, and joins the retire list. A rewrite that comes round
 ahead of its turn is sent round again, so after a clear of any length every

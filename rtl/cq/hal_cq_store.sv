@@ -156,15 +156,21 @@ module hal_cq_store
 
   // entry write requests, each followed by its one beat
   logic out_push_ready;
-  logic out_valid;
+  logic fifo_valid;
+  logic fifo_pop;
   out_t out_push;
-  out_t out_data;
+  out_t fifo_data;
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
   logic beat_push_ready;
   hal_cqe_t beat_cqe;
+  logic head_valid_q;
+  out_t head_q;
+  logic head_turn_q;
   fn_t head_fn;
-  logic head_turn;
+  fn_t load_fn;
+  logic load_turn;
   logic head_written;
+  logic head_leave;
   logic req_fire;
   logic divert;
 
@@ -180,24 +186,49 @@ module hal_cq_store
       .in_valid_i (entry_valid_i),
       .in_ready_o (out_push_ready),
       .in_data_i  (out_push),
-      .out_valid_o(out_valid),
-      .out_ready_i(req_fire || divert),
-      .out_data_o (out_data),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_data),
       .count_o    (out_count)
   );
 
-  assign head_fn = out_data.entry.req.fn;
-  assign head_turn = out_data.seq == next_seq_q[head_fn];
-
-  assign wr_req_valid_o = out_valid && head_turn && 32'(beat_count) < BeatDepth;
-  assign wr_req_o = out_data.entry.req;
+  // The entry at the head is moved into a register with its turn worked out,
+  // so that the request valid does not wait for the per-function count.
+  assign head_fn = head_q.entry.req.fn;
+  assign wr_req_valid_o = head_valid_q && head_turn_q && 32'(beat_count) < BeatDepth;
+  assign wr_req_o = head_q.entry.req;
   assign req_fire = wr_req_valid_o && wr_req_ready_i;
 
   // the dma retires a request whose function is off in the cycle it is accepted
   assign head_written = req_fire && pcie_bme_i[head_fn] && !fn_quiesce_i[head_fn];
 
   // an entry out of turn is answered as retired, in a cycle without a dma response
-  assign divert = out_valid && !head_turn && !wr_rsp_valid_i;
+  assign divert = head_valid_q && !head_turn_q && !wr_rsp_valid_i;
+  assign head_leave = req_fire || divert;
+  assign fifo_pop = fifo_valid && (!head_valid_q || head_leave);
+
+  // turn of the entry moving up, after this cycle's write
+  assign load_fn = fifo_data.entry.req.fn;
+  assign load_turn = (head_written && head_fn == load_fn) ?
+      fifo_data.seq == next_seq_q[load_fn] + cq_seq_t'(1) : fifo_data.seq == next_seq_q[load_fn];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_turn_q  <= 1'b0;
+    end else if (fifo_pop) begin
+      head_valid_q <= 1'b1;
+      head_turn_q  <= load_turn;
+    end else if (head_leave) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_pop) begin
+      head_q <= fifo_data;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +260,7 @@ module hal_cq_store
       .flush_i    (1'b0),
       .in_valid_i (req_fire),
       .in_ready_o (beat_push_ready),
-      .in_data_i  (out_data.entry.cqe),
+      .in_data_i  (head_q.entry.cqe),
       .out_valid_o(wr_beat_valid_o),
       .out_ready_i(wr_beat_ready_i),
       .out_data_o (beat_cqe),
@@ -249,7 +280,7 @@ module hal_cq_store
 
   tag_t answer_tag;
 
-  assign answer_tag = wr_rsp_valid_i ? tag_t'(wr_rsp_i.cookie) : tag_t'(out_data.entry.req.cookie);
+  assign answer_tag = wr_rsp_valid_i ? tag_t'(wr_rsp_i.cookie) : tag_t'(head_q.entry.req.cookie);
 
   hal_ram_1r1w #(
       .WIDTH($bits(cq_notice_t)),
@@ -392,7 +423,8 @@ module hal_cq_store
   `HAL_ASSERT(drop_no_overflow_a, drop_valid_i |-> drop_push_ready)
   `HAL_ASSERT(irq_no_overflow_a, irq_push |-> irq_push_ready)
   `HAL_ASSERT(beat_no_overflow_a, req_fire |-> beat_push_ready)
-  `HAL_ASSERT(divert_out_of_turn_a, divert |-> out_valid && !head_turn && !req_fire)
+  `HAL_ASSERT(divert_out_of_turn_a, divert |-> head_valid_q && !head_turn_q && !req_fire)
+  `HAL_ASSERT(head_turn_a, head_valid_q |-> head_turn_q == (head_q.seq == next_seq_q[head_fn]))
   `HAL_ASSERT(issued_range_a, 32'(issued_q) + 32'(irq_count) <= IrqDepth)
   `HAL_ASSERT(issued_no_underflow_a, rsp_valid_q |-> issued_q != '0)
   `HAL_ASSERT(post_is_entry_a, entry_post_i |-> entry_valid_i)
@@ -478,7 +510,7 @@ module hal_cq_store
       end
     end else begin
       if (req_fire) begin
-        retire_shadow[tag_t'(out_data.entry.req.cookie)] <= !head_written;
+        retire_shadow[tag_t'(head_q.entry.req.cookie)] <= !head_written;
       end
       divert_shadow_q <= divert;
       for (int unsigned f = 0; f < NUM_FN; f++) begin
