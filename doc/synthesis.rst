@@ -201,7 +201,10 @@ Variable                    Value             Reason
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix`` and
 ``hal_features``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps.
+fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
+``hal_msix`` and ``hal_features`` were measured before ``hal_power`` dropped
+host requests of the current power state and before ``hal_msix_send`` and
+``hal_features_device`` were split off, and have not been run again.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
