@@ -213,7 +213,7 @@ Results
      - ``QUEUES`` 2 of 3 slots each, functions 0 and 1, tags 0 to 3
      - smtbmc bitwuzla
      - no failure in 15 cycles
-     - 234 s
+     - 547 s
    * - ``tag_ctx``
      - ``TAGS`` 4, functions 0 and 1, SQs 0 and 1
      - smtbmc bitwuzla
@@ -232,7 +232,10 @@ Results
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
-shared machine. The whole run took 7 minutes 12 seconds. Earlier runs of
+shared machine. The whole run took 7 minutes 12 seconds. The ``cq_post`` time
+is from a later run of that proof alone (``--only cq_post``), on the
+completion engine with its per-function write order, while the machine was
+heavily loaded; the other proofs were not run again then. Earlier runs of
 single proofs on the same machine took up to twice as long under load.
 
 The flop queue and the arbiter are proved for all depths of execution. The
