@@ -235,7 +235,8 @@ Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 shared machine. The whole run took 7 minutes 12 seconds. The ``cq_post`` time
 is from a later run of that proof alone (``--only cq_post``), on the
 completion engine with its per-function write order, while the machine was
-heavily loaded; the other proofs were not run again then. Earlier runs of
+heavily loaded. The other proofs, whose blocks did not change, were not run
+again then. Earlier runs of
 single proofs on the same machine took up to twice as long under load.
 
 The flop queue and the arbiter are proved for all depths of execution. The
