@@ -262,10 +262,7 @@ module hal_tb_host_mem
   endfunction
 
   // applied when the response goes out, so the host sees acknowledged data only
-  // first entry acknowledged since the last message, and each message's delay
-  longint unsigned pending_since[int];
   longint unsigned last_entry_cycle[int];
-  longint unsigned message_delay[int][$];
 
   function automatic void apply_write(ref write_t w);
     if (!w.error)
@@ -273,7 +270,6 @@ module hal_tb_host_mem
         int key = w.acked_vectors[k];
         mem.cq_acked_by_vector[key] += 1;
         last_entry_cycle[key] = cycle;
-        if (!pending_since.exists(key) || pending_since[key] == 0) pending_since[key] = cycle;
       end
     if (!w.error) begin
       for (int b = 0; b < w.beats; b++) mem.put_line(w.addr + u64'(b) * 64, w.data[b], w.strobe[b]);
@@ -285,10 +281,6 @@ module hal_tb_host_mem
         int key = vector_key(region.fn, region.vector);
         mem.msix_count[key]++;
         msix_last_cycle[key] = cycle;
-        if (pending_since.exists(key) && pending_since[key] != 0) begin
-          message_delay[key].push_back(cycle - pending_since[key]);
-          pending_since[key] = (mem.msix_count[key] < mem.cq_acked_by_vector[key]) ? cycle : 0;
-        end
         msix_messages++;
       end
     end

@@ -158,3 +158,48 @@
     pure virtual task run();
   endclass
 
+  // tests that time events on the host port
+  virtual class watched_test extends hal_test;
+
+    bit watching;
+    int fetch_fn_log[$];
+    bit log_fetch_fn;
+    u64 aw_queue[int][$];
+    u64 watch_cq_base;
+    u64 watch_cq_end;
+    u64 watch_message_line;
+    longint unsigned entry_ack_cycles[$];
+    longint unsigned message_aw_cycles[$];
+    longint unsigned message_ack_cycles[$];
+
+    // host port monitor: fetched entries by function, and the handshakes of
+    // one cq's entry writes and of one vector's messages
+    task watch_host();
+      watching = 1;
+      forever begin
+        @(posedge clk);
+        if (!rst_n) continue;
+        if (log_fetch_fn && m_host_arvalid && m_host_arready)
+          for (int b = 0; b <= int'(m_host_arlen); b++) fetch_fn_log.push_back(int'(m_host_aruser));
+        if (m_host_awvalid && m_host_awready) begin
+          aw_queue[int'(m_host_awid)].push_back(m_host_awaddr);
+          if (m_host_awaddr == watch_message_line) message_aw_cycles.push_back(cycle);
+        end
+        if (m_host_bvalid && m_host_bready && aw_queue.exists(int'(m_host_bid)) &&
+            aw_queue[int'(m_host_bid)].size() > 0) begin
+          u64 address = aw_queue[int'(m_host_bid)].pop_front();
+          if (address >= watch_cq_base && address < watch_cq_end) entry_ack_cycles.push_back(cycle);
+          if (address == watch_message_line) message_ack_cycles.push_back(cycle);
+        end
+      end
+    endtask
+
+    task start_watch();
+      if (watching) return;
+      fork
+        watch_host();
+      join_none
+      #0;
+    endtask
+
+  endclass

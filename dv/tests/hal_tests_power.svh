@@ -82,18 +82,14 @@
 
   endclass
 
-  class test_coalesce_timing extends hal_test;
+  // the aggregation time runs from the write response of the first
+  // aggregated entry to the message's write address
+  class test_coalesce_timing extends watched_test;
 
-    virtual task run();
+    task threshold();
       hal_tb_cmd cmds[$];
       longint unsigned prior;
-      int key = vector_key(0, 1);
-      int target;
-      start_fn0();
-      irq_exact[0] = 0;
-
-      // eight entries fire at once
-      host.set_features(.fid('h08), .cdw11('h0507));
+      host.set_features(.fid(FID_INT_COALESCING), .cdw11('h0507));
       repeat (200) @(posedge clk);
       prior = messages(0, 1);
       for (int i = 0; i < 8; i++) begin
@@ -106,27 +102,42 @@
       repeat (500) @(posedge clk);
       tb_check(messages(0, 1) == prior + 1, $sformatf("%0d messages for a threshold of 8",
                                                        messages(0, 1) - prior));
+    endtask
 
-      // one entry fires after TIME x 100 us
-      for (int time_units = 1; time_units <= 2; time_units++) begin
-        host.set_features(.fid('h08), .cdw11((time_units << 8) | 'h07));
-        repeat (100) @(posedge clk);
-        prior = messages(0, 1);
-        mem.message_delay[key].delete();
-        host.io(0, 1, OPC_IO_FLUSH, 0, 0);
-        target = time_units * 100 * 360;
-        wait_messages(0, 1, prior + 1, target + 5000);
-        tb_check(mem.message_delay[key].size() == 1,
-                 $sformatf("TIME %0d: %0d messages", time_units, mem.message_delay[key].size()));
-        if (mem.message_delay[key].size() > 0) begin
-          longint delay = mem.message_delay[key][0];
-          $display("measure: coalesced interrupt at TIME %0d: %0d cycles for %0d programmed, error %0d cycles (%0.2f us), target within 2 us",
-                   time_units, delay, target, delay - target, real'(delay - target) / 360.0);
-          tb_check(delay >= target - 720 && delay <= target + 720,
-                   $sformatf("coalesced interrupt %0d cycles after the entry, programmed %0d", delay,
-                             target));
-        end
-      end
+    task aggregation_time(int time_units);
+      int target = time_units * 100 * 360;
+      longint error;
+      host.set_features(.fid(FID_INT_COALESCING), .cdw11((time_units << 8) | 'h07));
+      repeat (100) @(posedge clk);
+      entry_ack_cycles.delete();
+      message_aw_cycles.delete();
+      host.io(0, 1, OPC_IO_FLUSH, 0, 0);
+      for (int i = 0; i < target + 5000 && message_aw_cycles.size() == 0; i++) @(posedge clk);
+      tb_check(entry_ack_cycles.size() == 1 && message_aw_cycles.size() == 1,
+               $sformatf("TIME %0d: %0d entries and %0d messages", time_units,
+                         entry_ack_cycles.size(), message_aw_cycles.size()));
+      if (entry_ack_cycles.size() == 0 || message_aw_cycles.size() == 0) return;
+      error = longint'(message_aw_cycles[0] - entry_ack_cycles[0]) - target;
+      $display("measure: coalesced interrupt at TIME %0d: message address %0d cycles after the entry's write response, programmed %0d, error %0d cycles (%0.2f us), target within 2 us",
+               time_units, message_aw_cycles[0] - entry_ack_cycles[0], target, error,
+               real'(error) / 360.0);
+      tb_check(error >= -720 && error <= 720,
+               $sformatf("TIME %0d: message %0d cycles from its programmed time", time_units, error));
+    endtask
+
+    virtual task run();
+      longint unsigned prior;
+      start_fn0();
+      irq_exact[0] = 0;
+      watch_cq_base = host.fns[0].cqs[1].base;
+      watch_cq_end = watch_cq_base + 16 * host.fns[0].cqs[1].entries;
+      watch_message_line = host.fns[0].msix_addr[1] & ~u64'(63);
+      start_watch();
+
+      // eight entries fire at once, then one entry fires after TIME x 100 us
+      threshold();
+      aggregation_time(1);
+      aggregation_time(2);
 
       // coalescing disabled for one vector
       host.set_features(.fid('h09), .cdw11((1 << 16) | 2));
