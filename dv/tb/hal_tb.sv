@@ -560,6 +560,7 @@ module hal_tb;
   `include "hal_tests_sgl.svh"
   `include "hal_tests_corners.svh"
   `include "hal_tests_cover.svh"
+  `include "hal_tests_stress.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -573,6 +574,7 @@ module hal_tb;
     if (test == null) test = select_sgl_test(name);
     if (test == null) test = select_corners_test(name);
     if (test == null) test = select_cover_test(name);
+    if (test == null) test = select_stress_test(name);
     return test;
   endfunction
 
