@@ -165,6 +165,12 @@ commands under reset                   a command outstanding when its function
                                        starts or be dropped; none completes
                                        after it, and its writes leave the
                                        blocks unknown to the model
+bus master enable                      no address request of a function is raised
+                                       more than two cycles after the first edge
+                                       at which its bus master enable is low; one
+                                       raised before may finish its handshake in
+                                       the clear, because AXI does not let a valid
+                                       request be withdrawn
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -235,8 +241,9 @@ test                             stimulus and expected result                   
                                  samples at 345, 355 and 300 K, APST PS0 to PS2 to PS3
 ``msix_mask_pba``                vector mask, function mask and MSI-X enable with PBA    interface spec
                                  bits, entries beyond the grant
-``coalesce_timing``              threshold of 8, TIME 1 and 2 measured, CD bit, admin    requirements
-                                 CQ exempt
+``coalesce_timing``              threshold of 8, then one entry at TIME 1 and 2 from its requirements
+                                 write response to the message's write address, CD
+                                 bit, admin CQ exempt
 ``reset_mid_traffic``            ``rst_ni`` under traffic of two functions, accesses in  requirements
                                  the first cycle after reset, traffic again
 ``bme_clear_inflight``           bus master enable cleared with 128 KiB transfers in     DR1, R2-1
@@ -326,6 +333,28 @@ test                             stimulus and expected result                   
                                  old message address after the reset ends
 ``queue_base_alignment``         Create I/O CQ and SQ at 4 KiB past an 8 KiB page at     interface spec
                                  MPS 1 and at 200h past a page at MPS 0 and 1
+``bme_short_clear_cq_order``     bus master enable of function 0 cleared 120 times for   interface spec
+                                 1, 2, 3, 5 and 20 cycles, 0 to 3 cycles after a CQ
+                                 entry's address or at random, while 28 commands (two
+                                 thirds numbered Flushes) stream into one and then two
+                                 CQs of 32, with the write address channel ready 30,
+                                 50 and 100% of cycles; every entry once, in slot
+                                 order with its phase, Flushes in back-end completion
+                                 order, and no request of the function raised after
+                                 the first cycle of a clear
+``doorbell_bad_mixed``           functions 0 to 3 with random traffic and 300 writes     interface spec
+                                 between it: doorbells of queues not granted or not
+                                 created, tail and head out of range, a head half a
+                                 queue past the last head, doorbells of a disabled
+                                 function and an idle SQ's tail written again; one
+                                 event per bad write in order with its reason and
+                                 arguments, none for the others, traffic unchanged
+``cq_full_stopped_host``         the host reads a CQ of 8 but writes no head doorbell    interface spec
+                                 for 40,000 cycles while its two SQs are kept full of
+                                 Flushes and 4 KiB reads and writes; the function's
+                                 other CQ and functions 1 and 2 complete at least 100
+                                 commands each meanwhile, exactly 7 entries are
+                                 posted, then every parked entry in completion order
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
@@ -401,7 +430,9 @@ commands per 100 cycles, random 4 KiB reads  ``perf_rand_read``               at
 on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``
-coalesced interrupt time error               ``coalesce_timing``              within 2 us
+coalesced interrupt after a threshold fire,   ``coalesce_timing``              within 2 us
+entry write response to message write
+address
 fetches per round and 10,000-command shares  ``arb_shares_wrr``,              exact, within
                                              ``top_arb_fn_weights``           one burst
 QD1 4 KiB read latency of other functions    ``vf_reset_latency``             at most +25%

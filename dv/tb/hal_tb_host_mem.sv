@@ -95,6 +95,12 @@ module hal_tb_host_mem
 
   longint unsigned bme_clear_cycle[NUM_FN];
   logic [NUM_FN-1:0] bme_q;
+  // first cycle of the address request on each channel; AXI does not let a
+  // valid request be withdrawn, so one raised before a clear may finish in it
+  longint unsigned ar_raised;
+  longint unsigned aw_raised;
+  bit ar_waiting;
+  bit aw_waiting;
   longint unsigned serial;
 
   read_t reads[$];
@@ -112,7 +118,8 @@ module hal_tb_host_mem
   longint unsigned msix_last_cycle[int];
 
   function automatic void check_address(string channel, u64 addr, int len, int size, int burst,
-                                        int cache, int prot, int fn, int id, int id_limit);
+                                        int cache, int prot, int fn, int id, int id_limit,
+                                        longint unsigned raised);
     if (addr % 64 != 0) mem.violation($sformatf("%s address %h not 64-byte aligned", channel, addr));
     if (size != 6) mem.violation($sformatf("%s size %0d", channel, size));
     if (burst != 1) mem.violation($sformatf("%s burst %0d", channel, burst));
@@ -122,7 +129,7 @@ module hal_tb_host_mem
     if (cache != 4'b0011 || prot != 0)
       mem.violation($sformatf("%s cache %b prot %b", channel, cache, prot));
     if (id >= id_limit) mem.violation($sformatf("%s id %0d", channel, id));
-    if (!bme_q[fn] && cycle > bme_clear_cycle[fn] + bme_grace)
+    if (!bme_q[fn] && raised > bme_clear_cycle[fn] + bme_grace)
       mem.violation($sformatf("%s %h of fn %0d with bus master enable clear", channel, addr, fn));
   endfunction
 
@@ -334,7 +341,14 @@ module hal_tb_host_mem
       current_read = -1;
       reads_outstanding = 0;
       writes_outstanding = 0;
+      ar_waiting = 0;
+      aw_waiting = 0;
     end else begin
+      if (arvalid_i && !ar_waiting) ar_raised = cycle;
+      if (awvalid_i && !aw_waiting) aw_raised = cycle;
+      ar_waiting = arvalid_i && !arready_o;
+      aw_waiting = awvalid_i && !awready_o;
+
       // read address
       if (arvalid_i && arready_o) begin
         automatic read_t r;
@@ -349,7 +363,7 @@ module hal_tb_host_mem
             r.ready_cycle += slow_read_lines[(r.addr >> 6) + u64'(b)];
         r.serial = serial++;
         check_address("AR", r.addr, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i, r.fn, r.id,
-                      READ_SLOTS);
+                      READ_SLOTS, ar_raised);
         foreach (reads[i])
           if (reads[i].id == r.id)
             mem.violation($sformatf("ARID %0d reused while outstanding", r.id));
@@ -412,7 +426,7 @@ module hal_tb_host_mem
         w.fn = awuser_i;
         w.serial = serial++;
         check_address("AW", w.addr, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i, w.fn, w.id,
-                      WRITE_IDS);
+                      WRITE_IDS, aw_raised);
         aws.push_back(w);
         writes_accepted++;
         writes_outstanding++;

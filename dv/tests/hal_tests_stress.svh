@@ -7,6 +7,7 @@
     int stream_sqs[$];
     hal_tb_cmd sent[NUM_FN][$];
     hal_tb_cmd extra[$];
+    int flush_number;
 
     // keeps depth commands of fn in flight over stream_sqs, two thirds of
     // them flushes so that the cqs see a dense run of entries
@@ -22,7 +23,7 @@
           @(posedge clk);
           continue;
         end
-        if (next % 3 != 0) cmd = numbered_flush(fn, sqid, 24'h80_0000 + next);
+        if (next % 3 != 0) cmd = numbered_flush(fn, sqid, 24'h80_0000 + flush_number++);
         else cmd = host.random_cmd(fn, sqid);
         if (!host.bme_o[fn] && cmd.dir != DIR_NONE && cmd.exp_status == STATUS_SUCCESS) begin
           cmd.exp_status_alt = status_generic(SC_DATA_TRANSFER_ERROR);
@@ -65,8 +66,30 @@
                  $sformatf("fn %0d cq %0d: %0d entries written for %0d completed commands", fn, q,
                            host.fns[fn].cqs[q].entries_posted, on_cq.size()));
         on_cq = on_cq.find(x) with (x.sqe.cdw0.opc == OPC_IO_FLUSH && x.sqe.cdw13[31:24] == 8'hF1);
-        check_post_order(on_cq, $sformatf("fn %0d cq %0d", fn, q));
+        check_flush_order(on_cq, $sformatf("fn %0d cq %0d", fn, q));
       end
+    endtask
+
+    // numbered flushes of one cq, as the host read them, against the order
+    // of their back-end completions; each adjacent pair out of order counts
+    task check_flush_order(hal_tb_cmd cmds[$], string what);
+      int position[int];
+      int swapped = 0;
+      foreach (be.cpl_order[i]) if (be.cpl_order[i][31:24] == 8'hF1) position[be.cpl_order[i][23:0]] = i;
+      cmds = cmds.find(x) with (position.exists(x.sqe.cdw13[23:0]));
+      cmds.sort(x) with (x.done_order);
+      for (int i = 1; i < cmds.size(); i++) begin
+        int earlier = position[cmds[i-1].sqe.cdw13[23:0]];
+        int later = position[cmds[i].sqe.cdw13[23:0]];
+        if (later > earlier) continue;
+        swapped++;
+        if (swapped <= 5)
+          tb_error($sformatf("%s: %s (back-end completion %0d) read at cycle %0d after %s (back-end completion %0d)",
+                             what, cmds[i].describe(), later, cmds[i].done_cycle,
+                             cmds[i-1].describe(), earlier));
+      end
+      tb_check(swapped == 0, $sformatf("%s: %0d of %0d flushes posted ahead of one the back end completed earlier",
+                                       what, swapped, cmds.size()));
     endtask
 
   endclass
@@ -86,6 +109,7 @@
     int clears;
     int clears_near_write;
     int late_requests;
+    longint unsigned worst_lag;
 
     function bit cq_address(u64 address);
       foreach (host.fns[0].cqs[q])
@@ -101,6 +125,7 @@
     function void check_request(string channel, u64 address, longint unsigned raised);
       if (raised <= clear_edge) return;
       late_requests++;
+      if (raised - clear_edge > worst_lag) worst_lag = raised - clear_edge;
       tb_error($sformatf("%s %h of fn 0 (%s) raised at cycle %0d with bus master enable clear since cycle %0d",
                          channel, address, cq_address(address) ? "cq entry" : "data or message",
                          raised, clear_edge));
@@ -137,6 +162,7 @@
       @(negedge clk);
       if (cycle <= last_cq_aw + 4) clears_near_write++;
       allow_transfer_error(0);
+      tb_note($sformatf("bus master enable of fn 0 clear for %0d cycles", cycles));
       host.bme_o[0] = 1'b0;
       repeat (cycles) @(negedge clk);
       host.bme_o[0] = 1'b1;
@@ -194,8 +220,10 @@
       host.wait_idle();
       repeat (500) @(posedge clk);
       check_cq_counts(0);
-      $display("measure: %0d clears of 1 to 20 cycles, %0d within 4 cycles of a cq entry's address, %0d cq entries of fn 0, %0d requests raised with the bit clear",
-               clears, clears_near_write, cq_writes, late_requests);
+      $display("measure: %0d clears of 1 to 20 cycles, %0d within 4 cycles of a cq entry's address, %0d cq entries of fn 0",
+               clears, clears_near_write, cq_writes);
+      $display("measure: %0d requests of fn 0 raised after the first edge of a clear, the latest %0d cycles after it",
+               late_requests, worst_lag);
       tb_check(clears == 120, $sformatf("%0d clears, expected 120", clears));
     endtask
 
