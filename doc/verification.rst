@@ -355,6 +355,11 @@ test                             stimulus and expected result                   
                                  other CQ and functions 1 and 2 complete at least 100
                                  commands each meanwhile, exactly 7 entries are
                                  posted, then every parked entry in completion order
+``flr_slow_writes``              FLR of function 5 while functions 0 to 7 run random     requirements
+                                 traffic with write responses after 800 to 2,500
+                                 cycles, so that all 64 write IDs are held; every other
+                                 function posts entries during the FLR, one FLR event
+                                 and one back-end abort, function 5 runs again after it
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The

@@ -410,6 +410,55 @@
 
   endclass
 
+  // an FLR of one function while seven others run with write responses slow
+  // enough to hold every write ID of the host port
+  class test_flr_slow_writes extends stress_test;
+
+    int victim = 5;
+
+    longint unsigned at_start[NUM_FN];
+    longint unsigned during[NUM_FN];
+
+    task reset_victim();
+      longint unsigned started;
+      stop_loading(victim);
+      foreach (at_start[f]) at_start[f] = posted(f);
+      started = cycle;
+      host.flr(victim);
+      forget_dropped(victim);
+      foreach (during[f]) during[f] = posted(f) - at_start[f];
+      $display("measure: FLR of fn %0d took %0d cycles with %0d writes outstanding at most",
+               victim, cycle - started, mem.max_writes_outstanding);
+      for (int f = 0; f < 8; f++)
+        if (f != victim)
+          tb_check(during[f] > 0, $sformatf("fn %0d posted no entry during the FLR of fn %0d", f,
+                                            victim));
+      tb_check(fw.count_events(EVT_FLR, victim) == 1, "FLR event");
+      tb_check(be.abort_count[victim] == 1, $sformatf("%0d back-end aborts for fn %0d",
+                                                      be.abort_count[victim], victim));
+    endtask
+
+    virtual task run();
+      boot();
+      for (int f = 0; f < 8; f++) setup_function(f, 8 * f, 4, 4 * f, 2, 5 * f, 3);
+      for (int f = 0; f < 8; f++) bring_up(f, 4, 2);
+      mem.wr_latency_min = 800;
+      mem.wr_latency_max = 2500;
+      for (int f = 0; f < 8; f++) start_load(f, 4, 12, 0);
+      repeat (8000) @(posedge clk);
+      reset_victim();
+
+      // the function runs again beside the others
+      bring_up(victim, 4, 2);
+      start_load(victim, 4, 12, 0);
+      repeat (8000) @(posedge clk);
+      stop_all_loads();
+      $display("measure: %0d writes outstanding at most on the host port, %0d IDs",
+               mem.max_writes_outstanding, WRITE_IDS);
+    endtask
+
+  endclass
+
   function automatic hal_test select_stress_test(string name);
     case (name)
       "bme_short_clear_cq_order": begin
@@ -422,6 +471,10 @@
       end
       "cq_full_stopped_host": begin
         test_cq_full_stopped_host test = new();
+        return test;
+      end
+      "flr_slow_writes": begin
+        test_flr_slow_writes test = new();
         return test;
       end
       default: return null;
