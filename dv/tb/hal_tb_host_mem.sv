@@ -182,23 +182,34 @@ module hal_tb_host_mem
     hal_tb_cq cq = region.cq;
     hal_cqe_t cqe = entry;
     int slot;
+    int ahead;
+    bit phase;
     slot = int'((addr - cq.base) / 16);
+    ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
+    phase = (slot >= cq.ctrl_tail) == (ahead < cq.entries / 2) ? cq.ctrl_phase : !cq.ctrl_phase;
     if (slot != cq.ctrl_tail)
       mem.violation($sformatf("fn %0d cq %0d entry at slot %0d, expected slot %0d", cq.fn, cq.qid,
                               slot, cq.ctrl_tail));
     if (cq.slot_state[slot] != 0)
       mem.violation($sformatf("fn %0d cq %0d slot %0d written while the host owns it (full queue)",
                               cq.fn, cq.qid, slot));
-    if (cqe.phase != cq.ctrl_phase)
+    if (cqe.phase != phase)
       mem.violation($sformatf("fn %0d cq %0d slot %0d phase %0d, expected %0d", cq.fn, cq.qid, slot,
-                              cqe.phase, cq.ctrl_phase));
+                              cqe.phase, phase));
     cq.slot_state[slot] = 1;
-    cq.ctrl_tail = slot + 1;
-    if (cq.ctrl_tail == cq.entries) begin
-      cq.ctrl_tail = 0;
-      cq.ctrl_phase = !cq.ctrl_phase;
-    end
     cq.entries_posted++;
+    if (ahead != 0) begin
+      if (ahead < cq.entries / 2) cq.written_ahead[slot] = 1;
+      return;
+    end
+    do begin
+      cq.written_ahead.delete(cq.ctrl_tail);
+      cq.ctrl_tail++;
+      if (cq.ctrl_tail == cq.entries) begin
+        cq.ctrl_tail = 0;
+        cq.ctrl_phase = !cq.ctrl_phase;
+      end
+    end while (cq.written_ahead.exists(cq.ctrl_tail));
   endfunction
 
   function automatic void check_write(ref write_t w);

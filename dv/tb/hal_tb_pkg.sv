@@ -399,6 +399,9 @@ package hal_tb_pkg;
     int slot_state[];
     int ctrl_tail;
     bit ctrl_phase;
+    // slots written ahead of the tail, so that one entry out of order is
+    // reported once
+    bit written_ahead[int];
     int hold_doorbell;
     int unrung;
     longint unsigned entries_posted;
