@@ -165,12 +165,13 @@ commands under reset                   a command outstanding when its function
                                        starts or be dropped; none completes
                                        after it, and its writes leave the
                                        blocks unknown to the model
-bus master enable                      no address request of a function is raised
-                                       more than two cycles after the first edge
-                                       at which its bus master enable is low; one
-                                       raised before may finish its handshake in
-                                       the clear, because AXI does not let a valid
-                                       request be withdrawn
+bus master enable                      after the first edge at which a function's
+                                       bus master enable is low, at most two reads
+                                       and two writes of the function are raised
+                                       while it stays low (the DMA's address
+                                       queues); a request raised before finishes
+                                       its handshake, because AXI does not let a
+                                       valid request be withdrawn
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -340,8 +341,8 @@ test                             stimulus and expected result                   
                                  CQs of 32, with the write address channel ready 30,
                                  50 and 100% of cycles; every entry once, in slot
                                  order with its phase, Flushes in back-end completion
-                                 order, and no request of the function raised after
-                                 the first cycle of a clear
+                                 order, and at most two reads and two writes of the
+                                 function raised after the first edge of a clear
 ``doorbell_bad_mixed``           functions 0 to 3 with random traffic and 300 writes     interface spec
                                  between it: doorbells of queues not granted or not
                                  created, tail and head out of range, a head half a

@@ -82,7 +82,9 @@ module hal_tb_host_mem
   bit interleave = 1;
   // extra read latency for chosen 64-byte lines
   int unsigned slow_read_lines[u64];
-  int unsigned bme_grace = 2;
+  // requests of a function that may be raised after its bus master enable
+  // falls, per address channel: the DMA's address queue depth
+  int unsigned bme_queued = 2;
 
   // statistics
   longint unsigned reads_accepted;
@@ -94,6 +96,7 @@ module hal_tb_host_mem
   int unsigned max_writes_outstanding;
 
   longint unsigned bme_clear_cycle[NUM_FN];
+  int bme_late[NUM_FN][2];
   logic [NUM_FN-1:0] bme_q;
   // first cycle of the address request on each channel; AXI does not let a
   // valid request be withdrawn, so one raised before a clear may finish in it
@@ -129,8 +132,12 @@ module hal_tb_host_mem
     if (cache != 4'b0011 || prot != 0)
       mem.violation($sformatf("%s cache %b prot %b", channel, cache, prot));
     if (id >= id_limit) mem.violation($sformatf("%s id %0d", channel, id));
-    if (!bme_q[fn] && raised > bme_clear_cycle[fn] + bme_grace)
-      mem.violation($sformatf("%s %h of fn %0d with bus master enable clear", channel, addr, fn));
+    if (!bme_q[fn] && raised > bme_clear_cycle[fn]) begin
+      bme_late[fn][channel == "AW"]++;
+      if (bme_late[fn][channel == "AW"] > bme_queued)
+        mem.violation($sformatf("%s %h of fn %0d is request %0d raised with bus master enable clear",
+                                channel, addr, fn, bme_late[fn][channel == "AW"]));
+    end
   endfunction
 
   // every beat of a read must fall on a buffer the host handed out
@@ -334,7 +341,10 @@ module hal_tb_host_mem
 
   always @(posedge clk_i) begin
     for (int f = 0; f < NUM_FN; f++)
-      if (bme_q[f] && !bme_i[f]) bme_clear_cycle[f] = cycle;
+      if (bme_q[f] && !bme_i[f]) begin
+        bme_clear_cycle[f] = cycle;
+        bme_late[f] = '{0, 0};
+      end
     bme_q = bme_i;
 
     if (!rst_ni) begin

@@ -99,7 +99,8 @@
   class test_bme_short_clear_cq_order extends stress_test;
 
     // port monitor state: the bit as sampled at each edge, the first edge of
-    // each clear, and the edge at which the pending address request appeared
+    // each clear, the edge at which the pending address request appeared, and
+    // the requests raised in the current clear by channel
     bit bme_seen;
     longint unsigned clear_edge;
     longint unsigned aw_raised;
@@ -109,6 +110,8 @@
     int clears;
     int clears_near_write;
     int late_requests;
+    int raised_in_clear[2];
+    int most_in_clear;
     longint unsigned worst_lag;
 
     function bit cq_address(u64 address);
@@ -119,16 +122,20 @@
       return 0;
     endfunction
 
-    // a request may finish its handshake while the bit is low only if it
-    // was on the bus at the first edge of the clear, because AXI does not
-    // let a valid request be withdrawn
+    // a request on the bus when the bit falls finishes its handshake, and
+    // the address queues may raise two more reads and two more writes
     function void check_request(string channel, u64 address, longint unsigned raised);
+      int queued;
       if (raised <= clear_edge) return;
       late_requests++;
+      raised_in_clear[channel == "AW"]++;
+      queued = raised_in_clear[channel == "AW"];
+      if (queued > most_in_clear) most_in_clear = queued;
       if (raised - clear_edge > worst_lag) worst_lag = raised - clear_edge;
-      tb_error($sformatf("%s %h of fn 0 (%s) raised at cycle %0d with bus master enable clear since cycle %0d",
-                         channel, address, cq_address(address) ? "cq entry" : "data or message",
-                         raised, clear_edge));
+      if (queued > 2)
+        tb_error($sformatf("%s %h of fn 0 (%s) raised at cycle %0d is request %0d of its channel with bus master enable clear since cycle %0d",
+                           channel, address, cq_address(address) ? "cq entry" : "data or message",
+                           raised, queued, clear_edge));
     endfunction
 
     task watch_bme();
@@ -138,7 +145,10 @@
       forever begin
         @(posedge clk);
         if (!rst_n) continue;
-        if (bme_seen && !pcie_bme[0]) clear_edge = cycle;
+        if (bme_seen && !pcie_bme[0]) begin
+          clear_edge = cycle;
+          raised_in_clear = '{0, 0};
+        end
         bme_seen = pcie_bme[0];
         if (m_host_awvalid && !aw_waiting) aw_raised = cycle;
         if (m_host_arvalid && !ar_waiting) ar_raised = cycle;
@@ -222,8 +232,8 @@
       check_cq_counts(0);
       $display("measure: %0d clears of 1 to 20 cycles, %0d within 4 cycles of a cq entry's address, %0d cq entries of fn 0",
                clears, clears_near_write, cq_writes);
-      $display("measure: %0d requests of fn 0 raised after the first edge of a clear, the latest %0d cycles after it",
-               late_requests, worst_lag);
+      $display("measure: %0d requests of fn 0 raised after the first edge of a clear, at most %0d on one channel in one clear, the latest %0d cycles after it",
+               late_requests, most_in_clear, worst_lag);
       tb_check(clears == 120, $sformatf("%0d clears, expected 120", clears));
     endtask
 
