@@ -489,6 +489,30 @@ The measured figures of that run are given in the README. In Verilator the
 top-level testbench runs several times slower than in the simulator (for
 example ``walk_flood_latency`` took 689 s against 201 s).
 
+Later, ``coalesce_timing`` was changed to time the aggregation from the
+first aggregated entry's write response to the message's write address, the
+host memory model's bus master enable check was changed to the address queue
+rule of the interface specification, and four tests were added. Only the
+tests below were run again, by ``dv/run_tests.py`` with seed 1:
+
+================================ =============================================
+test                             result
+================================ =============================================
+``coalesce_timing``              passed in both, TIME 1 and 2 errors of -0.27
+                                 and -0.49 us in the simulator, -0.54 and
+                                 +0.06 us in Verilator
+``bme_short_clear_cq_order``     failed in both as listed
+``doorbell_bad_mixed``           passed in both
+``cq_full_stopped_host``         passed in both
+``flr_slow_writes``              passed in both, the FLR took 14,820 cycles in
+                                 the simulator and 30,312 in Verilator with
+                                 all 64 write IDs held
+``coalesce_time_points``         passed in both
+``top_arb_fn_weights``,          passed in the simulator, not run in Verilator
+``msix_across_reset``,
+``bme_clear_reads``
+================================ =============================================
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
