@@ -82,7 +82,9 @@ module hal_tb_host_mem
   bit interleave = 1;
   // extra read latency for chosen 64-byte lines
   int unsigned slow_read_lines[u64];
-  int unsigned bme_grace = 2;
+  // requests of a function that may be raised after its bus master enable
+  // falls, per address channel: the DMA's address queue depth
+  int unsigned bme_queued = 2;
 
   // statistics
   longint unsigned reads_accepted;
@@ -94,7 +96,14 @@ module hal_tb_host_mem
   int unsigned max_writes_outstanding;
 
   longint unsigned bme_clear_cycle[NUM_FN];
+  int bme_late[NUM_FN][2];
   logic [NUM_FN-1:0] bme_q;
+  // first cycle of the address request on each channel; AXI does not let a
+  // valid request be withdrawn, so one raised before a clear may finish in it
+  longint unsigned ar_raised;
+  longint unsigned aw_raised;
+  bit ar_waiting;
+  bit aw_waiting;
   longint unsigned serial;
 
   read_t reads[$];
@@ -112,7 +121,8 @@ module hal_tb_host_mem
   longint unsigned msix_last_cycle[int];
 
   function automatic void check_address(string channel, u64 addr, int len, int size, int burst,
-                                        int cache, int prot, int fn, int id, int id_limit);
+                                        int cache, int prot, int fn, int id, int id_limit,
+                                        longint unsigned raised);
     if (addr % 64 != 0) mem.violation($sformatf("%s address %h not 64-byte aligned", channel, addr));
     if (size != 6) mem.violation($sformatf("%s size %0d", channel, size));
     if (burst != 1) mem.violation($sformatf("%s burst %0d", channel, burst));
@@ -122,8 +132,12 @@ module hal_tb_host_mem
     if (cache != 4'b0011 || prot != 0)
       mem.violation($sformatf("%s cache %b prot %b", channel, cache, prot));
     if (id >= id_limit) mem.violation($sformatf("%s id %0d", channel, id));
-    if (!bme_q[fn] && cycle > bme_clear_cycle[fn] + bme_grace)
-      mem.violation($sformatf("%s %h of fn %0d with bus master enable clear", channel, addr, fn));
+    if (!bme_q[fn] && raised > bme_clear_cycle[fn]) begin
+      bme_late[fn][channel == "AW"]++;
+      if (bme_late[fn][channel == "AW"] > bme_queued)
+        mem.violation($sformatf("%s %h of fn %0d is request %0d raised with bus master enable clear",
+                                channel, addr, fn, bme_late[fn][channel == "AW"]));
+    end
   endfunction
 
   // every beat of a read must fall on a buffer the host handed out
@@ -175,23 +189,34 @@ module hal_tb_host_mem
     hal_tb_cq cq = region.cq;
     hal_cqe_t cqe = entry;
     int slot;
+    int ahead;
+    bit phase;
     slot = int'((addr - cq.base) / 16);
+    ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
+    phase = (slot >= cq.ctrl_tail) == (ahead < cq.entries / 2) ? cq.ctrl_phase : !cq.ctrl_phase;
     if (slot != cq.ctrl_tail)
       mem.violation($sformatf("fn %0d cq %0d entry at slot %0d, expected slot %0d", cq.fn, cq.qid,
                               slot, cq.ctrl_tail));
     if (cq.slot_state[slot] != 0)
       mem.violation($sformatf("fn %0d cq %0d slot %0d written while the host owns it (full queue)",
                               cq.fn, cq.qid, slot));
-    if (cqe.phase != cq.ctrl_phase)
+    if (cqe.phase != phase)
       mem.violation($sformatf("fn %0d cq %0d slot %0d phase %0d, expected %0d", cq.fn, cq.qid, slot,
-                              cqe.phase, cq.ctrl_phase));
+                              cqe.phase, phase));
     cq.slot_state[slot] = 1;
-    cq.ctrl_tail = slot + 1;
-    if (cq.ctrl_tail == cq.entries) begin
-      cq.ctrl_tail = 0;
-      cq.ctrl_phase = !cq.ctrl_phase;
-    end
     cq.entries_posted++;
+    if (ahead != 0) begin
+      if (ahead < cq.entries / 2) cq.written_ahead[slot] = 1;
+      return;
+    end
+    do begin
+      cq.written_ahead.delete(cq.ctrl_tail);
+      cq.ctrl_tail++;
+      if (cq.ctrl_tail == cq.entries) begin
+        cq.ctrl_tail = 0;
+        cq.ctrl_phase = !cq.ctrl_phase;
+      end
+    end while (cq.written_ahead.exists(cq.ctrl_tail));
   endfunction
 
   function automatic void check_write(ref write_t w);
@@ -262,10 +287,7 @@ module hal_tb_host_mem
   endfunction
 
   // applied when the response goes out, so the host sees acknowledged data only
-  // first entry acknowledged since the last message, and each message's delay
-  longint unsigned pending_since[int];
   longint unsigned last_entry_cycle[int];
-  longint unsigned message_delay[int][$];
 
   function automatic void apply_write(ref write_t w);
     if (!w.error)
@@ -273,7 +295,6 @@ module hal_tb_host_mem
         int key = w.acked_vectors[k];
         mem.cq_acked_by_vector[key] += 1;
         last_entry_cycle[key] = cycle;
-        if (!pending_since.exists(key) || pending_since[key] == 0) pending_since[key] = cycle;
       end
     if (!w.error) begin
       for (int b = 0; b < w.beats; b++) mem.put_line(w.addr + u64'(b) * 64, w.data[b], w.strobe[b]);
@@ -285,10 +306,6 @@ module hal_tb_host_mem
         int key = vector_key(region.fn, region.vector);
         mem.msix_count[key]++;
         msix_last_cycle[key] = cycle;
-        if (pending_since.exists(key) && pending_since[key] != 0) begin
-          message_delay[key].push_back(cycle - pending_since[key]);
-          pending_since[key] = (mem.msix_count[key] < mem.cq_acked_by_vector[key]) ? cycle : 0;
-        end
         msix_messages++;
       end
     end
@@ -324,7 +341,10 @@ module hal_tb_host_mem
 
   always @(posedge clk_i) begin
     for (int f = 0; f < NUM_FN; f++)
-      if (bme_q[f] && !bme_i[f]) bme_clear_cycle[f] = cycle;
+      if (bme_q[f] && !bme_i[f]) begin
+        bme_clear_cycle[f] = cycle;
+        bme_late[f] = '{0, 0};
+      end
     bme_q = bme_i;
 
     if (!rst_ni) begin
@@ -342,7 +362,14 @@ module hal_tb_host_mem
       current_read = -1;
       reads_outstanding = 0;
       writes_outstanding = 0;
+      ar_waiting = 0;
+      aw_waiting = 0;
     end else begin
+      if (arvalid_i && !ar_waiting) ar_raised = cycle;
+      if (awvalid_i && !aw_waiting) aw_raised = cycle;
+      ar_waiting = arvalid_i && !arready_o;
+      aw_waiting = awvalid_i && !awready_o;
+
       // read address
       if (arvalid_i && arready_o) begin
         automatic read_t r;
@@ -357,7 +384,7 @@ module hal_tb_host_mem
             r.ready_cycle += slow_read_lines[(r.addr >> 6) + u64'(b)];
         r.serial = serial++;
         check_address("AR", r.addr, arlen_i, arsize_i, arburst_i, arcache_i, arprot_i, r.fn, r.id,
-                      READ_SLOTS);
+                      READ_SLOTS, ar_raised);
         foreach (reads[i])
           if (reads[i].id == r.id)
             mem.violation($sformatf("ARID %0d reused while outstanding", r.id));
@@ -420,7 +447,7 @@ module hal_tb_host_mem
         w.fn = awuser_i;
         w.serial = serial++;
         check_address("AW", w.addr, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i, w.fn, w.id,
-                      WRITE_IDS);
+                      WRITE_IDS, aw_raised);
         aws.push_back(w);
         writes_accepted++;
         writes_outstanding++;
