@@ -84,6 +84,10 @@ Properties
        the entry posted to the slot it addresses
    * - ``hal_cq_store``
      - a tag is freed only after a successful write response for its entry
+   * - ``hal_cq_store``
+     - entry writes of each CQ reach host memory in slot order, a request
+       being retired when its function's bus master enable is clear in the
+       cycle it is accepted
    * - ``hal_tag_ctx``
      - a tag is handed out only while free, and held tags plus the free list
        count always make up every tag
@@ -209,7 +213,7 @@ Results
      - ``QUEUES`` 2 of 3 slots each, functions 0 and 1, tags 0 to 3
      - smtbmc bitwuzla
      - no failure in 15 cycles
-     - 234 s
+     - 547 s
    * - ``tag_ctx``
      - ``TAGS`` 4, functions 0 and 1, SQs 0 and 1
      - smtbmc bitwuzla
@@ -228,7 +232,11 @@ Results
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
-shared machine. The whole run took 7 minutes 12 seconds. Earlier runs of
+shared machine. The whole run took 7 minutes 12 seconds. The ``cq_post`` time
+is from a later run of that proof alone (``--only cq_post``), on the
+completion engine with its per-function write order, while the machine was
+heavily loaded. The other proofs, whose blocks did not change, were not run
+again then. Earlier runs of
 single proofs on the same machine took up to twice as long under load.
 
 The flop queue and the arbiter are proved for all depths of execution. The
@@ -250,7 +258,10 @@ when new completions no longer wait behind parked ones (at cycle 8), the tag
 proof when released tags are not subtracted from the held count (cycle 13),
 and the arbitration proof when the high class gets one entry more than its
 weight (cycle 8). The fetch proof failed at cycle 11 on a harness error while
-it was written, which showed deliveries within its bound.
+it was written, which showed deliveries within its bound. The slot order
+check of the posting proof fails at cycle 9 on the completion engine as it
+was before entries were numbered per function, where a request retired at
+acceptance lets the next entry of its CQ reach host memory first.
 
 Limits
 ------

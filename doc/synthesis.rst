@@ -208,7 +208,11 @@ Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
 ``hal_features``, ``hal_sq_fetch``, ``hal_cq`` and ``hal_be_port``. Cells are
 the placed standard cells without taps and fillers, and slacks are in ps at
-2,778 ps.
+2,778 ps. The rows of ``hal_power``, ``hal_msix``, ``hal_features`` and
+``hal_cq`` were measured before ``hal_power`` dropped host requests of the
+current power state, before ``hal_msix_send`` and ``hal_features_device``
+were split off and before the CQ entry writes of ``hal_cq`` were changed, and
+have not been run again.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC

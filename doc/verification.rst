@@ -165,6 +165,13 @@ commands under reset                   a command outstanding when its function
                                        starts or be dropped; none completes
                                        after it, and its writes leave the
                                        blocks unknown to the model
+bus master enable                      after the first edge at which a function's
+                                       bus master enable is low, at most two reads
+                                       and two writes of the function are raised
+                                       while it stays low (the DMA's address
+                                       queues); a request raised before finishes
+                                       its handshake, because AXI does not let a
+                                       valid request be withdrawn
 AXI attributes                         64-byte aligned, AxSIZE 6, INCR, at most
                                        8 beats, no 512-byte crossing, ARID below
                                        128, AWID below 64, cache and prot values
@@ -235,8 +242,9 @@ test                             stimulus and expected result                   
                                  samples at 345, 355 and 300 K, APST PS0 to PS2 to PS3
 ``msix_mask_pba``                vector mask, function mask and MSI-X enable with PBA    interface spec
                                  bits, entries beyond the grant
-``coalesce_timing``              threshold of 8, TIME 1 and 2 measured, CD bit, admin    requirements
-                                 CQ exempt
+``coalesce_timing``              threshold of 8, then one entry at TIME 1 and 2 from its requirements
+                                 write response to the message's write address, CD
+                                 bit, admin CQ exempt
 ``reset_mid_traffic``            ``rst_ni`` under traffic of two functions, accesses in  requirements
                                  the first cycle after reset, traffic again
 ``bme_clear_inflight``           bus master enable cleared with 128 KiB transfers in     DR1, R2-1
@@ -326,6 +334,33 @@ test                             stimulus and expected result                   
                                  old message address after the reset ends
 ``queue_base_alignment``         Create I/O CQ and SQ at 4 KiB past an 8 KiB page at     interface spec
                                  MPS 1 and at 200h past a page at MPS 0 and 1
+``bme_short_clear_cq_order``     bus master enable of function 0 cleared 120 times for   interface spec
+                                 1, 2, 3, 5 and 20 cycles, 0 to 3 cycles after a CQ
+                                 entry's address or at random, while 28 commands (two
+                                 thirds numbered Flushes) stream into one and then two
+                                 CQs of 32, with the write address channel ready 30,
+                                 50 and 100% of cycles; every entry once, in slot
+                                 order with its phase, Flushes in back-end completion
+                                 order, and at most two reads and two writes of the
+                                 function raised after the first edge of a clear
+``doorbell_bad_mixed``           functions 0 to 3 with random traffic and 300 writes     interface spec
+                                 between it: doorbells of queues not granted or not
+                                 created, tail and head out of range, a head half a
+                                 queue past the last head, doorbells of a disabled
+                                 function and an idle SQ's tail written again; one
+                                 event per bad write in order with its reason and
+                                 arguments, none for the others, traffic unchanged
+``cq_full_stopped_host``         the host reads a CQ of 8 but writes no head doorbell    interface spec
+                                 for 40,000 cycles while its two SQs are kept full of
+                                 Flushes and 4 KiB reads and writes; the function's
+                                 other CQ and functions 1 and 2 complete at least 100
+                                 commands each meanwhile, exactly 7 entries are
+                                 posted, then every parked entry in completion order
+``flr_slow_writes``              FLR of function 5 while functions 0 to 7 run random     requirements
+                                 traffic with write responses after 800 to 2,500
+                                 cycles, so that all 64 write IDs are held; every other
+                                 function posts entries during the FLR, one FLR event
+                                 and one back-end abort, function 5 runs again after it
 ================================ ======================================================= =================
 
 The counterexamples of the protocol models become the tests below. The
@@ -401,7 +436,9 @@ commands per 100 cycles, random 4 KiB reads  ``perf_rand_read``               at
 on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``
-coalesced interrupt time error               ``coalesce_timing``              within 2 us
+coalesced interrupt after a threshold fire,   ``coalesce_timing``              within 2 us
+entry write response to message write
+address
 fetches per round and 10,000-command shares  ``arb_shares_wrr``,              exact, within
                                              ``top_arb_fn_weights``           one burst
 QD1 4 KiB read latency of other functions    ``vf_reset_latency``             at most +25%
@@ -451,6 +488,30 @@ clone.
 The measured figures of that run are given in the README. In Verilator the
 top-level testbench runs several times slower than in the simulator (for
 example ``walk_flood_latency`` took 689 s against 201 s).
+
+Later, ``coalesce_timing`` was changed to time the aggregation from the
+first aggregated entry's write response to the message's write address, the
+host memory model's bus master enable check was changed to the address queue
+rule of the interface specification, and four tests were added. Only the
+tests below were run again, by ``dv/run_tests.py`` with seed 1:
+
+================================ =============================================
+test                             result
+================================ =============================================
+``coalesce_timing``              passed in both, TIME 1 and 2 errors of -0.27
+                                 and -0.49 us in the simulator, -0.54 and
+                                 +0.06 us in Verilator
+``bme_short_clear_cq_order``     failed in both as listed
+``doorbell_bad_mixed``           passed in both
+``cq_full_stopped_host``         passed in both
+``flr_slow_writes``              passed in both, the FLR took 14,820 cycles in
+                                 the simulator and 30,312 in Verilator with
+                                 all 64 write IDs held
+``coalesce_time_points``         passed in both
+``top_arb_fn_weights``,          passed in the simulator, not run in Verilator
+``msix_across_reset``,
+``bme_clear_reads``
+================================ =============================================
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
