@@ -208,11 +208,10 @@ Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
 ``hal_features``, ``hal_sq_fetch``, ``hal_cq`` and ``hal_be_port``. Cells are
 the placed standard cells without taps and fillers, and slacks are in ps at
-2,778 ps. The rows of ``hal_power``, ``hal_msix``, ``hal_features`` and
-``hal_cq`` were measured before ``hal_power`` dropped host requests of the
-current power state, before ``hal_msix_send`` and ``hal_features_device``
-were split off and before the CQ entry writes of ``hal_cq`` were changed, and
-have not been run again.
+2,778 ps. The rows of ``hal_power``, ``hal_features`` and ``hal_cq`` were
+measured before ``hal_power`` dropped host requests of the current power
+state, before ``hal_features_device`` was split off and before the CQ entry
+writes of ``hal_cq`` were changed, and have not been run again.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -223,7 +222,7 @@ hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   
 hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
-hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     69.0     31.5
+hal_msix       55,586  7,102.4     9, 2,528.1   149.9x149.9 144.2     707.2     79.0     34.3
 hal_features   74,955  10,682.7    none         155.6x155.6 672.1     1,360.9   80.2     30.8
 hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
 hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
@@ -236,8 +235,8 @@ RTL. Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with no delay outside the unit. Only ``hal_be_port`` was laid out with
-the second hold repair. Without it, the same unit missed hold by 163.4 ps at
+timed with no delay outside the unit. Only ``hal_be_port`` and ``hal_msix``
+were laid out with the second hold repair. Without it, ``hal_be_port`` missed hold by 163.4 ps at
 WC and 125.9 ps at BC, from the input ``be_cpl_i`` to the read address of a
 register-file macro and from the input ``ctx_i`` to the registers of the
 dispatch command FIFO. The other units (``hal_qstate``, ``hal_tag_ctx``,
