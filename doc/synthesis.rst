@@ -236,10 +236,10 @@ RTL. Before the macro abstracts were read with full obstructions,
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
 timed with no delay outside the unit. Only ``hal_be_port`` and ``hal_msix``
-were laid out with the second hold repair. Without it, ``hal_be_port`` missed hold by 163.4 ps at
-WC and 125.9 ps at BC, from the input ``be_cpl_i`` to the read address of a
-register-file macro and from the input ``ctx_i`` to the registers of the
-dispatch command FIFO. The other units (``hal_qstate``, ``hal_tag_ctx``,
+were laid out with the second hold repair. Without it, ``hal_be_port``
+missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
+``be_cpl_i`` to the read address of a register-file macro and from the input
+``ctx_i`` to the registers of the dispatch command FIFO. The other units (``hal_qstate``, ``hal_tag_ctx``,
 ``hal_prp_sgl`` and ``hal_dma``) have not been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
