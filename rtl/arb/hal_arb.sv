@@ -105,9 +105,11 @@ module hal_arb
   logic [$clog2(ForwardCycles+1)-1:0] forward_hold_q;
   qidx_t forward_sq_q;
   qptr_t forward_fptr_q;
+  logic choose_valid_q;
   logic select_valid_q;
   logic onehot_valid_q;
   logic read_valid_q;
+  logic count_valid_q;
   logic pick_valid_q;
   logic pick_fresh_q;
   hal_pick_t pick_q;
@@ -122,6 +124,7 @@ module hal_arb
   credit_t sel_fn_credit_q;
   logic sel_class_reload_q;
   class_credit_t sel_class_credit_q;
+  logic [1:0] sel_weighted_q;
   logic [POOL_IDX_W-1:0] sel_base_q;
   logic [POOL_CNT_W:0] sel_limit_q;
   slot_t sel_ptr_q;
@@ -254,29 +257,22 @@ module hal_arb
   logic pipe_busy;
   logic start;
   lane_t start_lane;
-  int unsigned start_weighted;
+  logic [1:0] start_weighted;
 
-  assign pipe_busy = select_valid_q || onehot_valid_q || read_valid_q;
+  assign pipe_busy = choose_valid_q || select_valid_q || onehot_valid_q || read_valid_q ||
+      count_valid_q;
   assign start = pick_allow_i && !pipe_busy && (!pick_valid_q || pick_fresh_q) && fn_any;
   assign start_lane = fn_wrr_q[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
-  class_credit_t start_class_credit;
-
-  // three weighted classes, so the index is decoded rather than used as an address
-  always_comb begin
-    case (start_weighted)
-      0: start_class_credit = class_credit_q[fn_select][0];
-      1: start_class_credit = class_credit_q[fn_select][1];
-      default: start_class_credit = class_credit_q[fn_select][2];
-    endcase
-  end
-
-  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 0 : int'(fn_class[fn_select]) - 1;
+  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 2'd0 :
+      2'(int'(fn_class[fn_select]) - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      choose_valid_q <= 1'b0;
       select_valid_q <= 1'b0;
     end else begin
-      select_valid_q <= start;
+      choose_valid_q <= start;
+      select_valid_q <= choose_valid_q;
     end
   end
 
@@ -288,27 +284,49 @@ module hal_arb
       sel_limited_q <= fn_limited[fn_select];
       sel_class_q <= fn_class[fn_select];
       sel_lane_q <= start_lane;
+      sel_weighted_q <= start_weighted;
       sel_fn_reload_q <= fn_reload;
-      sel_fn_credit_q <= fn_reload ? weight_of(fn_weight_i[fn_select]) : fn_credit_q[fn_select];
       sel_class_reload_q <= fn_class_reload[fn_select];
-      sel_class_credit_q <= fn_class_reload[fn_select] ? class_weight_of(
-          arb_feat_i[fn_select].hpw,
-          arb_feat_i[fn_select].mpw,
-          arb_feat_i[fn_select].lpw,
-          start_weighted
-      ) : start_class_credit;
-      sel_base_q <= grant_i[fn_select].sq_base;
-      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[fn_select].sq_base) +
-          (POOL_CNT_W + 1)'(grant_i[fn_select].sq_count);
-      sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
-      sel_start_q <= (lane_burst_q[fn_select][start_lane] != '0) ?
-          lane_ptr_q[fn_select][start_lane] : lane_ptr_q[fn_select][start_lane] + slot_t'(1);
-      sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
-      sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
     end
   end
 
-  // stage 2: queue within the function
+  // stage 2: credits, range and lane state of the function
+  // The function pick and the state reads it addresses take a cycle each,
+  // because together they were too slow for the clock. The state read here
+  // changes only when a pick is formed, and the previous pick was formed
+  // before the start.
+  class_credit_t chosen_class_credit;
+
+  // three weighted classes, so the index is decoded rather than used as an address
+  always_comb begin
+    case (sel_weighted_q)
+      2'd0: chosen_class_credit = class_credit_q[sel_fn_q][0];
+      2'd1: chosen_class_credit = class_credit_q[sel_fn_q][1];
+      default: chosen_class_credit = class_credit_q[sel_fn_q][2];
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (choose_valid_q) begin
+      sel_fn_credit_q <= sel_fn_reload_q ? weight_of(fn_weight_i[sel_fn_q]) : fn_credit_q[sel_fn_q];
+      sel_class_credit_q <= sel_class_reload_q ? class_weight_of(
+          arb_feat_i[sel_fn_q].hpw,
+          arb_feat_i[sel_fn_q].mpw,
+          arb_feat_i[sel_fn_q].lpw,
+          int'(sel_weighted_q)
+      ) : chosen_class_credit;
+      sel_base_q <= grant_i[sel_fn_q].sq_base;
+      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_base) +
+          (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_count);
+      sel_ptr_q <= lane_ptr_q[sel_fn_q][sel_lane_q];
+      sel_start_q <= (lane_burst_q[sel_fn_q][sel_lane_q] != '0) ?
+          lane_ptr_q[sel_fn_q][sel_lane_q] : lane_ptr_q[sel_fn_q][sel_lane_q] + slot_t'(1);
+      sel_burst_left_q <= lane_burst_q[sel_fn_q][sel_lane_q];
+      sel_burst_full_q <= burst_of(arb_feat_i[sel_fn_q].ab);
+    end
+  end
+
+  // stage 3: queue within the function
   logic [NUM_POOL_QUEUES-1:0] pool_range;
   logic [NUM_POOL_QUEUES-1:0] pool_candidates;
   logic [Slots-1:0] candidates;
@@ -334,7 +352,7 @@ module hal_arb
   assign pool_candidates = pool_ready & pool_range &
       (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
   assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
-  // The rotation start is formed in stage 1, because its add was too slow in
+  // The rotation start is formed in stage 2, because its add was too slow in
   // front of the queue rotation.
   assign sq_start = sel_start_q;
 
@@ -374,7 +392,7 @@ module hal_arb
     end
   end
 
-  // stage 3: queue state read
+  // stage 4: queue state read
   slot_t read_slot;
   logic read_continues;
   count_t read_burst;
@@ -400,7 +418,7 @@ module hal_arb
   assign read_burst = read_continues ? sel_burst_left_q : sel_burst_full_q;
   assign read_class_cap = sel_limited_q ? cap_of(sel_class_credit_q) : MaxPick;
 
-  // forward state as stage 4 will see it, no pick can be formed while stage 3 is busy
+  // forward state as stage 5 will see it, no pick can be formed while stage 4 is busy
   assign forward_next_valid = pick_valid_q || forward_hold_q > ($clog2(ForwardCycles + 1))'(1);
   assign forward_next_sq = pick_fresh_q ? pick_q.sq : forward_sq_q;
 
@@ -431,26 +449,18 @@ module hal_arb
     end
   end
 
-  // stage 4: count and commit state
-  count_t limit;
+  // stage 5: available entries
+  // The queue state arrives late, behind the commit sum of the queue state
+  // unit, so only the entries between the fetch pointer and the tail are
+  // formed from it, and the count and the credits wait a cycle.
   qptr_t fptr;
   logic wraps;
   avail_t distance;
   avail_t wrapped;
   avail_t avail;
-  count_t avail_cap;
-  count_t count;
-  logic pick_space;
-  logic form;
-  logic drained;
-  logic drained_straight;
-  logic drained_wrapped;
-  logic [PickIndexW-1:0] count_index;
-  credit_t fn_credit_next;
-  class_credit_t class_credit_next;
-  count_t burst_next;
+  count_t avail_q;
+  hal_sq_state_t entry_q;
 
-  assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
   assign fptr = forward_hit_q ? forward_fptr_q : sq_rd_state_i.fptr;
 
   // both sides of the wrap in parallel, the sign of the distance selects
@@ -459,19 +469,46 @@ module hal_arb
       avail_t'(fptr);
   assign wraps = distance[AvailW-1];
   assign avail = wraps ? wrapped : distance;
-  assign avail_cap = (avail >= avail_t'(MAX_PICK)) ? MaxPick : count_t'(avail);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= 1'b0;
+    end else begin
+      count_valid_q <= read_valid_q;
+    end
+  end
+
+  // more than 8 available entries is kept as 9
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      avail_q <= (avail > avail_t'(MAX_PICK)) ? count_t'(MAX_PICK + 1) : count_t'(avail);
+      entry_q <= sq_rd_state_i;
+      entry_q.fptr <= fptr;
+    end
+  end
+
+  // stage 6: count and commit state
+  count_t limit;
+  count_t avail_cap;
+  count_t count;
+  logic pick_space;
+  logic form;
+  logic drained;
+  logic [PickIndexW-1:0] count_index;
+  credit_t fn_credit_next;
+  class_credit_t class_credit_next;
+  count_t burst_next;
+
+  assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
+  assign avail_cap = min_count(avail_q, MaxPick);
   assign pick_space = !pick_valid_q || pick_ready_i;
 
-  // a pick that takes every available entry has count avail and any other pick has count limit,
-  // so the late avail only steers muxes of values known early
-  assign drained_straight = distance[AvailW-1:PICK_CNT_W] == '0 && count_t'(distance) <= limit;
-  assign drained_wrapped = wrapped[AvailW-1:PICK_CNT_W] == '0 && count_t'(wrapped) <= limit;
-  assign drained = drained_straight || (wraps && drained_wrapped);
-  assign count = drained ? count_t'(avail) : limit;
-  assign form = read_valid_q && limit != '0 && sq_rd_state_i.tail != fptr && sq_rd_state_i.valid &&
+  assign drained = avail_q <= limit;
+  assign count = drained ? avail_q : limit;
+  assign form = count_valid_q && limit != '0 && avail_q != '0 && entry_q.valid &&
                 fn_running_i[sel_fn_q] && pick_space;
 
-  assign count_index = drained ? avail[PickIndexW-1:0] : limit[PickIndexW-1:0];
+  assign count_index = count[PickIndexW-1:0];
   assign fn_credit_next = fn_credit_after_q[count_index];
   assign class_credit_next = class_credit_after_q[count_index];
   assign burst_next = (drained || limit == read_burst_q) ? '0 : read_burst_q - limit;
@@ -509,7 +546,7 @@ module hal_arb
     end
   end
 
-  // stage 5: pick output
+  // stage 7: pick output
   count_t pick_avail_q;
   count_t pick_headroom_q;
   logic [QPTR_W:0] next_fptr_sum;
@@ -532,11 +569,11 @@ module hal_arb
     if (form) begin
       pick_q.sq <= read_sq_q;
       pick_q.fn <= sel_fn_q;
-      pick_q.host_qid <= sq_rd_state_i.host_qid;
-      pick_q.cqidx <= sq_rd_state_i.cqidx;
-      pick_q.base <= sq_rd_state_i.base;
-      pick_q.size <= sq_rd_state_i.size;
-      pick_q.start <= fptr;
+      pick_q.host_qid <= entry_q.host_qid;
+      pick_q.cqidx <= entry_q.cqidx;
+      pick_q.base <= entry_q.base;
+      pick_q.size <= entry_q.size;
+      pick_q.start <= entry_q.fptr;
       pick_q.count <= count;
       pick_avail_q <= avail_cap;
       pick_headroom_q <= headroom_cap_q[sel_fn_q];
@@ -583,9 +620,8 @@ module hal_arb
   assign fn_has_ready_o = fn_ready;
 
   logic unused_inputs;
-  assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], sq_rd_state_i.head,
-                           sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_grant,
-                           unused_sq_index};
+  assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], entry_q.tail, entry_q.head,
+                           entry_q.prio, entry_q.fn, unused_fn_grant, unused_sq_index};
 
 `ifndef SYNTHESIS
   // entries of each weighted class since its function's last class reload, against the
@@ -639,7 +675,8 @@ module hal_arb
   `HAL_ASSERT(fn_credit_covers_a, form |-> credit_t'(count) <= sel_fn_credit_q)
   `HAL_ASSERT(class_credit_covers_a,
               form && sel_limited_q |-> class_credit_t'(count) <= sel_class_credit_q)
-  `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
+  `HAL_ASSERT(one_pick_in_flight_a, $onehot0(
+              {choose_valid_q, select_valid_q, onehot_valid_q, read_valid_q, count_valid_q}))
   `HAL_ASSERT(read_tail_range_a,
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
   `HAL_ASSERT(read_fptr_range_a, read_valid_q && sq_rd_state_i.valid |-> fptr <= sq_rd_state_i.size)
