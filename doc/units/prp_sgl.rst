@@ -247,8 +247,12 @@ PRP2. The entry is chosen in one cycle and its address is added in the
 next. The length of the part of the transfer in PRP1 is registered once per
 move, and the position of the next byte in the command's data is kept in a
 register that advances with the moved count. Toward the host, each chunk is
-staged in a 512-byte buffer from the buffer rows and then written. From the
-host, bytes are assembled into whole rows, and the last partial row of a move
+staged in a 512-byte buffer from the buffer rows and then written. The
+staging shift and lane range of each row are registered with its buffer read,
+and the chunk's last row in the cycle after the chunk is cut, so no sum from
+the moved count lies in front of the staging rotation. From the host, bytes
+are assembled into whole rows with a shift registered ahead of the first
+beat, and the last partial row of a move
 is written with zeros after its last byte. ``move_done`` reports an error for a PRP offset error or any
 ``DMA_ERROR`` or ``DMA_RETIRED``. The move stops after the chunk that saw the
 error, once its writes are answered.

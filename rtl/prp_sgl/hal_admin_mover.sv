@@ -129,42 +129,41 @@ module hal_admin_mover
   haddr_t plan_addr_q;
   logic [XFER_LEN_W-1:0] plan_length_q;
 
-  logic [ROW_W:0] host_beats;
   logic [ROW_W:0] beat_q;
+  logic [ROW_W:0] last_beat_q;
+  logic [LANE_W:0] beat_last_lane_q;
   logic host_last;
-  logic [5:0] first_row;
-  logic [5:0] last_row;
   logic [6:0] row_q;
-  logic stage_write_q;
-  logic [5:0] stage_row_q;
+  logic rows_fresh_q;
+  logic [5:0] last_row_q;
+  logic [LANE_W:0] last_lane_q;
 
-  assign host_beats = beat_count(chunk_addr_q[LANE_W-1:0], chunk_length_q);
-  assign host_last  = beat_q == host_beats - (ROW_W + 1)'(1);
-  assign first_row  = moved_q[11:6];
-  assign last_row   = 6'((moved_q + 13'(chunk_length_q) - 13'd1) >> 6);
+  assign host_last = beat_q == last_beat_q;
 
   // staging toward the host
-  logic [8:0] stage_lane0;
+  // The row, lane and shift of each staged row are registered with its read
+  // request, and the last row of the chunk is registered a cycle after the
+  // chunk is cut, because the sums from moved_q in front of the stage rotation
+  // were too slow for the clock. The first row is always requested, so the
+  // first stage cycle needs no last row.
+  logic stage_write_q;
+  logic [5:0] stage_row_q;
+  logic [8:0] stage_lane0_q;
+  logic [LANE_W:0] stage_first_q;
   lane_mask_t stage_mask;
   beat_data_t stage_data;
-  logic [LANE_W:0] stage_first;
   logic [LANE_W:0] stage_last;
   logic [LANE_W:0] beat_first;
   logic [LANE_W:0] beat_final;
   lane_mask_t beat_mask;
 
-  assign stage_lane0 = chunk_addr_q[8:0] - moved_q[8:0] + {stage_row_q[2:0], 6'd0};
-  assign stage_first = (stage_row_q == first_row) ? (LANE_W + 1)'(moved_q[5:0]) : '0;
-  assign stage_last = (stage_row_q == last_row) ? final_lane(
-      moved_q[5:0], chunk_length_q[LANE_W-1:0]
-  ) : (LANE_W + 1)'(HOST_STRB_W - 1);
-  assign stage_mask = rotate_lanes(lane_range(stage_first, stage_last), stage_lane0[LANE_W-1:0]);
-  assign stage_data = rotate_bytes(buf_rd_data_i, stage_lane0[LANE_W-1:0]);
+  assign stage_last = (stage_row_q == last_row_q) ? last_lane_q : (LANE_W + 1)'(HOST_STRB_W - 1);
+  assign stage_mask = rotate_lanes(lane_range(stage_first_q, stage_last),
+                                   stage_lane0_q[LANE_W-1:0]);
+  assign stage_data = rotate_bytes(buf_rd_data_i, stage_lane0_q[LANE_W-1:0]);
 
   assign beat_first = (beat_q == '0) ? (LANE_W + 1)'(chunk_addr_q[LANE_W-1:0]) : '0;
-  assign beat_final = host_last ? final_lane(
-      chunk_addr_q[LANE_W-1:0], chunk_length_q[LANE_W-1:0]
-  ) : (LANE_W + 1)'(HOST_STRB_W - 1);
+  assign beat_final = host_last ? beat_last_lane_q : (LANE_W + 1)'(HOST_STRB_W - 1);
   assign beat_mask = lane_range(beat_first, beat_final);
 
   beat_data_t staged_row;
@@ -172,8 +171,8 @@ module hal_admin_mover
   hal_chunk_buffer u_stage (
       .clk_i      (clk_i),
       .write_i    (stage_write_q),
-      .row_i      (stage_lane0[8:6]),
-      .split_i    (stage_lane0[LANE_W-1:0]),
+      .row_i      (stage_lane0_q[8:6]),
+      .split_i    (stage_lane0_q[LANE_W-1:0]),
       .data_i     (stage_data),
       .mask_i     (stage_mask),
       .read_row_i (chunk_addr_q[8:6] + ROW_W'(beat_q)),
@@ -181,7 +180,7 @@ module hal_admin_mover
   );
 
   // rows from the host
-  logic [LANE_W-1:0] to_buffer;
+  logic [LANE_W-1:0] to_buffer_q;
   beat_data_t arriving;
   lane_mask_t arriving_mask;
   logic [6:0] piece;
@@ -190,9 +189,8 @@ module hal_admin_mover
   beat_data_t merged;
   beat_data_t carried;
 
-  assign to_buffer = LANE_W'(moved_q) - chunk_addr_q[LANE_W-1:0];
-  assign arriving = rotate_bytes(rd_beat_i.data, to_buffer);
-  assign arriving_mask = rotate_lanes(beat_mask, to_buffer);
+  assign arriving = rotate_bytes(rd_beat_i.data, to_buffer_q);
+  assign arriving_mask = rotate_lanes(beat_mask, to_buffer_q);
   assign piece = 7'(beat_final) - 7'(beat_first) + 7'd1;
   assign row_complete = 7'(fill_q[5:0]) + piece >= 7'(HOST_STRB_W);
   assign upper = lane_range((LANE_W + 1)'(fill_q[5:0]), (LANE_W + 1)'(HOST_STRB_W - 1));
@@ -234,7 +232,7 @@ module hal_admin_mover
     wr_beat_o.last = host_last;
   end
 
-  assign request_rows = state_q == MoveStage && row_q <= {1'b0, last_row};
+  assign request_rows = state_q == MoveStage && (rows_fresh_q || row_q <= {1'b0, last_row_q});
   assign buf_rd_valid_o = request_rows;
   assign buf_rd_row_o = req_q.buf_row + row_q[5:0];
 
@@ -282,11 +280,30 @@ module hal_admin_mover
       plan_length_q <= '0;
       beat_q <= '0;
       row_q <= '0;
+      last_beat_q <= '0;
+      beat_last_lane_q <= '0;
+      rows_fresh_q <= 1'b0;
+      last_row_q <= '0;
+      last_lane_q <= '0;
+      to_buffer_q <= '0;
       stage_write_q <= 1'b0;
       stage_row_q <= '0;
+      stage_lane0_q <= '0;
+      stage_first_q <= '0;
     end else begin
+      // moved_q, chunk_addr_q and chunk_length_q hold from the cycle after
+      // MoveChunk until the chunk's last host beat, and no beat moves in that
+      // first cycle
+      last_beat_q <= beat_count(chunk_addr_q[LANE_W-1:0], chunk_length_q) - (ROW_W + 1)'(1);
+      beat_last_lane_q <= final_lane(chunk_addr_q[LANE_W-1:0], chunk_length_q[LANE_W-1:0]);
+      rows_fresh_q <= state_q == MoveChunk;
+      last_row_q <= 6'((moved_q + 13'(chunk_length_q) - 13'd1) >> 6);
+      last_lane_q <= final_lane(moved_q[5:0], chunk_length_q[LANE_W-1:0]);
+      to_buffer_q <= LANE_W'(moved_q) - chunk_addr_q[LANE_W-1:0];
       stage_write_q <= request_rows;
-      stage_row_q   <= row_q[5:0];
+      stage_row_q <= row_q[5:0];
+      stage_lane0_q <= chunk_addr_q[8:0] - moved_q[8:0] + {row_q[2:0], 6'd0};
+      stage_first_q <= (row_q[5:0] == moved_q[11:6]) ? (LANE_W + 1)'(moved_q[5:0]) : '0;
       case (state_q)
         MoveIdle: begin
           if (move_req_valid_i) begin
@@ -524,6 +541,18 @@ module hal_admin_mover
       state_q == MoveListAddress |=> entry_addr_q == list_addr_q + (haddr_t'(entry_index_q) << EntryShift))
   `HAL_ASSERT(plan_addr_a, state_q == MoveChunk |-> plan_addr_q == added_addr)
   `HAL_ASSERT(plan_length_a, state_q == MoveChunk |-> plan_length_q == added_end - position)
+  `HAL_ASSERT(
+      last_row_a,
+      state_q == MoveStage && !rows_fresh_q |-> last_row_q == 6'((moved_q + 13'(chunk_length_q) - 13'd1) >> 6))
+  `HAL_ASSERT(first_row_a, state_q == MoveStage && rows_fresh_q |-> row_q == {1'b0, moved_q[11:6]} &&
+                          chunk_length_q != '0)
+  `HAL_ASSERT(stage_lane_a, stage_write_q |-> stage_lane0_q == chunk_addr_q[8:0] - moved_q[8:0] +
+                            {stage_row_q[2:0], 6'd0})
+  `HAL_ASSERT(to_buffer_a, data_beat |-> to_buffer_q == LANE_W'(moved_q) - chunk_addr_q[LANE_W-1:0])
+  `HAL_ASSERT(last_beat_a, data_beat || wr_beat_valid_o |-> last_beat_q == beat_count(
+              chunk_addr_q[LANE_W-1:0], chunk_length_q) - (ROW_W + 1)'(1) &&
+              beat_last_lane_q == final_lane(
+              chunk_addr_q[LANE_W-1:0], chunk_length_q[LANE_W-1:0]))
   `HAL_ASSERT(outstanding_range_a, outstanding_q < OutstandingW'(8))
   `HAL_ASSERT(rsp_expected_a, wr_rsp_valid_i |-> outstanding_q != '0)
   `HAL_ASSERT(beat_expected_a,
