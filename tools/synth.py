@@ -22,6 +22,7 @@ CHIP_AREA = re.compile(r"Chip area for module .*: ([0-9.]+)")
 FAILING = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)")
 CELL_LINE = re.compile(r"^\s*([0-9]+)\s+([0-9.]+)\s+(\S+)$")
 ESTIMATE = re.compile(r"\[FLOW-040\] [^;]*; (.*?), by an estimate")
+NOTE = re.compile(r"^Note: \[[A-Z]+-[0-9]+\] ")
 
 
 class RunError(Exception):
@@ -70,10 +71,17 @@ def block_of(pin):
 
 def parse_failing(lines):
     blocks = {}
+    empty = False
     for line in lines:
-        if not line.strip():
+        # gatesyn notes can land inside any section of standard output
+        if not line.strip() or NOTE.match(line):
+            continue
+        if line.strip() == "no path is found" and not blocks and not empty:
+            empty = True
             continue
         match = FAILING.match(line)
+        if empty:
+            raise RunError(f"failing endpoint after 'no path is found': {line.strip()}")
         if not match:
             raise RunError(f"failing endpoint line not understood: {line.strip()}")
         slack = float(match.group(2))
@@ -167,6 +175,8 @@ def run_one(top, sources, args):
     macros = {os.path.splitext(os.path.basename(lib))[0] for lib in args.macro_libs}
     macro_count, macro_area = macro_usage(found["area"], macros)
     worst = float(values["worst_slack"])
+    if (worst < 0) != bool(failing):
+        raise RunError(f"worst slack {worst} and {len(failing)} failing blocks disagree")
     if abs(worst - paths[0]["slack"]) > 0.01:
         raise RunError(f"worst slack {worst} differs from the timing report ({paths[0]['slack']})")
     estimate = ESTIMATE.search(log_text)
