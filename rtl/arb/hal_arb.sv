@@ -125,8 +125,7 @@ module hal_arb
   logic sel_class_reload_q;
   class_credit_t sel_class_credit_q;
   logic [1:0] sel_weighted_q;
-  logic [POOL_IDX_W-1:0] sel_base_q;
-  logic [POOL_CNT_W:0] sel_limit_q;
+  logic [NUM_POOL_QUEUES-1:0] sel_range_q;
   slot_t sel_ptr_q;
   slot_t sel_start_q;
   count_t sel_burst_left_q;
@@ -296,6 +295,20 @@ module hal_arb
   // changes only when a pick is formed, and the previous pick was formed
   // before the start.
   class_credit_t chosen_class_credit;
+  logic [POOL_CNT_W:0] chosen_limit;
+  logic [NUM_POOL_QUEUES-1:0] chosen_range;
+
+  // the pool slice is compared here, because its compares were too slow in front of the queue
+  // rotation
+  assign chosen_limit = (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_base) +
+      (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_count);
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
+      chosen_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_base) &&
+                        (POOL_CNT_W + 1)'(i) < chosen_limit;
+    end
+  end
 
   // three weighted classes, so the index is decoded rather than used as an address
   always_comb begin
@@ -315,9 +328,7 @@ module hal_arb
           arb_feat_i[sel_fn_q].lpw,
           int'(sel_weighted_q)
       ) : chosen_class_credit;
-      sel_base_q <= grant_i[sel_fn_q].sq_base;
-      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_base) +
-          (POOL_CNT_W + 1)'(grant_i[sel_fn_q].sq_count);
+      sel_range_q <= chosen_range;
       sel_ptr_q <= lane_ptr_q[sel_fn_q][sel_lane_q];
       sel_start_q <= (lane_burst_q[sel_fn_q][sel_lane_q] != '0) ?
           lane_ptr_q[sel_fn_q][sel_lane_q] : lane_ptr_q[sel_fn_q][sel_lane_q] + slot_t'(1);
@@ -327,7 +338,6 @@ module hal_arb
   end
 
   // stage 3: queue within the function
-  logic [NUM_POOL_QUEUES-1:0] pool_range;
   logic [NUM_POOL_QUEUES-1:0] pool_candidates;
   logic [Slots-1:0] candidates;
   logic [Slots-1:0] sq_grant;
@@ -337,19 +347,12 @@ module hal_arb
   logic [Classes-1:0] select_class_ready;
 
   always_comb begin
-    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
-      pool_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(sel_base_q) &&
-                      (POOL_CNT_W + 1)'(i) < sel_limit_q;
-    end
-  end
-
-  always_comb begin
     for (int unsigned c = 0; c < Classes; c++) begin
-      select_class_ready[c] = |(pool_ready & pool_range & prio_match[c]);
+      select_class_ready[c] = |(pool_ready & sel_range_q & prio_match[c]);
     end
   end
 
-  assign pool_candidates = pool_ready & pool_range &
+  assign pool_candidates = pool_ready & sel_range_q &
       (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
   assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
   // The rotation start is formed in stage 2, because its add was too slow in
