@@ -9,9 +9,9 @@ in submission order per SQ.
 Arbiter pipeline
 ----------------
 
-One pick is in flight in the six selection stages, and a new selection
+One pick is in flight in the seven selection stages, and a new selection
 starts in the first cycle that a formed pick is presented, so picks commit
-every 6 cycles while ``pick_ready_i`` is high.
+every 7 cycles while ``pick_ready_i`` is high.
 
 ===== ==============================================================
 stage work
@@ -20,23 +20,29 @@ stage work
       summaries and registered copies of the admin ready bits,
       ``fn_running_i`` and the arbitration mechanism, gated by
       ``pick_allow_i``
-2     credits, pool range, burst and rotation start of the selected
-      function and class
+2     credits and burst of the selected function and class, and one bit
+      per slot for the function's pool slice, the class and the
+      rotation start
 3     SQ selection inside the function (rotating priority over the
-      function's pool slice and its admin SQ)
-4     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
+      function's pool slice and its admin SQ), lowest candidate in each
+      group of 16 slots
+4     first group with a candidate, giving the selected SQ
+5     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
       other than the available entries and headroom, credits after each
       possible count, forwarding match
-5     entries available between the fetch pointer and the tail
-6     count computation, credit and turn update, pick formed
-7     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
+6     entries available between the fetch pointer and the tail
+7     count computation, credit and turn update, pick formed
+8     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
       driven in the transfer cycle
 ===== ==============================================================
 
 The copies read in stage 1 are one cycle old, so a function whose admin SQ
 went idle or that stopped running in the previous cycle can still be
-selected. Stage 3 reads the live ready bits and stage 6 the live running
-bits, so such a selection is abandoned.
+selected. Stage 3 reads the live ready bits and stage 7 the live running
+bits, so such a selection is abandoned. Stage 2 takes the pool slices from
+registers loaded in the cycle before and the SQ classes of that cycle. An SQ
+gets its class when it is created and becomes ready only after a later
+doorbell, so a class that changed in that cycle never belongs to a ready SQ.
 
 Credits, turns and bursts are updated when the pick is formed. A formed pick
 is never withdrawn, so the commit applies exactly that update. A selection
@@ -50,7 +56,7 @@ fetch pointer and the tail across the wrap, 8, and the slot headroom. The
 burst is 2\ :sup:`AB`, and AB values of 3 and above give 8. A pick that is cut
 short by credit or headroom leaves the SQ with its turn and the rest of its
 burst. The turn moves on when the burst is used or the pick takes every
-available entry. Stage 5 expects the tail and the fetch pointer to be at
+available entry. Stage 6 expects the tail and the fetch pointer to be at
 most the 0's based size, which the queue state keeps, and asserts it.
 
 Function and SQ order
@@ -73,7 +79,7 @@ each class goes to its lowest ready SQ.
 Hazards and forwarding
 ----------------------
 
-The fetch pointer of the last formed pick is forwarded to stage 5 while
+The fetch pointer of the last formed pick is forwarded to stage 6 while
 that pick waits and for 4 cycles after its commit, so a read of the
 same SQ that returns the older pointer is corrected. Slot headroom is taken
 from ``slot_headroom_i`` less the count of the waiting pick and of any pick
