@@ -74,7 +74,7 @@ Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
+hal_arb        21,796   354          ``sel_fn_q`` to ``lane_burst_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,413  132          ``u_quota.below_q`` to ``u_quota.headroom_q``
@@ -83,7 +83,7 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    204,841  55           ``move_req_valid_i`` to ``u_walk.u_pending``
+hal_prp_sgl    205,262  137          ``u_admin.first_length_q`` to ``u_admin.list_left_q``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
 hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 ============== ======== ============ =============================================
@@ -91,8 +91,10 @@ hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. Its row above is from ``make synth-units``
-with ``SYNTH_UNITS=hal_prp_sgl=prp_sgl`` on the merged RTL. Its worst path
+``hal_prp_sgl`` meets the clock. The rows of ``hal_arb``, ``hal_qstate`` and
+``hal_prp_sgl`` are from one run of ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
+with the arbiter and admin mover stages. The worst path of ``hal_qstate``
 starts at a unit input port, which a unit run times against 40% of the
 period.
 
@@ -105,12 +107,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            945,915
-area                             239,842.6 um2
+cells                            949,520
+area                             240,767.1 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -232.1 ps
-total negative setup slack       -16,456.7 ps
+worst setup slack                -168.7 ps
+total negative setup slack       -45,943.9 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -120,29 +122,43 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_tag_ctx.u_ctx_be`` read row to                  -232.1       59
+``u_tag_ctx.u_ctx_be`` read row to                  -168.7       52
 ``u_be_port.u_dispatch.outstanding_q``
-``u_prp_sgl.u_admin.moved_q`` to ``u_stage``        -52.9        13
-``u_qstate.u_pointer.commit_count_q`` to            -50.5        284
-``u_arb`` credits, and ``fn_credit_q`` to
-``sel_start_q``
-``u_tag_ctx.u_quota.below_q`` to ``headroom_q``     -9.1         24
+input ``m_host_wready_i`` to ``u_dma.u_wr``         -107.1       526
+write data stage
+``u_cq.u_post.s3_cq_q`` to the drain arbiter mask   -36.9        7
+``u_sq_fetch`` state to ``u_tag_ctx.u_quota``       -36.8        5
+``u_ctrl`` function state to the join's write       -3.4         10
+counts of ``u_tag_ctx``
 =================================================== ============ ==========
 
+No failing endpoint of this run starts or ends in ``u_arb``, ``u_qstate``
+or the admin mover of ``u_prp_sgl``. The run before it, on RTL with the
+function pick and the count of the arbiter split and the admin mover's
+staging registered, failed by -271.6 ps from the arbiter's rotation start
+(``sel_start_q``) to ``onehot_q`` through the search over every slot. In
+this run the arbiter decodes the pool slice, class and rotation start per
+slot one stage ahead and searches the slots in two stages of 16-slot groups.
+The earlier failures of the admin mover (``moved_q`` to its stage rows,
+-52.9 ps) and of the committed pick count of ``hal_qstate`` into the
+arbiter credits and ``fn_credit_q`` to ``sel_start_q`` (-50.5 ps) were cut
+with register stages. The arbiter has three more stages than before and
+commits a pick every 7 cycles rather than every 4.
+
 The worst paths moved between runs of ``make synth`` on this branch, also
-where the RTL on the path had not changed. The five runs before this one had
-worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps and -157.5
-ps, on the RTL of earlier merges. Four paths of those runs were shortened in
-the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start
-of ``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry
-select of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
-back-end dispatch, which was taken through a ripple-carry adder behind the
-send decision (-525.7 ps, then -63.5 ps with both sums formed ahead of that
-decision, and -232.1 ps in this run). The first three do not fail in this
-run. Two paths of the earlier runs do not fail in this run either, without a
-change made for them: the arbiter's queue range (``sel_limit_q`` to
-``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the
-device-to-host chunker (-360.2 ps).
+where the RTL on the path had not changed. The runs before these two had
+worst setup slacks of -232.1 ps, -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps
+and -157.5 ps, on the RTL of earlier merges. Four paths of those runs were
+shortened in the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the
+rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
+fetch retry select of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding
+count of the back-end dispatch, which was taken through a ripple-carry adder
+behind the send decision (-525.7 ps, then -63.5 ps with both sums formed
+ahead of that decision, and -232.1 ps and -168.7 ps in later runs). The
+arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -194.9 ps in an
+earlier run) is now decoded a stage ahead of the search. The back-end read
+FIFO pointer into the device-to-host chunker (-360.2 ps) does not fail in
+this run either, without a change made for it.
 
 Layout
 ------
