@@ -107,11 +107,13 @@ through the tags (next pointers in a 1,024 x 10 bit RAM) with head, tail and
 count registers.
 
 A function is picked round robin among those with a non-empty list. The pick
-reads the head's context (``ctx_rd_*``), and the next cycle decides, sends
-and pops. A function can be picked again two cycles after a pick, or three
+reads the head's context (``ctx_rd_*``), the next cycle registers the context
+with its read units, and the cycle after that checks the read limit, sends
+and pops. A function can be picked again three cycles after a pick, or four
 when its new head has to be read from the RAM, while different functions
 can be picked in consecutive cycles. The command queue to the back end holds
-4 entries.
+4 entries, and a pick needs room there for itself and for the commands picked
+in the two cycles before.
 
 The read limit counts each function's Reads sent and not yet completed by
 the back end, in units of ceil(length / 512). A Read of f is sent only if
@@ -141,8 +143,8 @@ Function abort
 While ``fn_quiesce_i[f]`` is set, f is never picked for dispatch. Its queued
 commands, and any that arrive, are popped through the same pick and reported
 on ``cpl_o`` with status Aborted, Requested (DNR set) and DW0 zero. In the
-cycle such a command is picked, ``be_cpl_ready_o`` is low so that the two
-completion sources never meet. A dropped host-to-device command with data
+cycle before such a command is reported, ``be_cpl_ready_o`` is low so that
+the two completion sources never meet. A dropped host-to-device command with data
 also gets its ``h2d_start``, because the completion join waits for its
 ``h2d_done``. The mover discards it at once, since its function is quiesced.
 These starts wait in a four-entry FIFO for a cycle without a normal start,
@@ -152,7 +154,8 @@ Aborts are served one at a time. After ``abort_valid_i`` the unit waits
 until f's list is empty, no command of f is in the dispatch pipeline and
 ``fn_h2d_busy_i[f]`` is low. It then waits until every beat that was in the
 write stream buffer at that moment has left, and queues BE_CMD_ABORT_FN with
-fn (all other fields zero) behind the commands already queued.
+fn (all other fields zero) behind the commands already queued, once no
+command picked before is still waiting to be sent.
 ``abort_ready_o`` is a one-cycle pulse in the cycle after the back end accepts
 it.
 
@@ -197,6 +200,6 @@ test                  measure                               result (seed 1)
 dma_read_rate         read beats per cycle, latency 400     1.000
 dma_write_rate        write beats per cycle, B latency 400  1.000
 dma_read_slots        most reads on the bus, latency 400    128
-be_port_read_limit    longest wait of a QD1 read behind a   3 cycles
+be_port_read_limit    longest wait of a QD1 read behind a   5 cycles
                       flooding function (limit 64 units)
 ===================== ===================================== ==================

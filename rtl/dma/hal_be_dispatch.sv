@@ -42,7 +42,7 @@ module hal_be_dispatch
     output logic                                    record_h2d_o,
     output logic [XFER_LEN_W-$clog2(CHUNK_BYTES):0] record_units_o,
 
-    // queued commands dropped by a function reset
+    // queued commands dropped by a function reset, announced a cycle ahead
     output logic drop_pick_o,
     output logic drop_valid_o,
     output tag_t drop_tag_o,
@@ -123,14 +123,18 @@ module hal_be_dispatch
   fn_t s1_fn_q;
   tag_t s1_tag_q;
   logic s1_drop_q;
-  logic s1_pop;
-  logic s1_send;
-  logic s1_block;
-  logic next_read;
   logic s2_valid_q;
   fn_t s2_fn_q;
+  tag_t s2_tag_q;
+  logic s2_drop_q;
+  logic s2_pop;
+  logic s2_send;
+  logic s2_block;
+  logic next_read;
+  logic s3_valid_q;
+  fn_t s3_fn_q;
 
-  assign next_read = s1_pop && count_q[s1_fn_q] != count_t'(1);
+  assign next_read = s2_pop && count_q[s2_fn_q] != count_t'(1);
 
   hal_ram_1r1w #(
       .WIDTH(TAG_W),
@@ -138,7 +142,7 @@ module hal_be_dispatch
   ) u_next (
       .clk_i          (clk_i),
       .read_enable_i  (next_read),
-      .read_address_i (s1_tag_q),
+      .read_address_i (s2_tag_q),
       .read_data_o    (next_tag),
       .write_enable_i (append_fire && count_q[append.fn] != '0),
       .write_address_i(tail_q[append.fn]),
@@ -155,7 +159,7 @@ module hal_be_dispatch
         logic appended;
         logic popped;
         appended = append_fire && append.fn == fn_t'(f);
-        popped   = s1_pop && s1_fn_q == fn_t'(f);
+        popped   = s2_pop && s2_fn_q == fn_t'(f);
         count_q[f] <= count_q[f] + count_t'(appended) - count_t'(popped);
         if (appended) begin
           tail_q[f] <= append.tag;
@@ -164,7 +168,7 @@ module hal_be_dispatch
           if (appended) begin
             head_q[f] <= append.tag;
           end
-        end else if (s2_valid_q && s2_fn_q == fn_t'(f)) begin
+        end else if (s3_valid_q && s3_fn_q == fn_t'(f)) begin
           head_q[f] <= next_tag;
         end else if (appended && count_q[f] == '0) begin
           head_q[f] <= append.tag;
@@ -182,15 +186,15 @@ module hal_be_dispatch
   logic [NUM_FN-1:0] need_known_q;
   units_t s1_units;
   units_t s1_need;
-  logic s1_read;
-  logic s1_fits;
+  units_t s2_need_q;
+  logic s2_fits;
 
   function automatic logic fits(units_t need, units_t room, logic unlimited, logic idle);
     return unlimited || idle || need <= room;
   endfunction
 
   // the room is one cycle older than the count, which is safe because a
-  // function dispatches at most every second cycle and completions only
+  // function dispatches at most every third cycle and completions only
   // make the room larger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,8 +222,6 @@ module hal_be_dispatch
     if (!rst_ni) begin
       outstanding_q <= '0;
     end else begin
-      // Both sums are formed before the send decision picks one, because the
-      // decision came too late in front of the adder.
       for (int unsigned f = 0; f < NUM_FN; f++) begin
         outstanding_t released;
         outstanding_t kept;
@@ -227,8 +229,8 @@ module hal_be_dispatch
         released = (release_valid_i && release_fn_i == fn_t'(f)) ?
             outstanding_t'(release_units_i) : '0;
         kept = outstanding_q[f] - released;
-        grown = kept + outstanding_t'(s1_need);
-        outstanding_q[f] <= (s1_send && s1_fn_q == fn_t'(f)) ? grown : kept;
+        grown = kept + outstanding_t'(s2_need_q);
+        outstanding_q[f] <= (s2_send && s2_fn_q == fn_t'(f)) ? grown : kept;
       end
     end
   end
@@ -237,11 +239,11 @@ module hal_be_dispatch
     if (!rst_ni) begin
       need_q <= '0;
       need_known_q <= '0;
-    end else if (s1_pop) begin
-      need_known_q[s1_fn_q] <= 1'b0;
-    end else if (s1_block) begin
-      need_q[s1_fn_q] <= s1_need;
-      need_known_q[s1_fn_q] <= 1'b1;
+    end else if (s2_pop) begin
+      need_known_q[s2_fn_q] <= 1'b0;
+    end else if (s2_block) begin
+      need_q[s2_fn_q] <= s2_need_q;
+      need_known_q[s2_fn_q] <= 1'b1;
     end
   end
 
@@ -256,7 +258,8 @@ module hal_be_dispatch
   cmd_count_t cmd_count;
   logic cmd_space;
 
-  assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) < CmdDepth;
+  assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) +
+      32'(s2_valid_q && !s2_drop_q) < CmdDepth;
 
   // a dropped host-to-device command still needs its start, so that the mover
   // discards it and reports it done; these wait here for a free start cycle
@@ -269,10 +272,12 @@ module hal_be_dispatch
   logic [$clog2(DropStartDepth+1)-1:0] drop_start_count;
   logic drop_space;
 
-  assign drop_space = 32'(drop_start_count) + 32'(s1_valid_q && s1_drop_q) < DropStartDepth;
+  assign drop_space = 32'(drop_start_count) + 32'(s1_valid_q && s1_drop_q) +
+      32'(s2_valid_q && s2_drop_q) < DropStartDepth;
 
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pick
-    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f));
+    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f)) ||
+        (s3_valid_q && s3_fn_q == fn_t'(f));
     assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
         ((fn_quiesce_i[f] && drop_space) || (cmd_space && !abort_hold &&
         (!need_known_q[f] || fits(
@@ -295,7 +300,7 @@ module hal_be_dispatch
   assign pick_drop = fn_quiesce_i[pick_fn];
   assign ctx_rd_valid_o = pick_fire;
   assign ctx_rd_tag_o = head_q[pick_fn];
-  assign drop_pick_o = pick_fire && pick_drop;
+  assign drop_pick_o = s1_valid_q && s1_drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,6 +310,10 @@ module hal_be_dispatch
       s1_drop_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s2_fn_q <= '0;
+      s2_tag_q <= '0;
+      s2_drop_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s3_fn_q <= '0;
     end else begin
       s1_valid_q <= pick_fire;
       if (pick_fire) begin
@@ -312,55 +321,74 @@ module hal_be_dispatch
         s1_tag_q  <= head_q[pick_fn];
         s1_drop_q <= pick_drop;
       end
-      s2_valid_q <= next_read;
-      s2_fn_q <= s1_fn_q;
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_fn_q   <= s1_fn_q;
+        s2_tag_q  <= s1_tag_q;
+        s2_drop_q <= s1_drop_q;
+      end
+      s3_valid_q <= next_read;
+      s3_fn_q <= s2_fn_q;
     end
   end
 
-  // check the limit and send
-  logic s1_lba;
-  hal_be_cmd_t s1_cmd;
+  // The context comes late from the RAM macro, so it is registered with its
+  // read units before the limit check and the count update use it.
+  hal_ctx_be_t s2_ctx_q;
+  logic s2_h2d;
 
   assign s1_units = units_t'(ctx_i.length >> $clog2(
       CHUNK_BYTES
   )) + units_t'(ctx_i.length[$clog2(
       CHUNK_BYTES
   )-1:0] != '0);
-  assign s1_read = ctx_i.opcode == OPC_IO_READ;
-  assign s1_need = s1_read ? s1_units : '0;
-  assign s1_fits = s1_drop_q || fits(
-      s1_need, room_q[s1_fn_q], unlimited_q[s1_fn_q], idle_q[s1_fn_q]
-  );
-  assign s1_pop = s1_valid_q && s1_fits;
-  assign s1_send = s1_pop && !s1_drop_q;
-  assign s1_block = s1_valid_q && !s1_fits;
-  assign s1_lba = ctx_i.opcode == OPC_IO_READ || ctx_i.opcode == OPC_IO_WRITE ||
-      ctx_i.opcode == OPC_IO_WRITE_ZEROES;
+  assign s1_need = (ctx_i.opcode == OPC_IO_READ) ? s1_units : '0;
 
-  always_comb begin
-    s1_cmd = '0;
-    s1_cmd.kind = BE_CMD_IO;
-    s1_cmd.tag = s1_tag_q;
-    s1_cmd.fn = s1_fn_q;
-    s1_cmd.opcode = ctx_i.opcode;
-    s1_cmd.nsid = ctx_i.nsid;
-    s1_cmd.slba = s1_lba ? {ctx_i.cdw11, ctx_i.cdw10} : '0;
-    s1_cmd.nlb = s1_lba ? ctx_i.cdw12[15:0] : '0;
-    s1_cmd.length = ctx_i.length;
-    s1_cmd.cdw10 = ctx_i.cdw10;
-    s1_cmd.cdw11 = ctx_i.cdw11;
-    s1_cmd.cdw12 = ctx_i.cdw12;
-    s1_cmd.cdw13 = ctx_i.cdw13;
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_ctx_q  <= ctx_i;
+      s2_need_q <= s1_need;
+    end
   end
 
-  assign record_valid_o = s1_send;
-  assign record_tag_o = s1_tag_q;
-  assign record_fn_o = s1_fn_q;
-  assign record_h2d_o = ctx_i.dir == DIR_H2D && ctx_i.length != '0;
-  assign record_units_o = s1_need;
+  // check the limit and send
+  logic s2_lba;
+  hal_be_cmd_t s2_cmd;
 
-  assign drop_valid_o = s1_valid_q && s1_drop_q;
-  assign drop_tag_o = s1_tag_q;
+  assign s2_fits = s2_drop_q || fits(
+      s2_need_q, room_q[s2_fn_q], unlimited_q[s2_fn_q], idle_q[s2_fn_q]
+  );
+  assign s2_h2d = s2_ctx_q.dir == DIR_H2D && s2_ctx_q.length != '0;
+  assign s2_pop = s2_valid_q && s2_fits;
+  assign s2_send = s2_pop && !s2_drop_q;
+  assign s2_block = s2_valid_q && !s2_fits;
+  assign s2_lba = s2_ctx_q.opcode == OPC_IO_READ || s2_ctx_q.opcode == OPC_IO_WRITE ||
+      s2_ctx_q.opcode == OPC_IO_WRITE_ZEROES;
+
+  always_comb begin
+    s2_cmd = '0;
+    s2_cmd.kind = BE_CMD_IO;
+    s2_cmd.tag = s2_tag_q;
+    s2_cmd.fn = s2_fn_q;
+    s2_cmd.opcode = s2_ctx_q.opcode;
+    s2_cmd.nsid = s2_ctx_q.nsid;
+    s2_cmd.slba = s2_lba ? {s2_ctx_q.cdw11, s2_ctx_q.cdw10} : '0;
+    s2_cmd.nlb = s2_lba ? s2_ctx_q.cdw12[15:0] : '0;
+    s2_cmd.length = s2_ctx_q.length;
+    s2_cmd.cdw10 = s2_ctx_q.cdw10;
+    s2_cmd.cdw11 = s2_ctx_q.cdw11;
+    s2_cmd.cdw12 = s2_ctx_q.cdw12;
+    s2_cmd.cdw13 = s2_ctx_q.cdw13;
+  end
+
+  assign record_valid_o = s2_send;
+  assign record_tag_o = s2_tag_q;
+  assign record_fn_o = s2_fn_q;
+  assign record_h2d_o = s2_h2d;
+  assign record_units_o = s2_need_q;
+
+  assign drop_valid_o = s2_valid_q && s2_drop_q;
+  assign drop_tag_o = s2_tag_q;
 
   // function abort
   abort_state_e abort_state_q;
@@ -373,7 +401,10 @@ module hal_be_dispatch
   cmd_entry_t cmd_entry;
 
   assign abort_hold = abort_state_q == AbortSend;
-  assign abort_push = abort_hold && !s1_send && cmd_push_ready;
+  // the abort waits for the sends already picked, which the pick counted
+  // against the queue space but an abort push does not
+  assign abort_push = abort_hold && !(s1_valid_q && !s1_drop_q) && !(s2_valid_q && !s2_drop_q) &&
+      cmd_push_ready;
   assign abort_ready_o = abort_state_q == AbortDone;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,8 +457,8 @@ module hal_be_dispatch
   // command queue to the back end
   always_comb begin
     cmd_push_entry = '0;
-    if (s1_send) begin
-      cmd_push_entry.cmd = s1_cmd;
+    if (s2_send) begin
+      cmd_push_entry.cmd = s2_cmd;
       cmd_push_entry.h2d = record_h2d_o;
     end else begin
       cmd_push_entry.cmd.kind = BE_CMD_ABORT_FN;
@@ -435,7 +466,7 @@ module hal_be_dispatch
     end
   end
 
-  assign cmd_push = s1_send || abort_push;
+  assign cmd_push = s2_send || abort_push;
 
   hal_fifo #(
       .data_t(cmd_entry_t),
@@ -457,7 +488,7 @@ module hal_be_dispatch
 
   logic normal_start;
 
-  assign drop_start_push = s1_valid_q && s1_drop_q && record_h2d_o;
+  assign drop_start_push = s2_valid_q && s2_drop_q && s2_h2d;
   assign normal_start = be_cmd_valid_o && be_cmd_ready_i && cmd_entry.h2d;
   assign drop_start_pop = drop_start_valid && !normal_start;
 
@@ -470,7 +501,7 @@ module hal_be_dispatch
       .flush_i    (1'b0),
       .in_valid_i (drop_start_push),
       .in_ready_o (drop_start_ready),
-      .in_data_i  ('{tag: s1_tag_q, fn: s1_fn_q}),
+      .in_data_i  ('{tag: s2_tag_q, fn: s2_fn_q}),
       .out_valid_o(drop_start_valid),
       .out_ready_i(drop_start_pop),
       .out_data_o (drop_start),
@@ -503,18 +534,18 @@ module hal_be_dispatch
       if (append_fire) begin
         queued_q[append.tag] <= 1'b1;
       end
-      if (s1_pop) begin
-        queued_q[s1_tag_q] <= 1'b0;
+      if (s2_pop) begin
+        queued_q[s2_tag_q] <= 1'b0;
       end
     end
   end
 
   `HAL_ASSERT(pick_onehot_a, pick_fire |-> pick_grant == NUM_FN'(1) << pick_fn)
   `HAL_ASSERT(append_new_tag_a, append_fire |-> !queued_q[append.tag])
-  `HAL_ASSERT(pop_queued_tag_a, s1_pop |-> queued_q[s1_tag_q])
-  `HAL_ASSERT(ctx_fn_a, s1_send |-> ctx_i.fn == s1_fn_q)
+  `HAL_ASSERT(pop_queued_tag_a, s2_pop |-> queued_q[s2_tag_q])
+  `HAL_ASSERT(ctx_fn_a, s2_send |-> s2_ctx_q.fn == s2_fn_q)
   `HAL_ASSERT(cmd_no_overflow_a, cmd_push |-> cmd_push_ready)
-  `HAL_ASSERT(one_push_a, !(s1_send && abort_push))
+  `HAL_ASSERT(one_push_a, !(s2_send && abort_push))
   `HAL_ASSERT(release_no_underflow_a,
               release_valid_i |-> outstanding_q[release_fn_i] >= outstanding_t'(release_units_i))
   `HAL_ASSERT(abort_fn_stable_a, abort_state_q != AbortIdle |-> abort_fn_i == abort_fn_q)
@@ -532,12 +563,12 @@ module hal_be_dispatch
   for (genvar f = 0; f < NUM_FN; f++) begin : g_checks
     `HAL_ASSERT(count_range_a, 32'(count_q[f]) <= NUM_TAGS)
     `HAL_ASSERT(limit_held_a,
-                s1_send && s1_fn_q == fn_t'(f) && s1_need != '0 && rd_limit_i[f] != '0 &&
+                s2_send && s2_fn_q == fn_t'(f) && s2_need_q != '0 && rd_limit_i[f] != '0 &&
                 outstanding_q[f] != '0 && $stable(
                     rd_limit_i[f]
-                ) |-> outstanding_q[f] + outstanding_t'(s1_need) <= outstanding_t'(rd_limit_i[f]))
+                ) |-> outstanding_q[f] + outstanding_t'(s2_need_q) <= outstanding_t'(rd_limit_i[f]))
   end
-  `HAL_COVER(blocked_c, s1_block)
+  `HAL_COVER(blocked_c, s2_block)
   `HAL_COVER(drop_c, drop_valid_o)
   `HAL_COVER(drop_start_c, drop_start_push)
   `HAL_ASSERT(drop_start_room_a, drop_start_push |-> drop_start_ready)

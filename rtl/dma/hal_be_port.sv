@@ -161,7 +161,7 @@ module hal_be_port
 
   assign record_write = '{fn: record_fn, h2d: record_h2d, read_units: record_units};
 
-  // a dropped command takes the completion slot of the cycle after its pick
+  // a dropped command takes the completion slot of the cycle after drop_pick
   logic cpl_accept;
   logic c1_valid_q;
   hal_be_cpl_t c1_cpl_q;
