@@ -91,16 +91,14 @@ module hal_tag_quota
   end
 
   // second stage, where held_q has caught up with the first:
-  // claim = max(held, min), deficit = max(0, below), and
-  // headroom = max(0, min(room, spare + own deficit)) with spare the slots
-  // left after every claim
+  // claim = max(held, min), deficit = max(0, below), spare = slots left
+  // after every claim, and the margin and room that the third stage compares
   logic    [       NUM_FN-1:0] under_min;
   count_t  [       NUM_FN-1:0] claim;
   count_t  [       NUM_FN-1:0] deficit;
   margin_t [       NUM_FN-1:0] margin;
   logic    [ClaimSumWidth-1:0] claim_total;
   spare_t                      spare;
-  count_t  [       NUM_FN-1:0] headroom_q;
 
   always_comb begin
     claim_total = '0;
@@ -115,13 +113,46 @@ module hal_tag_quota
 
   assign spare = spare_t'(TAGS) - spare_t'(claim_total);
 
+  spare_t                   spare_q;
+  count_t  [    NUM_FN-1:0] deficit_q;
+  margin_t [    NUM_FN-1:0] margin_q;
+  margin_t [    NUM_FN-1:0] room_late_q;
+  logic    [PICK_CNT_W-1:0] commit_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_q <= '0;
+      deficit_q <= '0;
+      margin_q <= '0;
+      room_late_q <= '0;
+      commit_late_q <= '0;
+    end else begin
+      spare_q <= spare;
+      deficit_q <= deficit;
+      margin_q <= margin;
+      room_late_q <= room_q;
+      commit_late_q <= reserve_valid_i ? reserve_i.count : '0;
+    end
+  end
+
+  // third stage: headroom = max(0, min(room, spare + own deficit))
+  // A commit of the cycle before has not reached the second stage's registers,
+  // so its count is taken off every function's headroom. One commit lowers
+  // any headroom by at most its count, so this can only under-state it, and
+  // a commit still shows in the headroom 2 cycles later.
+  count_t [NUM_FN-1:0] headroom_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       headroom_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
+        spare_t by_spare;
+        spare_t by_room;
         spare_t limit;
-        limit = (spare < spare_t'(margin[f])) ? spare + spare_t'(deficit[f]) : spare_t'(room_q[f]);
+        by_spare = spare_q + spare_t'(deficit_q[f]) - spare_t'(commit_late_q);
+        by_room = spare_t'(room_late_q[f]) - spare_t'(commit_late_q);
+        limit = (spare_q < spare_t'(margin_q[f])) ? by_spare : by_room;
         headroom_q[f] <= (!tags_ready_i || limit < 0) ? '0 : count_t'(limit);
       end
     end

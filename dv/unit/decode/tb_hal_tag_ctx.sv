@@ -590,6 +590,8 @@ module tb_hal_tag_ctx;
 
   // headroom, held counts and queue activity once the inputs have settled
   task automatic check_outputs();
+    bit exact;
+    bit bounded;
     if (!tags_ready || cycle - tags_ready_cycle < 4) begin
       return;
     end
@@ -597,16 +599,25 @@ module tb_hal_tag_ctx;
         cycle - last_free_cycle < 3) begin
       return;
     end
-    headroom_checks++;
+    // the headroom is exact 3 cycles after a commit and 4 after a quota
+    // change or a free, and a commit or a free seen earlier can only lower it
+    exact   = cycle - last_reserve_cycle >= 3 && cycle - last_free_cycle >= 4;
+    bounded = cycle - last_change_cycle >= 4;
+    if (bounded) begin
+      headroom_checks++;
+    end
     for (int f = 0; f < NUM_FN; f++) begin
-      if (int'(slot_headroom[f]) != model_headroom(f)) begin
+      int expected;
+      int seen;
+      expected = model_headroom(f);
+      seen = int'(slot_headroom[f]);
+      if (bounded && (exact ? seen != expected : seen > expected)) begin
         fail($sformatf(
-             "function %0d headroom %0d, expected %0d (held %0d, min %0d, max %0d)",
+             "function %0d headroom %0d, expected %s%0d (held %0d, min %0d, max %0d)",
              f,
-             slot_headroom[f],
-             model_headroom(
-                 f
-             ),
+             seen,
+             exact ? "" : "at most ",
+             expected,
              held[f],
              tag_min[f],
              tag_max[f]
