@@ -68,8 +68,14 @@ def block_of(pin):
     return ".".join(parts[:2]) if parts else "(ports)"
 
 
-def parse_failing(lines):
+def parse_failing(lines, worst):
     blocks = {}
+    text = [line.strip() for line in lines if line.strip()]
+    # the timer's whole answer when no endpoint has negative slack
+    if text == ["no path is found"]:
+        if worst < 0:
+            raise RunError(f"no failing endpoint listed, but the worst slack is {worst}")
+        return blocks
     for line in lines:
         if not line.strip():
             continue
@@ -163,10 +169,10 @@ def run_one(top, sources, args):
     areas = [float(match.group(1)) for match in map(CHIP_AREA.search, found["area"]) if match]
     if len(areas) != 1:
         raise RunError(f"area report holds {len(areas)} chip area lines, expected 1")
-    failing = parse_failing(found["failing"])
+    worst = float(values["worst_slack"])
+    failing = parse_failing(found["failing"], worst)
     macros = {os.path.splitext(os.path.basename(lib))[0] for lib in args.macro_libs}
     macro_count, macro_area = macro_usage(found["area"], macros)
-    worst = float(values["worst_slack"])
     if abs(worst - paths[0]["slack"]) > 0.01:
         raise RunError(f"worst slack {worst} differs from the timing report ({paths[0]['slack']})")
     estimate = ESTIMATE.search(log_text)
