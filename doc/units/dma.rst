@@ -108,10 +108,11 @@ count registers.
 
 A function is picked round robin among those with a non-empty list. The pick
 reads the head's context (``ctx_rd_*``), the next cycle registers the context
-with its read units, and the cycle after that checks the read limit, sends
-and pops. A function can be picked again three cycles after a pick, or four
-when its new head has to be read from the RAM, while different functions
-can be picked in consecutive cycles. The command queue to the back end holds
+with its read units while the next pointer is read, and the cycle after that
+checks the read limit, sends, pops and moves the head. An append in the cycle
+of the pointer read is forwarded to the head. A function can be picked again
+three cycles after a pick, while different functions can be picked in
+consecutive cycles. The command queue to the back end holds
 4 entries, and a pick needs room there for itself and for the commands picked
 in the two cycles before.
 
@@ -121,6 +122,8 @@ the back end, in units of ceil(length / 512). A Read of f is sent only if
 units plus its own stay within the limit. The second case lets a Read larger
 than the limit through on its own. A function whose head does not fit is
 skipped until a completion of f makes room, and the others keep their turns.
+The units of a completion are taken off the count in the second cycle after
+the back end's completion is accepted.
 
 ================ ===========================================================
 be_cmd_o field   value
@@ -200,6 +203,6 @@ test                  measure                               result (seed 1)
 dma_read_rate         read beats per cycle, latency 400     1.000
 dma_write_rate        write beats per cycle, B latency 400  1.000
 dma_read_slots        most reads on the bus, latency 400    128
-be_port_read_limit    longest wait of a QD1 read behind a   5 cycles
+be_port_read_limit    longest wait of a QD1 read behind a   4 cycles
                       flooding function (limit 64 units)
 ===================== ===================================== ==================

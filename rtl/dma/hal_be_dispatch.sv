@@ -118,6 +118,7 @@ module hal_be_dispatch
   tag_t [NUM_FN-1:0] tail_q;
   count_t [NUM_FN-1:0] count_q;
   tag_t next_tag;
+  tag_t s2_next;
 
   logic s1_valid_q;
   fn_t s1_fn_q;
@@ -130,19 +131,21 @@ module hal_be_dispatch
   logic s2_pop;
   logic s2_send;
   logic s2_block;
-  logic next_read;
-  logic s3_valid_q;
-  fn_t s3_fn_q;
+  logic s2_link_q;
+  tag_t s2_link_tag_q;
 
-  assign next_read = s2_pop && count_q[s2_fn_q] != count_t'(1);
+  // The next pointer is read while the context is registered, before the
+  // pop is known, so that the head moves on in the pop's own cycle. An append
+  // in that read cycle writes the pointer too late, so its tag is forwarded.
+  assign s2_next = s2_link_q ? s2_link_tag_q : next_tag;
 
   hal_ram_1r1w #(
       .WIDTH(TAG_W),
       .DEPTH(NUM_TAGS)
   ) u_next (
       .clk_i          (clk_i),
-      .read_enable_i  (next_read),
-      .read_address_i (s2_tag_q),
+      .read_enable_i  (s1_valid_q),
+      .read_address_i (s1_tag_q),
       .read_data_o    (next_tag),
       .write_enable_i (append_fire && count_q[append.fn] != '0),
       .write_address_i(tail_q[append.fn]),
@@ -168,8 +171,8 @@ module hal_be_dispatch
           if (appended) begin
             head_q[f] <= append.tag;
           end
-        end else if (s3_valid_q && s3_fn_q == fn_t'(f)) begin
-          head_q[f] <= next_tag;
+        end else if (popped) begin
+          head_q[f] <= s2_next;
         end else if (appended && count_q[f] == '0) begin
           head_q[f] <= append.tag;
         end
@@ -218,6 +221,25 @@ module hal_be_dispatch
     end
   end
 
+  // A completion's function and units come late from the record RAM, so
+  // they are registered before the count update. A late release only keeps
+  // the count high for a cycle longer.
+  logic release_valid_q;
+  fn_t release_fn_q;
+  units_t release_units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_fn_q <= '0;
+      release_units_q <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      release_fn_q <= release_fn_i;
+      release_units_q <= release_units_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
@@ -226,8 +248,8 @@ module hal_be_dispatch
         outstanding_t released;
         outstanding_t kept;
         outstanding_t grown;
-        released = (release_valid_i && release_fn_i == fn_t'(f)) ?
-            outstanding_t'(release_units_i) : '0;
+        released = (release_valid_q && release_fn_q == fn_t'(f)) ?
+            outstanding_t'(release_units_q) : '0;
         kept = outstanding_q[f] - released;
         grown = kept + outstanding_t'(s2_need_q);
         outstanding_q[f] <= (s2_send && s2_fn_q == fn_t'(f)) ? grown : kept;
@@ -276,8 +298,7 @@ module hal_be_dispatch
       32'(s2_valid_q && s2_drop_q) < DropStartDepth;
 
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pick
-    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f)) ||
-        (s3_valid_q && s3_fn_q == fn_t'(f));
+    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f));
     assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
         ((fn_quiesce_i[f] && drop_space) || (cmd_space && !abort_hold &&
         (!need_known_q[f] || fits(
@@ -312,8 +333,8 @@ module hal_be_dispatch
       s2_fn_q <= '0;
       s2_tag_q <= '0;
       s2_drop_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s3_fn_q <= '0;
+      s2_link_q <= 1'b0;
+      s2_link_tag_q <= '0;
     end else begin
       s1_valid_q <= pick_fire;
       if (pick_fire) begin
@@ -323,12 +344,12 @@ module hal_be_dispatch
       end
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_fn_q   <= s1_fn_q;
-        s2_tag_q  <= s1_tag_q;
+        s2_fn_q <= s1_fn_q;
+        s2_tag_q <= s1_tag_q;
         s2_drop_q <= s1_drop_q;
+        s2_link_q <= append_fire && append.fn == s1_fn_q && count_q[s1_fn_q] == count_t'(1);
+        s2_link_tag_q <= append.tag;
       end
-      s3_valid_q <= next_read;
-      s3_fn_q <= s2_fn_q;
     end
   end
 
@@ -547,7 +568,7 @@ module hal_be_dispatch
   `HAL_ASSERT(cmd_no_overflow_a, cmd_push |-> cmd_push_ready)
   `HAL_ASSERT(one_push_a, !(s2_send && abort_push))
   `HAL_ASSERT(release_no_underflow_a,
-              release_valid_i |-> outstanding_q[release_fn_i] >= outstanding_t'(release_units_i))
+              release_valid_q |-> outstanding_q[release_fn_q] >= outstanding_t'(release_units_q))
   `HAL_ASSERT(abort_fn_stable_a, abort_state_q != AbortIdle |-> abort_fn_i == abort_fn_q)
   `HAL_ASSERT(abort_held_a, abort_state_q != AbortIdle |-> abort_valid_i)
   `HAL_ASSERT(stream_count_a, stream_count_i <= 2'd2)
