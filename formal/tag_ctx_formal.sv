@@ -128,6 +128,7 @@ module tag_ctx_formal
   qidx_t release_sq_q;
   count_t [FUNCTIONS-1:0] reserved_q;
   count_t [FUNCTIONS-1:0] allocated_q;
+  count_t [FUNCTIONS-1:0] unreserve_late_q;
   count_t [QUEUES-1:0] sq_count_q;
   logic [TagIndexWidth-1:0] free_index;
   logic [TagIndexWidth-1:0] write_index;
@@ -147,6 +148,7 @@ module tag_ctx_formal
       release_sq_q <= '0;
       reserved_q <= '0;
       allocated_q <= '0;
+      unreserve_late_q <= '0;
       sq_count_q <= '0;
     end else begin
       if (pop) begin
@@ -185,6 +187,8 @@ module tag_ctx_formal
         end
         reserved_q[f]  <= reserved;
         allocated_q[f] <= allocated;
+        unreserve_late_q[f] <= (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+            count_t'(unreserve_i.count) : '0;
       end
 
       for (int unsigned q = 0; q < QUEUES; q++) begin
@@ -264,7 +268,8 @@ module tag_ctx_formal
     busy_matches = 1'b1;
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       if (f < FUNCTIONS) begin
-        if (held[f] != reserved_q[f] + allocated_q[f]) begin
+        // an unreserve reaches the held count a cycle late
+        if (held[f] != reserved_q[f] + allocated_q[f] + unreserve_late_q[f]) begin
           held_matches = 1'b0;
         end
       end else if (held[f] != '0) begin

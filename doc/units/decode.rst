@@ -102,16 +102,18 @@ at its context write. The headroom is
   headroom[f] = max(0, min(max[f] - held[f], 1024 - sum(held) - sum over
   g != f of max(0, min[g] - held[g])))
 
-It is computed in three registered stages and shows an unreserve or a quota
-change 3 cycles later, and a free 4 cycles later, because the free first
-reads the tag's record. A commit shows exactly 3 cycles later, but 2 cycles
-later every function's headroom is already lowered by the commit's count,
-which is the most that one commit can take from any function. This lowering
-and a late free only make the headroom smaller. The headroom is zero until
-the free list is loaded. The first stage forms min - held and max - held from
+It is computed in three registered stages and shows a quota change 3 cycles
+later. An unreserve is first registered per function, so it reaches the held
+count a cycle later than a commit and shows in the headroom 4 cycles later.
+A free also shows 4 cycles later, because it first reads the tag's record. A
+commit shows exactly 3 cycles later, but 2 cycles later every function's
+headroom is already lowered by the commit's count, which is the most that
+one commit can take from any function. This lowering, a late unreserve and a
+late free only make the headroom smaller. The headroom is zero until the
+free list is loaded. The first stage forms min - held and max - held from
 the current held counts and the changes of the cycle, summed side by side,
-and registers min and max - min. The second stage takes the sign of
-min - held to form each claim = max(held, min) and deficit, and adds the 16
+and registers min and max - min. The second stage takes the sign of min -
+held to form each claim = max(held, min) and deficit, and adds the 16
 claims. The third compares the spare count with the room and subtracts the
 count of the commit of the cycle before.
 ``sq_busy_o[q]`` is set while SQ q has reserved or allocated slots.

@@ -417,6 +417,9 @@ module hal_tag_ctx
   slot_count_t sq_shadow_q[NUM_QUEUES];
   slot_count_t [NUM_FN-1:0] reserved_shadow_q;
   slot_count_t [NUM_FN-1:0] allocated_shadow_q;
+  logic unreserve_late_valid_q;
+  fn_t unreserve_late_fn_q;
+  logic [PICK_CNT_W-1:0] unreserve_late_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,6 +428,9 @@ module hal_tag_ctx
       release_owner_q <= '0;
       reserved_shadow_q <= '0;
       allocated_shadow_q <= '0;
+      unreserve_late_valid_q <= 1'b0;
+      unreserve_late_fn_q <= '0;
+      unreserve_late_count_q <= '0;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         sq_shadow_q[q] <= '0;
       end
@@ -451,8 +457,9 @@ module hal_tag_ctx
         if (reserve_valid_i && reserve_i.fn == fn_t'(f)) begin
           reserved = reserved + slot_count_t'(reserve_i.count);
         end
-        if (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) begin
-          reserved = reserved - slot_count_t'(unreserve_i.count);
+        // the quota applies an unreserve to its function a cycle late
+        if (unreserve_late_valid_q && unreserve_late_fn_q == fn_t'(f)) begin
+          reserved = reserved - slot_count_t'(unreserve_late_count_q);
         end
         if (ctx_wr_valid_i && ctx_wr_i.cpl.fn == fn_t'(f)) begin
           reserved  = reserved - slot_count_t'(1);
@@ -464,6 +471,9 @@ module hal_tag_ctx
         reserved_shadow_q[f]  <= reserved;
         allocated_shadow_q[f] <= allocated;
       end
+      unreserve_late_valid_q <= unreserve_valid_i;
+      unreserve_late_fn_q <= unreserve_i.fn;
+      unreserve_late_count_q <= unreserve_i.count;
       if (ctx_wr_valid_i) begin
         allocated_q[ctx_wr_tag_i] <= 1'b1;
         owner_q[ctx_wr_tag_i] <= ctx_wr_i.cpl.fn;

@@ -35,6 +35,23 @@ module hal_tag_quota
   typedef logic signed [MarginWidth-1:0] margin_t;
   typedef logic signed [SpareWidth-1:0] spare_t;
 
+  // An unreserve is decoded per function into a register before the held
+  // counts and the headroom sums use it, because the port fans out to every
+  // queue and function. A late unreserve only keeps the slots held a cycle
+  // longer.
+  count_t [NUM_FN-1:0] unreserve_fn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreserve_fn_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        unreserve_fn_q[f] <= (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+            count_t'(unreserve_i.count) : '0;
+      end
+    end
+  end
+
   // held slots per function, reserved plus allocated
   count_t [NUM_FN-1:0] held_q;
   count_t [NUM_FN-1:0] held_d;
@@ -45,8 +62,7 @@ module hal_tag_quota
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       held_add[f] = (reserve_valid_i && reserve_i.fn == fn_t'(f)) ? count_t'(reserve_i.count) : '0;
-      held_unreserve[f] = (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
-          count_t'(unreserve_i.count) : '0;
+      held_unreserve[f] = unreserve_fn_q[f];
       held_release[f] = release_valid_i && release_fn_i == fn_t'(f);
       held_d[f] = held_q[f] + held_add[f] - held_unreserve[f] - count_t'(held_release[f]);
     end

@@ -175,6 +175,7 @@ module tb_hal_tag_ctx;
 
   longint cycle;
   longint last_reserve_cycle;
+  longint last_unreserve_cycle;
   longint last_change_cycle;
   longint last_free_cycle;
   longint tags_ready_cycle;
@@ -494,7 +495,8 @@ module tb_hal_tag_ctx;
           reserved_total -= count;
           held[key/512] -= count;
           sq_count[key%512] -= count;
-          last_reserve_cycle = cycle;
+          last_reserve_cycle   = cycle;
+          last_unreserve_cycle = cycle;
         end
       end
 
@@ -599,9 +601,11 @@ module tb_hal_tag_ctx;
         cycle - last_free_cycle < 3) begin
       return;
     end
-    // the headroom is exact 3 cycles after a commit and 4 after a quota
-    // change or a free, and a commit or a free seen earlier can only lower it
-    exact   = cycle - last_reserve_cycle >= 3 && cycle - last_free_cycle >= 4;
+    // the headroom is exact 3 cycles after a commit and 4 after an unreserve,
+    // a quota change or a free, and a commit, an unreserve or a free seen
+    // earlier can only lower it
+    exact = cycle - last_reserve_cycle >= 3 && cycle - last_unreserve_cycle >= 4 &&
+        cycle - last_free_cycle >= 4;
     bounded = cycle - last_change_cycle >= 4;
     if (bounded) begin
       headroom_checks++;
@@ -799,6 +803,7 @@ module tb_hal_tag_ctx;
     free_due.delete();
     cycle = 0;
     last_reserve_cycle = -10;
+    last_unreserve_cycle = -10;
     last_change_cycle = -10;
     last_free_cycle = -10;
     tags_ready_cycle = -1;
