@@ -77,7 +77,7 @@ hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
 hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    127,413  132          ``u_quota.below_q`` to ``u_quota.headroom_q``
+hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
 hal_cq         53,645   118          ``pcie_bme_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
@@ -85,7 +85,7 @@ hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    204,841  55           ``move_req_valid_i`` to ``u_walk.u_pending``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
-hal_be_port    48,320   111          ``ctx_i`` to ``u_dispatch``
+hal_be_port    48,718   105.6        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
@@ -96,6 +96,18 @@ with ``SYNTH_UNITS=hal_prp_sgl=prp_sgl`` on the merged RTL. Its worst path
 starts at a unit input port, which a unit run times against 40% of the
 period.
 
+The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
+with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
+dispatch and quota changes described under Whole design. The worst path of
+``hal_be_port`` runs from a unit input port to a unit output port, which a
+unit run times against 40% of the period. The quota paths of ``hal_tag_ctx``
+are no longer among its worst, but the round-robin pick of the completion
+join misses the clock by 104.9 ps (18 endpoints, from the join's write
+counters through the ready vector to the pick mask), although the join's RTL
+did not change. The run before, on the RTL without the unreserve register,
+met the clock with 336.9 ps, and the path does not fail in the whole design.
+It is listed in ``known_issues.list``.
+
 Whole design
 ------------
 
@@ -105,12 +117,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            945,915
-area                             239,842.6 um2
+cells                            951,698
+area                             240,983.1 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -232.1 ps
-total negative setup slack       -16,456.7 ps
+worst setup slack                -189.3 ps
+total negative setup slack       -24,309.9 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -120,29 +132,38 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_tag_ctx.u_ctx_be`` read row to                  -232.1       59
-``u_be_port.u_dispatch.outstanding_q``
-``u_prp_sgl.u_admin.moved_q`` to ``u_stage``        -52.9        13
-``u_qstate.u_pointer.commit_count_q`` to            -50.5        284
-``u_arb`` credits, and ``fn_credit_q`` to
-``sel_start_q``
-``u_tag_ctx.u_quota.below_q`` to ``headroom_q``     -9.1         24
+``u_cq.u_post.s2_cq_q`` to                          -189.3       38
+``u_cq.u_post.u_drain_arb.mask_q``
+``u_qstate.u_pointer.commit_base_q`` to             -39.8        192
+``u_arb.class_credit_q``
+``m_host_wready_i`` to the write data stage of      -38.6        433
+``u_dma.u_wr``
+``u_prp_sgl.u_admin.moved_q`` to ``u_stage``        -27.2        20
+``u_prp_sgl.u_walk.stage_addr_q`` to ``walk_q``     -2.8         1
 =================================================== ============ ==========
 
-The worst paths moved between runs of ``make synth`` on this branch, also
-where the RTL on the path had not changed. The five runs before this one had
-worst setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps and -157.5
-ps, on the RTL of earlier merges. Four paths of those runs were shortened in
-the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the rotation start
-of ``hal_arb`` (-42.5 ps), bus master enable in front of the fetch retry
-select of ``hal_sq_fetch`` (-41.9 ps), and the read-outstanding count of the
-back-end dispatch, which was taken through a ripple-carry adder behind the
-send decision (-525.7 ps, then -63.5 ps with both sums formed ahead of that
-decision, and -232.1 ps in this run). The first three do not fail in this
-run. Two paths of the earlier runs do not fail in this run either, without a
-change made for them: the arbiter's queue range (``sel_limit_q`` to
-``onehot_q``, -194.9 ps) and the back-end read FIFO pointer into the
-device-to-host chunker (-360.2 ps).
+The worst paths moved between runs of ``make synth``, also where the RTL on
+the path had not changed. The runs before this one had worst setup slacks of
+-258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and -232.1 ps on the
+RTL of earlier merges, and -169.2 ps and -324.2 ps on intermediate RTL of
+the dispatch and quota changes below. Five paths of those runs were
+shortened in the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the
+rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
+fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
+count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps) and the
+quota headroom of ``hal_tag_ctx`` (-9.1 ps). The dispatch now registers the
+back-end context with its read units before the read limit check, and the
+headroom has a third register stage between the sum of the claims and the
+comparison with the room. The two intermediate runs showed the next inputs
+of these counts ending late: a completion's function and units from the
+record RAM into the read-outstanding count (-37.8 ps) and the unreserve port
+into the first headroom stage (-28.7 ps). Both are now registered, and no
+dispatch or quota path fails in this run. The drain pick of ``hal_cq_post``
+fails again in this run without a change to its RTL. The arbiter's queue
+range (``sel_limit_q`` to ``onehot_q``) failed by -194.9 ps in an earlier
+run and by -324.2 ps in an intermediate run, and the back-end read FIFO
+pointer into the device-to-host chunker failed by -360.2 ps in an earlier
+run. Neither fails in this run.
 
 Layout
 ------
