@@ -259,5 +259,5 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass with the netlist of the ``make synth`` run before the last
-merge (worst slack -157.5 ps), and have not been run on the netlist above.
+Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
+run recorded under Whole design (worst slack -189.3 ps).
