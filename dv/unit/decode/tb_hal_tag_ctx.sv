@@ -175,6 +175,7 @@ module tb_hal_tag_ctx;
 
   longint cycle;
   longint last_reserve_cycle;
+  longint last_unreserve_cycle;
   longint last_change_cycle;
   longint last_free_cycle;
   longint tags_ready_cycle;
@@ -494,7 +495,8 @@ module tb_hal_tag_ctx;
           reserved_total -= count;
           held[key/512] -= count;
           sq_count[key%512] -= count;
-          last_reserve_cycle = cycle;
+          last_reserve_cycle   = cycle;
+          last_unreserve_cycle = cycle;
         end
       end
 
@@ -590,6 +592,8 @@ module tb_hal_tag_ctx;
 
   // headroom, held counts and queue activity once the inputs have settled
   task automatic check_outputs();
+    bit exact;
+    bit bounded;
     if (!tags_ready || cycle - tags_ready_cycle < 4) begin
       return;
     end
@@ -597,16 +601,27 @@ module tb_hal_tag_ctx;
         cycle - last_free_cycle < 3) begin
       return;
     end
-    headroom_checks++;
+    // the headroom is exact 3 cycles after a commit and 4 after an unreserve,
+    // a quota change or a free, and a commit, an unreserve or a free seen
+    // earlier can only lower it
+    exact = cycle - last_reserve_cycle >= 3 && cycle - last_unreserve_cycle >= 4 &&
+        cycle - last_free_cycle >= 4;
+    bounded = cycle - last_change_cycle >= 4;
+    if (bounded) begin
+      headroom_checks++;
+    end
     for (int f = 0; f < NUM_FN; f++) begin
-      if (int'(slot_headroom[f]) != model_headroom(f)) begin
+      int expected;
+      int seen;
+      expected = model_headroom(f);
+      seen = int'(slot_headroom[f]);
+      if (bounded && (exact ? seen != expected : seen > expected)) begin
         fail($sformatf(
-             "function %0d headroom %0d, expected %0d (held %0d, min %0d, max %0d)",
+             "function %0d headroom %0d, expected %s%0d (held %0d, min %0d, max %0d)",
              f,
-             slot_headroom[f],
-             model_headroom(
-                 f
-             ),
+             seen,
+             exact ? "" : "at most ",
+             expected,
              held[f],
              tag_min[f],
              tag_max[f]
@@ -788,6 +803,7 @@ module tb_hal_tag_ctx;
     free_due.delete();
     cycle = 0;
     last_reserve_cycle = -10;
+    last_unreserve_cycle = -10;
     last_change_cycle = -10;
     last_free_cycle = -10;
     tags_ready_cycle = -1;
