@@ -227,8 +227,8 @@ Results
    * - ``arb_wrr``
      - function 1, one SQ per weighted class, class weights 1 to 4
      - smtbmc bitwuzla
-     - no failure in 40 cycles
-     - 533 s
+     - no failure in 30 cycles
+     - 136 s
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -238,9 +238,6 @@ completion engine with its per-function write order, while the machine was
 heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. Earlier runs of
 single proofs on the same machine took up to twice as long under load.
-``arb_wrr`` was run alone with ``formal/run_formal.py --only arb_wrr`` after
-its bound was raised from 30 to 40 cycles for the longer arbiter pipeline,
-while a synthesis run shared the machine.
 
 The flop queue and the arbiter are proved for all depths of execution. The
 other nine are bounded. The bounded runs slow by about a factor of two with
@@ -302,10 +299,10 @@ The new bounded proofs leave these out:
 * Arbitration: one function, three SQs and no urgent or admin traffic, so the
   function round and the class order of several functions are left to
   ``arb_fn_weights`` and ``arb_wrr_rounds``. A separate run that asserted
-  that no round ends found a complete round at cycle 25, so a short round
-  fits in the bound once with the start of the next, while a round of the
-  largest weights (12 entries at a burst of 1) is checked only over its first
-  part. Weights are held constant.
+  that no round ends found a complete round at cycle 16, so short rounds fit
+  in the bound several times, while a round of the largest weights (12
+  entries at a burst of 1) is checked only over its first part. Weights are
+  held constant.
 
 When an ``abc pdr`` run fails, SymbiYosys cannot convert its counterexample
 into a trace for these wrappers and ends in ERROR, which ``make formal``

@@ -74,7 +74,7 @@ Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        21,796   354          ``sel_fn_q`` to ``lane_burst_q``
+hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
@@ -91,12 +91,12 @@ hal_be_port    48,718   105.6        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The rows of ``hal_arb``, ``hal_qstate`` and
+``hal_prp_sgl`` meets the clock. The rows of ``hal_qstate`` and
 ``hal_prp_sgl`` are from one run of ``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the arbiter and admin mover stages. The worst path of ``hal_qstate``
-starts at a unit input port, which a unit run times against 40% of the
-period.
+with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
+its present RTL. The worst path of ``hal_qstate`` starts at a unit input
+port, which a unit run times against 40% of the period.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the

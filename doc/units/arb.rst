@@ -9,9 +9,9 @@ in submission order per SQ.
 Arbiter pipeline
 ----------------
 
-One pick is in flight in the seven selection stages, and a new selection
+One pick is in flight in the four selection stages, and a new selection
 starts in the first cycle that a formed pick is presented, so picks commit
-every 7 cycles while ``pick_ready_i`` is high.
+every 4 cycles while ``pick_ready_i`` is high.
 
 ===== ==============================================================
 stage work
@@ -20,33 +20,24 @@ stage work
       summaries and registered copies of the admin ready bits,
       ``fn_running_i`` and the arbitration mechanism, gated by
       ``pick_allow_i``
-2     credits and burst of the selected function and class, and one bit
-      per slot for the function's pool slice, the class and the
-      rotation start
-3     SQ selection inside the function (rotating priority over the
-      function's pool slice and its admin SQ), lowest candidate in each
-      group of 16 slots
-4     first group with a candidate, giving the selected SQ
-5     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
+2     SQ selection inside the function (rotating priority over the
+      function's pool slice and its admin SQ)
+3     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
       other than the available entries and headroom, credits after each
       possible count, forwarding match
-6     entries available between the fetch pointer and the tail
-7     count computation, credit and turn update, pick formed
-8     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
+4     count computation, credit and turn update, pick formed
+5     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
       driven in the transfer cycle
 ===== ==============================================================
 
 The copies read in stage 1 are one cycle old, so a function whose admin SQ
 went idle or that stopped running in the previous cycle can still be
-selected. Stage 3 reads the live ready bits and stage 7 the live running
-bits, so such a selection is abandoned. Stage 2 takes the pool slices from
-registers loaded in the cycle before and the SQ classes of that cycle. An SQ
-gets its class when it is created and becomes ready only after a later
-doorbell, so a class that changed in that cycle never belongs to a ready SQ.
+selected. Stage 2 reads the live ready bits and stage 4 the live running
+bits, so such a selection is abandoned.
 
 Credits, turns and bursts are updated when the pick is formed. A formed pick
 is never withdrawn, so the commit applies exactly that update. A selection
-that finds nothing to fetch (no ready SQ in stage 3, a count of zero, an
+that finds nothing to fetch (no ready SQ in stage 2, a count of zero, an
 invalid SQ, a function that stopped running) is abandoned without any state
 change and selection starts again.
 
@@ -56,8 +47,8 @@ fetch pointer and the tail across the wrap, 8, and the slot headroom. The
 burst is 2\ :sup:`AB`, and AB values of 3 and above give 8. A pick that is cut
 short by credit or headroom leaves the SQ with its turn and the rest of its
 burst. The turn moves on when the burst is used or the pick takes every
-available entry. Stage 6 expects the tail and the fetch pointer to be at
-most the 0's based size, which the queue state keeps, and asserts it.
+available entry. The count stage expects the tail and the fetch pointer to be
+at most the 0's based size, which the queue state keeps, and asserts it.
 
 Function and SQ order
 ---------------------
@@ -79,15 +70,15 @@ each class goes to its lowest ready SQ.
 Hazards and forwarding
 ----------------------
 
-The fetch pointer of the last formed pick is forwarded to stage 6 while
-that pick waits and for 4 cycles after its commit, so a read of the
+The fetch pointer of the last formed pick is forwarded to the count stage
+while that pick waits and for 4 cycles after its commit, so a read of the
 same SQ that returns the older pointer is corrected. Slot headroom is taken
 from ``slot_headroom_i`` less the count of the waiting pick and of any pick
 committed in the last 2 cycles. This can only under-state headroom, so
 reservations never exceed what ``hal_tag_ctx`` allows.
 
 Per-function ready summaries per class are refreshed by a scanner that visits
-one function per cycle, and stage 3 writes back what it saw for its own
+one function per cycle, and stage 2 writes back what it saw for its own
 function. A summary can therefore be up to 16 cycles old. A stale ready bit
 costs an abandoned selection. A newly ready SQ can wait up to 16 cycles for
 its first pick. The scanner takes the grant of the function it visits from a

@@ -36,8 +36,6 @@ module hal_arb
   localparam int unsigned PickIndexW = $clog2(MAX_PICK);
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned ForwardCycles = 4;
-  localparam int unsigned GroupSize = 16;
-  localparam int unsigned Groups = (2 * Slots + GroupSize - 1) / GroupSize;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [PICK_CNT_W-1:0] count_t;
@@ -45,7 +43,6 @@ module hal_arb
   typedef logic [ClassCreditW-1:0] class_credit_t;
   typedef logic [AvailW-1:0] avail_t;
   typedef logic [1:0] lane_t;
-  typedef logic [GroupSize-1:0] group_t;
 
   localparam slot_t AdminSlot = slot_t'(NUM_POOL_QUEUES);
   localparam count_t MaxPick = count_t'(MAX_PICK);
@@ -108,12 +105,9 @@ module hal_arb
   logic [$clog2(ForwardCycles+1)-1:0] forward_hold_q;
   qidx_t forward_sq_q;
   qptr_t forward_fptr_q;
-  logic choose_valid_q;
   logic select_valid_q;
-  logic group_valid_q;
   logic onehot_valid_q;
   logic read_valid_q;
-  logic count_valid_q;
   logic pick_valid_q;
   logic pick_fresh_q;
   hal_pick_t pick_q;
@@ -128,10 +122,8 @@ module hal_arb
   credit_t sel_fn_credit_q;
   logic sel_class_reload_q;
   class_credit_t sel_class_credit_q;
-  logic [1:0] sel_weighted_q;
-  logic [NUM_POOL_QUEUES-1:0] sel_range_q;
-  logic [NUM_POOL_QUEUES-1:0] sel_match_q;
-  logic [Slots-1:0] sel_after_q;
+  logic [POOL_IDX_W-1:0] sel_base_q;
+  logic [POOL_CNT_W:0] sel_limit_q;
   slot_t sel_ptr_q;
   slot_t sel_start_q;
   count_t sel_burst_left_q;
@@ -262,22 +254,29 @@ module hal_arb
   logic pipe_busy;
   logic start;
   lane_t start_lane;
-  logic [1:0] start_weighted;
+  int unsigned start_weighted;
 
-  assign pipe_busy = choose_valid_q || select_valid_q || group_valid_q || onehot_valid_q ||
-      read_valid_q || count_valid_q;
+  assign pipe_busy = select_valid_q || onehot_valid_q || read_valid_q;
   assign start = pick_allow_i && !pipe_busy && (!pick_valid_q || pick_fresh_q) && fn_any;
   assign start_lane = fn_wrr_q[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
-  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 2'd0 :
-      2'(int'(fn_class[fn_select]) - 1);
+  class_credit_t start_class_credit;
+
+  // three weighted classes, so the index is decoded rather than used as an address
+  always_comb begin
+    case (start_weighted)
+      0: start_class_credit = class_credit_q[fn_select][0];
+      1: start_class_credit = class_credit_q[fn_select][1];
+      default: start_class_credit = class_credit_q[fn_select][2];
+    endcase
+  end
+
+  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 0 : int'(fn_class[fn_select]) - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      choose_valid_q <= 1'b0;
       select_valid_q <= 1'b0;
     end else begin
-      choose_valid_q <= start;
-      select_valid_q <= choose_valid_q;
+      select_valid_q <= start;
     end
   end
 
@@ -289,122 +288,65 @@ module hal_arb
       sel_limited_q <= fn_limited[fn_select];
       sel_class_q <= fn_class[fn_select];
       sel_lane_q <= start_lane;
-      sel_weighted_q <= start_weighted;
       sel_fn_reload_q <= fn_reload;
+      sel_fn_credit_q <= fn_reload ? weight_of(fn_weight_i[fn_select]) : fn_credit_q[fn_select];
       sel_class_reload_q <= fn_class_reload[fn_select];
+      sel_class_credit_q <= fn_class_reload[fn_select] ? class_weight_of(
+          arb_feat_i[fn_select].hpw,
+          arb_feat_i[fn_select].mpw,
+          arb_feat_i[fn_select].lpw,
+          start_weighted
+      ) : start_class_credit;
+      sel_base_q <= grant_i[fn_select].sq_base;
+      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[fn_select].sq_base) +
+          (POOL_CNT_W + 1)'(grant_i[fn_select].sq_count);
+      sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
+      sel_start_q <= (lane_burst_q[fn_select][start_lane] != '0) ?
+          lane_ptr_q[fn_select][start_lane] : lane_ptr_q[fn_select][start_lane] + slot_t'(1);
+      sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
+      sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
     end
   end
 
-  // pool slices as the start cycle saw them, with their ends added
-  logic [NUM_FN-1:0][POOL_IDX_W-1:0] grant_base_q;
-  logic [NUM_FN-1:0][POOL_CNT_W:0] grant_limit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_base_q  <= '0;
-      grant_limit_q <= '0;
-    end else begin
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        grant_base_q[f] <= grant_i[f].sq_base;
-        grant_limit_q[f] <= (POOL_CNT_W + 1)'(grant_i[f].sq_base) +
-            (POOL_CNT_W + 1)'(grant_i[f].sq_count);
-      end
-    end
-  end
-
-  // stage 2: credits, range and lane state of the function
-  // The function pick and the state reads it addresses take a cycle each,
-  // because together they were too slow for the clock. The state read here
-  // changes only when a pick is formed, and the previous pick was formed
-  // before the start.
-  class_credit_t chosen_class_credit;
-  logic [POOL_CNT_W:0] chosen_limit;
-  logic [NUM_POOL_QUEUES-1:0] chosen_range;
-  logic [NUM_POOL_QUEUES-1:0] chosen_match;
-  slot_t chosen_start;
-  logic [Slots-1:0] chosen_after;
-
-  // The pool slice, the class and the rotation start are decoded here into
-  // one bit per slot, because their compares and wide selects were too slow
-  // in front of the queue rotation. The class bits are one cycle older than
-  // the ready bits they are combined with, which is safe because an SQ is
-  // created with its class and becomes ready only after a later doorbell.
-  assign chosen_limit = grant_limit_q[sel_fn_q];
-  assign chosen_start = (lane_burst_q[sel_fn_q][sel_lane_q] != '0) ?
-      lane_ptr_q[sel_fn_q][sel_lane_q] : lane_ptr_q[sel_fn_q][sel_lane_q] + slot_t'(1);
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
-      chosen_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(grant_base_q[sel_fn_q]) &&
-                        (POOL_CNT_W + 1)'(i) < chosen_limit;
-      chosen_match[i] = chosen_range[i] && (!sel_wrr_q || prio_match[sel_class_q][i]) &&
-                        !sel_admin_q;
-    end
-    for (int unsigned i = 0; i < Slots; i++) begin
-      chosen_after[i] = slot_t'(i) >= chosen_start;
-    end
-  end
-
-  // three weighted classes, so the index is decoded rather than used as an address
-  always_comb begin
-    case (sel_weighted_q)
-      2'd0: chosen_class_credit = class_credit_q[sel_fn_q][0];
-      2'd1: chosen_class_credit = class_credit_q[sel_fn_q][1];
-      default: chosen_class_credit = class_credit_q[sel_fn_q][2];
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (choose_valid_q) begin
-      sel_fn_credit_q <= sel_fn_reload_q ? weight_of(fn_weight_i[sel_fn_q]) : fn_credit_q[sel_fn_q];
-      sel_class_credit_q <= sel_class_reload_q ? class_weight_of(
-          arb_feat_i[sel_fn_q].hpw,
-          arb_feat_i[sel_fn_q].mpw,
-          arb_feat_i[sel_fn_q].lpw,
-          int'(sel_weighted_q)
-      ) : chosen_class_credit;
-      sel_range_q <= chosen_range;
-      sel_match_q <= chosen_match;
-      sel_after_q <= chosen_after;
-      sel_ptr_q <= lane_ptr_q[sel_fn_q][sel_lane_q];
-      sel_start_q <= chosen_start;
-      sel_burst_left_q <= lane_burst_q[sel_fn_q][sel_lane_q];
-      sel_burst_full_q <= burst_of(arb_feat_i[sel_fn_q].ab);
-    end
-  end
-
-  // stage 3: queue within the function, lowest candidate of each group
-  // The candidates at or after the start sit below all candidates in one
-  // vector, so its lowest request is the rotation's grant. The search is cut
-  // into groups of 16 here and the first group is found in stage 4, because
-  // one search over every slot was too slow for the clock.
+  // stage 2: queue within the function
+  logic [NUM_POOL_QUEUES-1:0] pool_range;
   logic [NUM_POOL_QUEUES-1:0] pool_candidates;
   logic [Slots-1:0] candidates;
-  logic [Groups*GroupSize-1:0] search;
-  group_t [Groups-1:0] group_first;
-  logic [Groups-1:0] group_any;
-  group_t [Groups-1:0] group_first_q;
-  logic [Groups-1:0] group_any_q;
+  logic [Slots-1:0] sq_grant;
+  slot_t sq_start;
+  logic sq_any;
+  slot_t unused_sq_index;
   logic [Classes-1:0] select_class_ready;
 
   always_comb begin
-    for (int unsigned c = 0; c < Classes; c++) begin
-      select_class_ready[c] = |(pool_ready & sel_range_q & prio_match[c]);
+    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
+      pool_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(sel_base_q) &&
+                      (POOL_CNT_W + 1)'(i) < sel_limit_q;
     end
   end
-
-  assign pool_candidates = pool_ready & sel_match_q;
-  assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
-  assign search = (Groups * GroupSize)'({candidates, candidates & sel_after_q});
 
   always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_t members;
-      members = search[g*GroupSize+:GroupSize];
-      group_any[g] = |members;
-      group_first[g] = members & (~members + group_t'(1));
+    for (int unsigned c = 0; c < Classes; c++) begin
+      select_class_ready[c] = |(pool_ready & pool_range & prio_match[c]);
     end
   end
+
+  assign pool_candidates = pool_ready & pool_range &
+      (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
+  assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
+  // The rotation start is formed in stage 1, because its add was too slow in
+  // front of the queue rotation.
+  assign sq_start = sel_start_q;
+
+  hal_arb_rotate #(
+      .N(Slots)
+  ) u_sq_rotate (
+      .request_i    (candidates),
+      .start_i      (sq_start),
+      .grant_o      (sq_grant),
+      .grant_index_o(unused_sq_index),
+      .grant_valid_o(sq_any)
+  );
 
   hal_arb_summary u_summary (
       .clk_i         (clk_i),
@@ -420,59 +362,19 @@ module hal_arb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_valid_q <= 1'b0;
+      onehot_valid_q <= 1'b0;
     end else begin
-      group_valid_q <= select_valid_q;
+      onehot_valid_q <= select_valid_q && sq_any;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (select_valid_q) begin
-      group_first_q <= group_first;
-      group_any_q <= group_any;
-    end
-  end
-
-  // stage 4: first group, and the grant folded back to one bit per slot
-  logic [Groups-1:0] group_grant;
-  logic [Groups*GroupSize-1:0] search_grant;
-  logic [Slots-1:0] sq_grant;
-  logic sq_any;
-  logic [$clog2(Groups)-1:0] unused_group_index;
-
-  hal_arb_rotate #(
-      .N(Groups)
-  ) u_group_rotate (
-      .request_i    (group_any_q),
-      .start_i      ('0),
-      .grant_o      (group_grant),
-      .grant_index_o(unused_group_index),
-      .grant_valid_o(sq_any)
-  );
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      search_grant[g*GroupSize+:GroupSize] = group_first_q[g] & {GroupSize{group_grant[g]}};
-    end
-  end
-
-  assign sq_grant = search_grant[Slots-1:0] | search_grant[2*Slots-1:Slots];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      onehot_valid_q <= 1'b0;
-    end else begin
-      onehot_valid_q <= group_valid_q && sq_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (group_valid_q) begin
       onehot_q <= sq_grant;
     end
   end
 
-  // stage 5: queue state read
+  // stage 3: queue state read
   slot_t read_slot;
   logic read_continues;
   count_t read_burst;
@@ -498,7 +400,7 @@ module hal_arb
   assign read_burst = read_continues ? sel_burst_left_q : sel_burst_full_q;
   assign read_class_cap = sel_limited_q ? cap_of(sel_class_credit_q) : MaxPick;
 
-  // forward state as stage 6 will see it, no pick can be formed while stage 5 is busy
+  // forward state as stage 4 will see it, no pick can be formed while stage 3 is busy
   assign forward_next_valid = pick_valid_q || forward_hold_q > ($clog2(ForwardCycles + 1))'(1);
   assign forward_next_sq = pick_fresh_q ? pick_q.sq : forward_sq_q;
 
@@ -529,18 +431,26 @@ module hal_arb
     end
   end
 
-  // stage 6: available entries
-  // The queue state arrives late, behind the commit sum of the queue state
-  // unit, so only the entries between the fetch pointer and the tail are
-  // formed from it, and the count and the credits wait a cycle.
+  // stage 4: count and commit state
+  count_t limit;
   qptr_t fptr;
   logic wraps;
   avail_t distance;
   avail_t wrapped;
   avail_t avail;
-  count_t avail_q;
-  hal_sq_state_t entry_q;
+  count_t avail_cap;
+  count_t count;
+  logic pick_space;
+  logic form;
+  logic drained;
+  logic drained_straight;
+  logic drained_wrapped;
+  logic [PickIndexW-1:0] count_index;
+  credit_t fn_credit_next;
+  class_credit_t class_credit_next;
+  count_t burst_next;
 
+  assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
   assign fptr = forward_hit_q ? forward_fptr_q : sq_rd_state_i.fptr;
 
   // both sides of the wrap in parallel, the sign of the distance selects
@@ -549,46 +459,19 @@ module hal_arb
       avail_t'(fptr);
   assign wraps = distance[AvailW-1];
   assign avail = wraps ? wrapped : distance;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_valid_q <= 1'b0;
-    end else begin
-      count_valid_q <= read_valid_q;
-    end
-  end
-
-  // more than 8 available entries is kept as 9
-  always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      avail_q <= (avail > avail_t'(MAX_PICK)) ? count_t'(MAX_PICK + 1) : count_t'(avail);
-      entry_q <= sq_rd_state_i;
-      entry_q.fptr <= fptr;
-    end
-  end
-
-  // stage 7: count and commit state
-  count_t limit;
-  count_t avail_cap;
-  count_t count;
-  logic pick_space;
-  logic form;
-  logic drained;
-  logic [PickIndexW-1:0] count_index;
-  credit_t fn_credit_next;
-  class_credit_t class_credit_next;
-  count_t burst_next;
-
-  assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
-  assign avail_cap = min_count(avail_q, MaxPick);
+  assign avail_cap = (avail >= avail_t'(MAX_PICK)) ? MaxPick : count_t'(avail);
   assign pick_space = !pick_valid_q || pick_ready_i;
 
-  assign drained = avail_q <= limit;
-  assign count = drained ? avail_q : limit;
-  assign form = count_valid_q && limit != '0 && avail_q != '0 && entry_q.valid &&
+  // a pick that takes every available entry has count avail and any other pick has count limit,
+  // so the late avail only steers muxes of values known early
+  assign drained_straight = distance[AvailW-1:PICK_CNT_W] == '0 && count_t'(distance) <= limit;
+  assign drained_wrapped = wrapped[AvailW-1:PICK_CNT_W] == '0 && count_t'(wrapped) <= limit;
+  assign drained = drained_straight || (wraps && drained_wrapped);
+  assign count = drained ? count_t'(avail) : limit;
+  assign form = read_valid_q && limit != '0 && sq_rd_state_i.tail != fptr && sq_rd_state_i.valid &&
                 fn_running_i[sel_fn_q] && pick_space;
 
-  assign count_index = count[PickIndexW-1:0];
+  assign count_index = drained ? avail[PickIndexW-1:0] : limit[PickIndexW-1:0];
   assign fn_credit_next = fn_credit_after_q[count_index];
   assign class_credit_next = class_credit_after_q[count_index];
   assign burst_next = (drained || limit == read_burst_q) ? '0 : read_burst_q - limit;
@@ -626,7 +509,7 @@ module hal_arb
     end
   end
 
-  // stage 8: pick output
+  // stage 5: pick output
   count_t pick_avail_q;
   count_t pick_headroom_q;
   logic [QPTR_W:0] next_fptr_sum;
@@ -649,11 +532,11 @@ module hal_arb
     if (form) begin
       pick_q.sq <= read_sq_q;
       pick_q.fn <= sel_fn_q;
-      pick_q.host_qid <= entry_q.host_qid;
-      pick_q.cqidx <= entry_q.cqidx;
-      pick_q.base <= entry_q.base;
-      pick_q.size <= entry_q.size;
-      pick_q.start <= entry_q.fptr;
+      pick_q.host_qid <= sq_rd_state_i.host_qid;
+      pick_q.cqidx <= sq_rd_state_i.cqidx;
+      pick_q.base <= sq_rd_state_i.base;
+      pick_q.size <= sq_rd_state_i.size;
+      pick_q.start <= fptr;
       pick_q.count <= count;
       pick_avail_q <= avail_cap;
       pick_headroom_q <= headroom_cap_q[sel_fn_q];
@@ -700,9 +583,9 @@ module hal_arb
   assign fn_has_ready_o = fn_ready;
 
   logic unused_inputs;
-  assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], entry_q.tail, entry_q.head,
-                           entry_q.prio, entry_q.fn, unused_fn_grant, unused_group_index,
-                           search_grant[Groups*GroupSize-1:2*Slots]};
+  assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], sq_rd_state_i.head,
+                           sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_grant,
+                           unused_sq_index};
 
 `ifndef SYNTHESIS
   // entries of each weighted class since its function's last class reload, against the
@@ -756,9 +639,7 @@ module hal_arb
   `HAL_ASSERT(fn_credit_covers_a, form |-> credit_t'(count) <= sel_fn_credit_q)
   `HAL_ASSERT(class_credit_covers_a,
               form && sel_limited_q |-> class_credit_t'(count) <= sel_class_credit_q)
-  `HAL_ASSERT(one_pick_in_flight_a, $onehot0(
-              {choose_valid_q, select_valid_q, group_valid_q, onehot_valid_q, read_valid_q,
-               count_valid_q}))
+  `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
   `HAL_ASSERT(read_tail_range_a,
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
   `HAL_ASSERT(read_fptr_range_a, read_valid_q && sq_rd_state_i.valid |-> fptr <= sq_rd_state_i.size)
@@ -766,25 +647,5 @@ module hal_arb
   `HAL_ASSERT(
       select_start_a,
       select_valid_q |-> sel_start_q == ((sel_burst_left_q != '0) ? sel_ptr_q : sel_ptr_q + slot_t'(1)))
-`ifndef SYNTHESIS
-  // the class bits as stage 2 saw them
-  logic [Classes-1:0][NUM_POOL_QUEUES-1:0] prio_match_q;
-  logic [Slots-1:0] after_reference;
-  logic [NUM_POOL_QUEUES-1:0] match_reference;
-
-  always_ff @(posedge clk_i) begin
-    prio_match_q <= prio_match;
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < Slots; i++) begin
-      after_reference[i] = slot_t'(i) >= sel_start_q;
-    end
-    match_reference = sel_range_q & (sel_wrr_q ? prio_match_q[sel_class_q] : '1) &
-        {NUM_POOL_QUEUES{!sel_admin_q}};
-  end
-`endif
-  `HAL_ASSERT(select_after_a, select_valid_q |-> sel_after_q == after_reference)
-  `HAL_ASSERT(select_match_a, select_valid_q |-> sel_match_q == match_reference)
 
 endmodule

@@ -712,8 +712,8 @@ module tb_hal_arb;
         for (int q = 10; q < 15; q++) expected[q] = 4;
         expected[256] = 4;
         check_rounds("round robin", 24, key_of_queue, expected);
-        // with pick_ready always high a pick commits every 7 cycles
-        if (last_commit_cycle - first_commit_cycle > 7 * (commits - 1)) begin
+        // with pick_ready always high a pick commits every 4 cycles
+        if (last_commit_cycle - first_commit_cycle > 4 * (commits - 1)) begin
           $error("%0d commits took %0d cycles", commits, last_commit_cycle - first_commit_cycle);
           errors++;
         end
