@@ -3,14 +3,17 @@
 
 import argparse
 import collections
-import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shutil
 import signal
+import statistics
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -24,6 +27,8 @@ BUILD_ROOT = os.path.join("build", "test")
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
                     os.path.join("dv", "coverage", "coverage.vlt")]
 COVERAGE_ROOT = os.path.join(BUILD_ROOT, "verilator", "coverage")
+# run times of the last full run, which order the runs longest first
+DURATIONS = os.path.join("dv", "durations.txt")
 
 
 def coverage_file(test):
@@ -72,8 +77,10 @@ def read_known(path):
     return known
 
 
-def run(command, log_path, timeout):
-    """Run a command into a log; returns (exit status or None on time-out, text)."""
+def run(command, log_path, timeout, usage=None):
+    """Run a command into a log; returns (exit status or None on time-out, text).
+    The wall and CPU seconds of the command and its children go into usage."""
+    start = time.time()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
@@ -83,14 +90,27 @@ def run(command, log_path, timeout):
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return -1, f"cannot start {command[0]}"
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+        deadline = start + timeout
+        timed_out = False
+        while True:
+            pid, wait_status, resources = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, wait_status, resources = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.2)
+        # the process was reaped here, so Popen must not wait for it again
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+        if usage is not None:
+            usage["wall"] = time.time() - start
+            usage["cpu"] = resources.ru_utime + resources.ru_stime
+        if timed_out:
             log.write(f"\nkilled after {timeout} s\n")
             return None, f"timed out after {timeout} s"
-    return status, ""
+    return process.returncode, ""
 
 
 def build_key(test):
@@ -99,21 +119,27 @@ def build_key(test):
 
 
 def build(simulator, test, jobs, timeout):
+    """Returns (build folder, problem, wall seconds, CPU seconds)."""
     key = build_key(test)
     build_dir = os.path.join(BUILD_ROOT, simulator, "build", key)
     os.makedirs(build_dir, exist_ok=True)
     options = COVERAGE_OPTIONS if simulator == "verilator" else []
     commands = simulators.build_commands(simulator, test["top"], test["filelist"], build_dir, jobs,
                                          options)
+    wall = cpu = 0.0
     for step, command in enumerate(commands):
         log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}-{step}.log")
-        status, problem = run(command, log_path, timeout)
+        usage = {}
+        status, problem = run(command, log_path, timeout, usage)
+        wall += usage.get("wall", 0.0)
+        cpu += usage.get("cpu", 0.0)
         if status != 0:
-            return build_dir, problem or f"build failed, see {log_path}"
-    return build_dir, ""
+            return build_dir, problem or f"build failed, see {log_path}", wall, cpu
+    return build_dir, "", wall, cpu
 
 
 def check(simulator, test, build_dir, timeout):
+    """Returns (problem, wall seconds, CPU seconds, log)."""
     log_path = os.path.join(BUILD_ROOT, simulator, f"{test['name']}.log")
     command = simulators.run_command(simulator, test["top"], test["filelist"], build_dir,
                                      test["seed"], test["plusargs"])
@@ -124,9 +150,8 @@ def check(simulator, test, build_dir, timeout):
         if os.path.exists(data):
             os.remove(data)
         command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
-    start = time.time()
-    status, problem = run(command, log_path, timeout)
-    elapsed = time.time() - start
+    usage = {}
+    status, problem = run(command, log_path, timeout, usage)
     if not problem:
         with open(log_path, errors="replace") as handle:
             text = handle.read()
@@ -137,7 +162,70 @@ def check(simulator, test, build_dir, timeout):
             problem = f"failure message: {failure.group(0)}"
         elif not PASS_LINE.search(text):
             problem = "no TEST PASSED line"
-    return problem, elapsed, log_path
+    return problem, usage.get("wall", 0.0), usage.get("cpu", 0.0), log_path
+
+
+def read_durations(path):
+    """Seconds of each (simulator, test) run, as the last full run measured them."""
+    durations = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+                if len(words) != 3:
+                    sys.exit(f"{path}:{number}: expected 'simulator test seconds'")
+                durations[(words[0], words[1])] = float(words[2])
+    return durations
+
+
+def write_durations(path, times):
+    with open(path, "w") as handle:
+        handle.write("# run seconds of each test by simulator, written by dv/run_tests.py\n"
+                     "# --save-durations from a full run; the runner starts the longest runs first\n")
+        for (simulator, name), seconds in sorted(times.items()):
+            handle.write(f"{simulator:9} {name:40} {seconds:8.1f}\n")
+
+
+class Pool:
+    """Worker threads that always take the ready job of highest priority. A job
+    may submit further jobs when it ends, for example the runs of a build."""
+
+    def __init__(self, workers):
+        self.workers = max(1, workers)
+        self.ready = []
+        self.open = 0
+        self.order = itertools.count()
+        self.condition = threading.Condition()
+
+    def submit(self, priority, function, *arguments):
+        with self.condition:
+            heapq.heappush(self.ready, (-priority, next(self.order), function, arguments))
+            self.open += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.ready and self.open:
+                    self.condition.wait()
+                if not self.ready:
+                    return
+                _, _, function, arguments = heapq.heappop(self.ready)
+            try:
+                function(*arguments)
+            finally:
+                with self.condition:
+                    self.open -= 1
+                    self.condition.notify_all()
+
+    def wait(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
 
 
 def main():
@@ -149,6 +237,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--save-durations", action="store_true",
+                        help=f"write the run times of this run to {DURATIONS}")
     args = parser.parse_args()
     os.chdir(ROOT)
     os.makedirs(BUILD_ROOT, exist_ok=True)
@@ -165,61 +255,85 @@ def main():
             print(f"note: known issue {name} is not in {args.list}")
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
+    # a test without a recorded time is taken to last as long as the median
+    # run of its testbench in that simulator
+    durations = read_durations(DURATIONS)
+    by_bench = collections.defaultdict(list)
+    by_name = {test["name"]: test for test in read_tests(args.list)}
+    for (simulator, name), seconds in durations.items():
+        if name in by_name:
+            by_bench[(simulator, by_name[name]["top"])].append(seconds)
+
+    def estimate(simulator, test):
+        if (simulator, test["name"]) in durations:
+            return durations[(simulator, test["name"])]
+        known_times = by_bench.get((simulator, test["top"]))
+        return statistics.median(known_times) if known_times else 0.0
+
     results = []
+    times = []
+    lock = threading.Lock()
+    started = time.time()
+    pool = Pool(args.jobs)
 
-    def record(name, simulator, problem, elapsed=0.0, log=""):
-        results.append((name, simulator, problem))
-        if not problem:
-            state = "FIXED" if name in known else "PASS"
-            note = ", remove it from the known issues" if name in known else ""
-            print(f"{state:6} {name} [{simulator}] {elapsed:.1f} s{note}", flush=True)
-        else:
-            state = "KNOWN" if name in known else "FAIL"
-            where = f" ({log})" if log else ""
-            print(f"{state:6} {name} [{simulator}] {problem}{where}", flush=True)
+    def record(name, simulator, problem, wall=0.0, cpu=0.0, log=""):
+        with lock:
+            results.append((name, simulator, problem))
+            times.append((simulator, name, wall, cpu, "pass" if not problem else
+                          ("known" if name in known else "fail")))
+            if not problem:
+                state = "FIXED" if name in known else "PASS"
+                note = ", remove it from the known issues" if name in known else ""
+                print(f"{state:6} {name} [{simulator}] {wall:.1f} s{note}", flush=True)
+            else:
+                state = "KNOWN" if name in known else "FAIL"
+                where = f" ({log})" if log else ""
+                print(f"{state:6} {name} [{simulator}] {problem}{where}", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        runs = {}
-        builds = {}
-        # builds go first so that they overlap the runs of the other simulator
-        for simulator in sorted(chosen, key=lambda name: not simulators.needs_build(name)):
-            os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
-            if simulator == "verilator":
-                os.makedirs(COVERAGE_ROOT, exist_ok=True)
-            tests_here = tests
-            if shutil.which(simulators.EXECUTABLES[simulator]) is None:
-                for test in tests_here:
-                    record(test["name"], simulator, "simulator not installed")
+    def run_one(simulator, test, build_dir):
+        try:
+            problem, wall, cpu, log = check(simulator, test, build_dir, args.timeout)
+        except Exception as error:  # a runner fault fails the test, never passes it
+            problem, wall, cpu, log = f"runner error: {error!r}", 0.0, 0.0, ""
+        record(test["name"], simulator, problem, wall, cpu, log)
+
+    def build_one(simulator, key, first, build_jobs):
+        try:
+            build_dir, problem, wall, cpu = build(simulator, first, build_jobs, args.build_timeout)
+        except Exception as error:
+            build_dir, problem, wall, cpu = "", f"runner error: {error!r}", 0.0, 0.0
+        with lock:
+            times.append((simulator, f"build {key}", wall, cpu, "fail" if problem else "pass"))
+        for test in tests:
+            if build_key(test) != key:
                 continue
-            if not simulators.needs_build(simulator):
-                for test in tests_here:
-                    runs[pool.submit(check, simulator, test, "", args.timeout)] = (test, simulator)
-                continue
-            # the testbench with the most tests is the largest build and starts
-            # first with every job, the others compile one file at a time
-            counts = collections.Counter(build_key(test) for test in tests_here)
-            for rank, (key, _) in enumerate(counts.most_common()):
-                first = next(test for test in tests_here if build_key(test) == key)
-                build_jobs = args.jobs if rank == 0 else 1
-                future = pool.submit(build, simulator, first, build_jobs, args.build_timeout)
-                builds[future] = (simulator, key)
+            if problem:
+                record(test["name"], simulator, problem)
+            else:
+                pool.submit(estimate(simulator, test), run_one, simulator, test, build_dir)
 
-        for future in concurrent.futures.as_completed(list(builds)):
-            simulator, key = builds[future]
-            build_dir, problem = future.result()
+    # builds go first, the largest with every job, so that they overlap the
+    # runs of the simulator that compiles as it runs; every run then starts
+    # longest first
+    for simulator in chosen:
+        os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
+        if simulator == "verilator":
+            os.makedirs(COVERAGE_ROOT, exist_ok=True)
+        if shutil.which(simulators.EXECUTABLES[simulator]) is None:
             for test in tests:
-                if build_key(test) != key:
-                    continue
-                if problem:
-                    record(test["name"], simulator, problem)
-                else:
-                    runs[pool.submit(check, simulator, test, build_dir, args.timeout)] = \
-                        (test, simulator)
-
-        for future in concurrent.futures.as_completed(list(runs)):
-            test, simulator = runs[future]
-            problem, elapsed, log = future.result()
-            record(test["name"], simulator, problem, elapsed, log)
+                record(test["name"], simulator, "simulator not installed")
+            continue
+        if not simulators.needs_build(simulator):
+            for test in tests:
+                pool.submit(estimate(simulator, test), run_one, simulator, test, "")
+            continue
+        counts = collections.Counter(build_key(test) for test in tests)
+        for rank, (key, count) in enumerate(counts.most_common()):
+            first = next(test for test in tests if build_key(test) == key)
+            build_jobs = args.jobs if rank == 0 else 1
+            pool.submit(float("inf") if rank == 0 else 1e9 + count, build_one, simulator, key,
+                        first, build_jobs)
+    pool.wait()
 
     passed = sum(1 for _, _, problem in results if not problem)
     known_failures = sum(1 for name, _, problem in results if problem and name in known)
@@ -227,8 +341,30 @@ def main():
     if not results:
         print("no test was run")
         failed = 1
+    wall = time.time() - started
+    cpu = sum(row[3] for row in times)
+    per_stage = collections.defaultdict(lambda: [0, 0.0, 0.0])
+    for simulator, name, row_wall, row_cpu, _ in times:
+        stage = per_stage[(simulator, "builds" if name.startswith("build ") else "runs")]
+        stage[0] += 1
+        stage[1] += row_wall
+        stage[2] += row_cpu
+    with open(os.path.join(BUILD_ROOT, "times.txt"), "w") as handle:
+        handle.write(f"wall {wall:.0f} s, CPU {cpu:.0f} s over {args.jobs} jobs\n")
+        for (simulator, kind), (count, row_wall, row_cpu) in sorted(per_stage.items()):
+            handle.write(f"{simulator} {kind}: {count}, wall {row_wall:.0f} s, CPU {row_cpu:.0f} s\n")
+        handle.write(f"\n{'simulator':9} {'run':40} {'wall s':>8} {'CPU s':>8} result\n")
+        for simulator, name, row_wall, row_cpu, state in sorted(times, key=lambda row: -row[2]):
+            handle.write(f"{simulator:9} {name:40} {row_wall:8.1f} {row_cpu:8.1f} {state}\n")
+    if args.save_durations:
+        saved = read_durations(DURATIONS)
+        for simulator, name, row_wall, _, _ in times:
+            if not name.startswith("build ") and row_wall > 0:
+                saved[(simulator, name)] = row_wall
+        write_durations(DURATIONS, saved)
     summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed\n"
     print(summary, end="")
+    print(f"wall {wall:.0f} s, CPU {cpu:.0f} s; times per run in {BUILD_ROOT}/times.txt")
     with open(os.path.join(BUILD_ROOT, "summary.txt"), "w") as handle:
         handle.write(summary)
     return 1 if failed else 0
