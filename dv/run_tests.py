@@ -182,8 +182,8 @@ def read_durations(path):
 
 def write_durations(path, times):
     with open(path, "w") as handle:
-        handle.write("# run seconds of each test by simulator, written by dv/run_tests.py\n"
-                     "# --save-durations from a full run; the runner starts the longest runs first\n")
+        handle.write("# wall seconds of each test run by simulator, written by dv/run_tests.py\n"
+                     "# (--save-durations); the runner starts the longest runs first\n")
         for (simulator, name), seconds in sorted(times.items()):
             handle.write(f"{simulator:9} {name:40} {seconds:8.1f}\n")
 
@@ -356,12 +356,11 @@ def main():
         handle.write(f"\n{'simulator':9} {'run':40} {'wall s':>8} {'CPU s':>8} result\n")
         for simulator, name, row_wall, row_cpu, state in sorted(times, key=lambda row: -row[2]):
             handle.write(f"{simulator:9} {name:40} {row_wall:8.1f} {row_cpu:8.1f} {state}\n")
+    measured = {(simulator, name): row_wall for simulator, name, row_wall, _, _ in times
+                if not name.startswith("build ") and row_wall > 0}
+    write_durations(os.path.join(BUILD_ROOT, "durations.txt"), measured)
     if args.save_durations:
-        saved = read_durations(DURATIONS)
-        for simulator, name, row_wall, _, _ in times:
-            if not name.startswith("build ") and row_wall > 0:
-                saved[(simulator, name)] = row_wall
-        write_durations(DURATIONS, saved)
+        write_durations(DURATIONS, {**read_durations(DURATIONS), **measured})
     summary = f"known failures: {known_failures}\n{passed} passed, {failed} failed\n"
     print(summary, end="")
     print(f"wall {wall:.0f} s, CPU {cpu:.0f} s; times per run in {BUILD_ROOT}/times.txt")
