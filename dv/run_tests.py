@@ -182,8 +182,8 @@ def read_durations(path):
 
 def write_durations(path, times):
     with open(path, "w") as handle:
-        handle.write("# wall seconds of each test run by simulator, written by dv/run_tests.py\n"
-                     "# (--save-durations); the runner starts the longest runs first\n")
+        handle.write("# wall seconds of each test run and build by simulator, written by\n"
+                     "# dv/run_tests.py --save-durations; the runner starts the longest first\n")
         for (simulator, name), seconds in sorted(times.items()):
             handle.write(f"{simulator:9} {name:40} {seconds:8.1f}\n")
 
@@ -303,7 +303,7 @@ def main():
         except Exception as error:
             build_dir, problem, wall, cpu = "", f"runner error: {error!r}", 0.0, 0.0
         with lock:
-            times.append((simulator, f"build {key}", wall, cpu, "fail" if problem else "pass"))
+            times.append((simulator, f"build-{key}", wall, cpu, "fail" if problem else "pass"))
         for test in tests:
             if build_key(test) != key:
                 continue
@@ -327,12 +327,16 @@ def main():
             for test in tests:
                 pool.submit(estimate(simulator, test), run_one, simulator, test, "")
             continue
+        # a smaller build ranks with the runs by the time of the runs it holds
+        # back, so that it does not keep the workers from long runs
         counts = collections.Counter(build_key(test) for test in tests)
         for rank, (key, count) in enumerate(counts.most_common()):
             first = next(test for test in tests if build_key(test) == key)
             build_jobs = args.jobs if rank == 0 else 1
-            pool.submit(float("inf") if rank == 0 else 1e9 + count, build_one, simulator, key,
-                        first, build_jobs)
+            held = sum(estimate(simulator, test) for test in tests if build_key(test) == key)
+            held += durations.get((simulator, f"build-{key}"), 0.0)
+            pool.submit(float("inf") if rank == 0 else held, build_one, simulator, key, first,
+                        build_jobs)
     pool.wait()
 
     passed = sum(1 for _, _, problem in results if not problem)
@@ -345,7 +349,7 @@ def main():
     cpu = sum(row[3] for row in times)
     per_stage = collections.defaultdict(lambda: [0, 0.0, 0.0])
     for simulator, name, row_wall, row_cpu, _ in times:
-        stage = per_stage[(simulator, "builds" if name.startswith("build ") else "runs")]
+        stage = per_stage[(simulator, "builds" if name.startswith("build-") else "runs")]
         stage[0] += 1
         stage[1] += row_wall
         stage[2] += row_cpu
@@ -357,7 +361,7 @@ def main():
         for simulator, name, row_wall, row_cpu, state in sorted(times, key=lambda row: -row[2]):
             handle.write(f"{simulator:9} {name:40} {row_wall:8.1f} {row_cpu:8.1f} {state}\n")
     measured = {(simulator, name): row_wall for simulator, name, row_wall, _, _ in times
-                if not name.startswith("build ") and row_wall > 0}
+                if row_wall > 0}
     write_durations(os.path.join(BUILD_ROOT, "durations.txt"), measured)
     if args.save_durations:
         write_durations(DURATIONS, {**read_durations(DURATIONS), **measured})
