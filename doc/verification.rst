@@ -71,6 +71,24 @@ make jobs  Verilator step   compile step     CPU time   peak memory
 The peak memory is the largest sum over the build's processes, sampled every
 second. No single compiler process exceeded 1.8 GiB.
 
+``dv/run_tests.py`` runs the builds and the test runs on ``--jobs`` workers.
+The Verilator builds start first, the largest with every job, and the runs in
+the simulator fill the other workers while they compile. A free worker then
+takes the longest run that is ready, by the wall times in
+``dv/durations.txt``, and the runs of a Verilator testbench become ready when
+its build ends. A test without a recorded time is taken to last as long as
+the median run of its testbench in that simulator. The runner writes the wall
+and CPU time of each build and run to ``build/test/times.txt``, and
+``--save-durations`` stores the run times in ``dv/durations.txt`` for the next
+runs.
+
+In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
+design is busy or idle, because every cycle evaluates the whole of
+``hal_top``. In a profile of ``thermal_smart_counters``, over 85% of the time
+was in the clocked and combinational logic of the design and under 2% in the
+testbench classes. The simulator is event-driven and runs that idle test
+about 20 times faster.
+
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
 on every channel. A write becomes visible to the host model when its response
