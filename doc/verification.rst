@@ -72,15 +72,15 @@ The peak memory is the largest sum over the build's processes, sampled every
 second. No single compiler process exceeded 1.8 GiB.
 
 ``dv/run_tests.py`` runs the builds and the test runs on ``--jobs`` workers.
-The Verilator builds start first, the largest with every job, and the runs in
-the simulator fill the other workers while they compile. A free worker then
-takes the longest run that is ready, by the wall times in
-``dv/durations.txt``, and the runs of a Verilator testbench become ready when
-its build ends. A test without a recorded time is taken to last as long as
-the median run of its testbench in that simulator. The runner writes the wall
-and CPU time of each build and run to ``build/test/times.txt``, and
-``--save-durations`` stores the run times in ``dv/durations.txt`` for the next
-runs.
+The largest Verilator build starts first with every job. The other builds and
+the runs wait in one queue ranked by the wall times in ``dv/durations.txt``,
+and a free worker takes the longest that is ready. A smaller build ranks by
+its own time and that of the runs it holds back, and the runs of a Verilator
+testbench become ready when its build ends. A run without a recorded time is
+taken to last as long as the same test in the other simulator, or else as the
+median run of its testbench. The runner writes the wall and CPU time of each
+build and run to ``build/test/times.txt``, and ``--save-durations`` stores
+them in ``dv/durations.txt``.
 
 In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
 design is busy or idle, because every cycle evaluates the whole of

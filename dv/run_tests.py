@@ -255,8 +255,9 @@ def main():
             print(f"note: known issue {name} is not in {args.list}")
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
-    # a test without a recorded time is taken to last as long as the median
-    # run of its testbench in that simulator
+    # a test without a recorded time in a simulator is taken to last as long
+    # as its run in the other simulator, or else as the median run of its
+    # testbench
     durations = read_durations(DURATIONS)
     by_bench = collections.defaultdict(list)
     by_name = {test["name"]: test for test in read_tests(args.list)}
@@ -267,6 +268,9 @@ def main():
     def estimate(simulator, test):
         if (simulator, test["name"]) in durations:
             return durations[(simulator, test["name"])]
+        for other in simulators.EXECUTABLES:
+            if (other, test["name"]) in durations:
+                return durations[(other, test["name"])]
         known_times = by_bench.get((simulator, test["top"]))
         return statistics.median(known_times) if known_times else 0.0
 
