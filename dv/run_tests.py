@@ -316,9 +316,8 @@ def main():
             else:
                 pool.submit(estimate(simulator, test), run_one, simulator, test, build_dir)
 
-    # builds go first, the largest with every job, so that they overlap the
-    # runs of the simulator that compiles as it runs; every run then starts
-    # longest first
+    # the largest build goes first with every job, and the runs of the
+    # simulator that compiles as it runs fill the other workers meanwhile
     for simulator in chosen:
         os.makedirs(os.path.join(BUILD_ROOT, simulator), exist_ok=True)
         if simulator == "verilator":
