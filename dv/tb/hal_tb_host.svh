@@ -893,15 +893,16 @@
       if (opcode inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES}) offset = 0;
       cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form, 8 * $urandom_range(511));
       if ($urandom_range(99) < random_error_pct) begin
-        // a Read or Write of 301 blocks is over the transfer limit, but a
-        // Write Zeroes of 301 blocks is valid and would reach into the windows
-        // of other commands in flight
         case ($urandom_range(3))
           0: cmd.sqe.nsid = 9;
           1: cmd.sqe.cdw0.opc = 8'h7F;
-          2:
-          if (opcode inside {OPC_IO_READ, OPC_IO_WRITE}) cmd.sqe.cdw12[15:0] = 16'd300;
-          else cmd.sqe.nsid = 9;
+          2: begin
+            cmd.sqe.cdw12[15:0] = 16'd300;
+            // a Write Zeroes of 301 blocks is valid and reaches two windows
+            // further (ten of 32 blocks in namespace 2), so no later command
+            // of the function is given those windows
+            if (opcode == OPC_IO_WRITE_ZEROES) window_next[fn] += (nsid == 2) ? 10 : 2;
+          end
           default: cmd.sqe.cdw0.fuse = 2'b01;
         endcase
         expect_io(cmd);
