@@ -466,6 +466,14 @@ proofs) and ``make mutants`` (30 of 30 rows killed or waived) passed on the
 final design as well. ``.ci/run`` as a whole was not repeated on a fresh
 clone.
 
+The read data fault of ``random_mixed_seed1`` in Verilator came from the
+random commands, not from the design. Their transfer-size error sets NLB to
+300, which is valid for a Write Zeroes, and such a Write Zeroes zeroed blocks
+of a Read of the same function while the Read was in flight, so the back end
+sent part of the Read before the zeroing and part after it. The random
+commands now give no later command the windows that such a Write Zeroes
+reaches.
+
 The measured figures of that run are given in the README. In Verilator the
 top-level testbench runs several times slower than in the simulator (for
 example ``walk_flood_latency`` took 689 s against 201 s).
