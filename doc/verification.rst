@@ -71,6 +71,24 @@ make jobs  Verilator step   compile step     CPU time   peak memory
 The peak memory is the largest sum over the build's processes, sampled every
 second. No single compiler process exceeded 1.8 GiB.
 
+``dv/run_tests.py`` runs the builds and the test runs on ``--jobs`` workers.
+The largest Verilator build starts first with every job. The other builds and
+the runs wait in one queue ranked by the wall times in ``dv/durations.txt``,
+and a free worker takes the longest that is ready. A smaller build ranks by
+its own time and that of the runs it holds back, and the runs of a Verilator
+testbench become ready when its build ends. A run without a recorded time is
+taken to last as long as the same test in the other simulator, or else as the
+median run of its testbench. The runner writes the wall and CPU time of each
+build and run to ``build/test/times.txt``, and ``--save-durations`` stores
+them in ``dv/durations.txt``.
+
+In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
+design is busy or idle, because every cycle evaluates the whole of
+``hal_top``. In a profile of ``thermal_smart_counters``, over 85% of the time
+was in the clocked and combinational logic of the design and under 2% in the
+testbench classes. The simulator is event-driven and runs that idle test
+about 20 times faster.
+
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
 on every channel. A write becomes visible to the host model when its response
@@ -484,6 +502,14 @@ Verilator, which again exceeded the time limit. ``make formal`` (11 of 11
 proofs) and ``make mutants`` (30 of 30 rows killed or waived) passed on the
 final design as well. ``.ci/run`` as a whole was not repeated on a fresh
 clone.
+
+The read data fault of ``random_mixed_seed1`` in Verilator came from the
+random commands, not from the design. Their transfer-size error sets NLB to
+300, which is valid for a Write Zeroes, and such a Write Zeroes zeroed blocks
+of a Read of the same function while the Read was in flight, so the back end
+sent part of the Read before the zeroing and part after it. The random
+commands now give no later command the windows that such a Write Zeroes
+reaches.
 
 The measured figures of that run are given in the README. In Verilator the
 top-level testbench runs several times slower than in the simulator (for
