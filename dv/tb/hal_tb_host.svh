@@ -896,7 +896,13 @@
         case ($urandom_range(3))
           0: cmd.sqe.nsid = 9;
           1: cmd.sqe.cdw0.opc = 8'h7F;
-          2: cmd.sqe.cdw12[15:0] = 16'd300;
+          2: begin
+            cmd.sqe.cdw12[15:0] = 16'd300;
+            // a Write Zeroes of 301 blocks is valid and reaches two windows
+            // further (ten of 32 blocks in namespace 2), so no later command
+            // of the function is given those windows
+            if (opcode == OPC_IO_WRITE_ZEROES) window_next[fn] += (nsid == 2) ? 10 : 2;
+          end
           default: cmd.sqe.cdw0.fuse = 2'b01;
         endcase
         expect_io(cmd);

@@ -35,6 +35,23 @@ module hal_tag_quota
   typedef logic signed [MarginWidth-1:0] margin_t;
   typedef logic signed [SpareWidth-1:0] spare_t;
 
+  // An unreserve is decoded per function into a register before the held
+  // counts and the headroom sums use it, because the port fans out to every
+  // queue and function. A late unreserve only keeps the slots held a cycle
+  // longer.
+  count_t [NUM_FN-1:0] unreserve_fn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreserve_fn_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        unreserve_fn_q[f] <= (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
+            count_t'(unreserve_i.count) : '0;
+      end
+    end
+  end
+
   // held slots per function, reserved plus allocated
   count_t [NUM_FN-1:0] held_q;
   count_t [NUM_FN-1:0] held_d;
@@ -45,8 +62,7 @@ module hal_tag_quota
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       held_add[f] = (reserve_valid_i && reserve_i.fn == fn_t'(f)) ? count_t'(reserve_i.count) : '0;
-      held_unreserve[f] = (unreserve_valid_i && unreserve_i.fn == fn_t'(f)) ?
-          count_t'(unreserve_i.count) : '0;
+      held_unreserve[f] = unreserve_fn_q[f];
       held_release[f] = release_valid_i && release_fn_i == fn_t'(f);
       held_d[f] = held_q[f] + held_add[f] - held_unreserve[f] - count_t'(held_release[f]);
     end
@@ -91,16 +107,14 @@ module hal_tag_quota
   end
 
   // second stage, where held_q has caught up with the first:
-  // claim = max(held, min), deficit = max(0, below), and
-  // headroom = max(0, min(room, spare + own deficit)) with spare the slots
-  // left after every claim
+  // claim = max(held, min), deficit = max(0, below), spare = slots left
+  // after every claim, and the margin and room that the third stage compares
   logic    [       NUM_FN-1:0] under_min;
   count_t  [       NUM_FN-1:0] claim;
   count_t  [       NUM_FN-1:0] deficit;
   margin_t [       NUM_FN-1:0] margin;
   logic    [ClaimSumWidth-1:0] claim_total;
   spare_t                      spare;
-  count_t  [       NUM_FN-1:0] headroom_q;
 
   always_comb begin
     claim_total = '0;
@@ -115,13 +129,46 @@ module hal_tag_quota
 
   assign spare = spare_t'(TAGS) - spare_t'(claim_total);
 
+  spare_t                   spare_q;
+  count_t  [    NUM_FN-1:0] deficit_q;
+  margin_t [    NUM_FN-1:0] margin_q;
+  margin_t [    NUM_FN-1:0] room_late_q;
+  logic    [PICK_CNT_W-1:0] commit_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spare_q <= '0;
+      deficit_q <= '0;
+      margin_q <= '0;
+      room_late_q <= '0;
+      commit_late_q <= '0;
+    end else begin
+      spare_q <= spare;
+      deficit_q <= deficit;
+      margin_q <= margin;
+      room_late_q <= room_q;
+      commit_late_q <= reserve_valid_i ? reserve_i.count : '0;
+    end
+  end
+
+  // third stage: headroom = max(0, min(room, spare + own deficit))
+  // A commit of the cycle before has not reached the second stage's registers,
+  // so its count is taken off every function's headroom. One commit lowers
+  // any headroom by at most its count, so this can only under-state it, and
+  // a commit still shows in the headroom 2 cycles later.
+  count_t [NUM_FN-1:0] headroom_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       headroom_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
+        spare_t by_spare;
+        spare_t by_room;
         spare_t limit;
-        limit = (spare < spare_t'(margin[f])) ? spare + spare_t'(deficit[f]) : spare_t'(room_q[f]);
+        by_spare = spare_q + spare_t'(deficit_q[f]) - spare_t'(commit_late_q);
+        by_room = spare_t'(room_late_q[f]) - spare_t'(commit_late_q);
+        limit = (spare_q < spare_t'(margin_q[f])) ? by_spare : by_room;
         headroom_q[f] <= (!tags_ready_i || limit < 0) ? '0 : count_t'(limit);
       end
     end
