@@ -73,14 +73,14 @@ second. No single compiler process exceeded 1.8 GiB.
 
 ``dv/run_tests.py`` runs the builds and the test runs on ``--jobs`` workers.
 The largest Verilator build starts first with every job. The other builds and
-the runs wait in one queue ranked by the wall times in ``dv/durations.txt``,
+the runs wait in one queue ranked by the wall times in ``tools/durations.txt``,
 and a free worker takes the longest that is ready. A smaller build ranks by
 its own time and that of the runs it holds back, and the runs of a Verilator
 testbench become ready when its build ends. A run without a recorded time is
 taken to last as long as the same test in the other simulator, or else as the
 median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
-them in ``dv/durations.txt``.
+them in ``tools/durations.txt``.
 
 In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
 design is busy or idle, because every cycle evaluates the whole of

@@ -28,7 +28,7 @@ COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
                     os.path.join("dv", "coverage", "coverage.vlt")]
 COVERAGE_ROOT = os.path.join(BUILD_ROOT, "verilator", "coverage")
 # run times of the last full run, which order the runs longest first
-DURATIONS = os.path.join("dv", "durations.txt")
+DURATIONS = os.path.join("tools", "durations.txt")
 
 
 def coverage_file(test):
