@@ -503,7 +503,7 @@ test                             result
                                  +0.06 us in Verilator
 ``bme_short_clear_cq_order``     failed in both before the CQ unit's fix for
                                  short clears (4 and 12 entries written ahead
-                                 of the tail), passed in the simulator after it
+                                 of the tail), passed in both after it
 ``doorbell_bad_mixed``           passed in both
 ``cq_full_stopped_host``         passed in both
 ``flr_slow_writes``              passed in both, the FLR took 14,820 cycles in
