@@ -501,7 +501,9 @@ test                             result
 ``coalesce_timing``              passed in both, TIME 1 and 2 errors of -0.27
                                  and -0.49 us in the simulator, -0.54 and
                                  +0.06 us in Verilator
-``bme_short_clear_cq_order``     failed in both as listed
+``bme_short_clear_cq_order``     failed in both as listed, then passed in
+                                 both once the completion engine wrote each
+                                 function's entries in post order
 ``doorbell_bad_mixed``           passed in both
 ``cq_full_stopped_host``         passed in both
 ``flr_slow_writes``              passed in both, the FLR took 14,820 cycles in
