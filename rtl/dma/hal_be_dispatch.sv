@@ -190,15 +190,16 @@ module hal_be_dispatch
   units_t s1_units;
   units_t s1_need;
   units_t s2_need_q;
-  logic s2_fits;
+  logic s2_fits_q;
 
   function automatic logic fits(units_t need, units_t room, logic unlimited, logic idle);
     return unlimited || idle || need <= room;
   endfunction
 
-  // the room is one cycle older than the count, which is safe because a
-  // function dispatches at most every third cycle and completions only
-  // make the room larger
+  // The limit is checked in the context stage against a room computed from
+  // the count two cycles before the send. This is safe because a function
+  // sends at most every third cycle and completions only make the room
+  // larger.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= '0;
@@ -333,6 +334,7 @@ module hal_be_dispatch
       s2_fn_q <= '0;
       s2_tag_q <= '0;
       s2_drop_q <= 1'b0;
+      s2_fits_q <= 1'b0;
       s2_link_q <= 1'b0;
       s2_link_tag_q <= '0;
     end else begin
@@ -347,6 +349,9 @@ module hal_be_dispatch
         s2_fn_q <= s1_fn_q;
         s2_tag_q <= s1_tag_q;
         s2_drop_q <= s1_drop_q;
+        s2_fits_q <= s1_drop_q || fits(
+            s1_need, room_q[s1_fn_q], unlimited_q[s1_fn_q], idle_q[s1_fn_q]
+        );
         s2_link_q <= append_fire && append.fn == s1_fn_q && count_q[s1_fn_q] == count_t'(1);
         s2_link_tag_q <= append.tag;
       end
@@ -376,13 +381,10 @@ module hal_be_dispatch
   logic s2_lba;
   hal_be_cmd_t s2_cmd;
 
-  assign s2_fits = s2_drop_q || fits(
-      s2_need_q, room_q[s2_fn_q], unlimited_q[s2_fn_q], idle_q[s2_fn_q]
-  );
   assign s2_h2d = s2_ctx_q.dir == DIR_H2D && s2_ctx_q.length != '0;
-  assign s2_pop = s2_valid_q && s2_fits;
+  assign s2_pop = s2_valid_q && s2_fits_q;
   assign s2_send = s2_pop && !s2_drop_q;
-  assign s2_block = s2_valid_q && !s2_fits;
+  assign s2_block = s2_valid_q && !s2_fits_q;
   assign s2_lba = s2_ctx_q.opcode == OPC_IO_READ || s2_ctx_q.opcode == OPC_IO_WRITE ||
       s2_ctx_q.opcode == OPC_IO_WRITE_ZEROES;
 
