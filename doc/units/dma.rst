@@ -107,20 +107,21 @@ through the tags (next pointers in a 1,024 x 10 bit RAM) with head, tail and
 count registers.
 
 A function is picked round robin among those with a non-empty list. The pick
-reads the head's context (``ctx_rd_*``), the next cycle registers the context
-with its read units while the next pointer is read, and the cycle after that
-checks the read limit, sends, pops and moves the head. An append in the cycle
-of the pointer read is forwarded to the head. A function can be picked again
-three cycles after a pick, while different functions can be picked in
-consecutive cycles. The command queue to the back end holds
-4 entries, and a pick needs room there for itself and for the commands picked
-in the two cycles before.
+reads the head's context (``ctx_rd_*``), the next cycle registers the
+context with its read units and the result of the read limit check while the
+next pointer is read, and the cycle after that sends, pops and moves the
+head. An append in the cycle of the pointer read is forwarded to the head. A
+function can be picked again three cycles after a pick, while different
+functions can be picked in consecutive cycles. The command queue to the back
+end holds 4 entries, and a pick needs room there for itself and for the
+commands picked in the two cycles before.
 
 The read limit counts each function's Reads sent and not yet completed by
 the back end, in units of ceil(length / 512). A Read of f is sent only if
 ``rd_limit_i[f]`` is 0, nothing of f is outstanding, or the outstanding
 units plus its own stay within the limit. The second case lets a Read larger
-than the limit through on its own. A function whose head does not fit is
+than the limit through on its own. The check uses the room computed from the
+count two cycles before the send. A function whose head does not fit is
 skipped until a completion of f makes room, and the others keep their turns.
 The units of a completion are taken off the count in the second cycle after
 the back end's completion is accepted.
