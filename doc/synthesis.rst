@@ -85,7 +85,7 @@ hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    204,841  55           ``move_req_valid_i`` to ``u_walk.u_pending``
 hal_dma        79,644   77           write request to ``wr_req_ready_o``
-hal_be_port    48,718   105.6        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
