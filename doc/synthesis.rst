@@ -117,12 +117,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            951,698
-area                             240,983.1 um2
+cells                            950,665
+area                             240,666.3 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -189.3 ps
-total negative setup slack       -24,309.9 ps
+worst setup slack                -247.6 ps
+total negative setup slack       -98,369.5 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -132,38 +132,43 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_cq.u_post.s2_cq_q`` to                          -189.3       38
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_qstate.u_pointer.commit_base_q`` to             -39.8        192
+``u_qstate.u_pointer.commit_base_q`` to             -247.6       496
 ``u_arb.class_credit_q``
-``m_host_wready_i`` to the write data stage of      -38.6        433
-``u_dma.u_wr``
-``u_prp_sgl.u_admin.moved_q`` to ``u_stage``        -27.2        20
-``u_prp_sgl.u_walk.stage_addr_q`` to ``walk_q``     -2.8         1
+``u_arb.sel_limit_q`` to ``onehot_q``               -147.3       24
+``u_sq_fetch.state_q`` into the first headroom      -143.8       62
+stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
+``u_cq.u_post`` to ``u_drain_arb.mask_q``           -136.8       33
+``u_prp_sgl.u_d2h`` read pointer to                 -82.1        182
+``u_tag_ctx.u_join.write_count_q``
+``u_tag_ctx.u_join.write_count_q`` to               -17.8        1
+``u_join.u_pick``
+``u_arb.u_summary.class_ready_q`` to                -15.4        1
+``u_arb.sel_start_q``
 =================================================== ============ ==========
 
 The worst paths moved between runs of ``make synth``, also where the RTL on
 the path had not changed. The runs before this one had worst setup slacks of
 -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and -232.1 ps on the
-RTL of earlier merges, and -169.2 ps and -324.2 ps on intermediate RTL of
-the dispatch and quota changes below. Five paths of those runs were
-shortened in the RTL: the drain pick of ``hal_cq_post`` (-132.2 ps), the
-rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
-fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
+RTL of earlier merges, and -169.2 ps, -324.2 ps and -189.3 ps on
+intermediate RTL of the dispatch and quota changes below. Paths of those
+runs shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps),
+the rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of
+the fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
 count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps) and the
 quota headroom of ``hal_tag_ctx`` (-9.1 ps). The dispatch now registers the
-back-end context with its read units before the read limit check, and the
-headroom has a third register stage between the sum of the claims and the
-comparison with the room. The two intermediate runs showed the next inputs
-of these counts ending late: a completion's function and units from the
-record RAM into the read-outstanding count (-37.8 ps) and the unreserve port
-into the first headroom stage (-28.7 ps). Both are now registered, and no
-dispatch or quota path fails in this run. The drain pick of ``hal_cq_post``
-fails again in this run without a change to its RTL. The arbiter's queue
-range (``sel_limit_q`` to ``onehot_q``) failed by -194.9 ps in an earlier
-run and by -324.2 ps in an intermediate run, and the back-end read FIFO
-pointer into the device-to-host chunker failed by -360.2 ps in an earlier
-run. Neither fails in this run.
+back-end context with its read units and the result of the read limit check
+before the send, and a completion's function and units from the record RAM
+before the count, and no dispatch path fails in this run or in the two runs
+before it. The headroom has a third register stage between the sum of the
+claims and the comparison with the room, and an unreserve is registered per
+function before the first stage, where it ended late in one intermediate run
+(-28.7 ps). The -189.3 ps run had no failing quota path, but in this run a
+path from the state of ``hal_sq_fetch`` ends late in the first stage, and
+the completion join of ``hal_tag_ctx`` fails from the device-to-host chunker
+and in its own pick, although neither RTL changed. The drain pick of
+``hal_cq_post`` and the arbiter's queue range fail again without a change to
+their RTL, and the back-end read FIFO pointer into the device-to-host
+chunker has not failed since an earlier run (-360.2 ps).
 
 Layout
 ------
@@ -260,4 +265,5 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack -189.3 ps).
+run of -189.3 ps described under Whole design, the run before the last
+change to the dispatch, and have not been run on the netlist of the table.
