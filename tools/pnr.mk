@@ -4,7 +4,7 @@ PNR_CONFIG ?= syn/config.mk
 PNR_DIR    ?= build/pnr
 PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
-PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl
+PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl hal_features
 
 .PHONY: pnr pnr-units gate-test
 
