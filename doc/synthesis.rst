@@ -159,8 +159,8 @@ Every unit is run from the same two files: ``syn/config.mk``, which holds the
 flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
 area's file list and its core utilization, and ``make pnr`` runs the units
-of ``PNR_UNITS`` (by default the four units of the results table without
-macros), two at a time with three threads each. Each run goes through these steps
+of ``PNR_UNITS`` (by default every unit of the results table but
+``hal_admin``), two at a time with three threads each. Each run goes through these steps
 under ``build/pnr/<unit>/``:
 
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
@@ -193,8 +193,9 @@ Variable                    Value             Reason
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
-with ``PNR_UNITS=hal_admin`` for ``hal_admin``. Cells are the placed standard
-cells without taps and fillers, and slacks are in ps at 2,778 ps.
+with ``PNR_UNITS`` naming the unit for ``hal_admin`` and ``hal_features``.
+Cells are the placed standard cells without taps and fillers, and slacks are
+in ps at 2,778 ps.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -205,6 +206,7 @@ hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   
 hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
+hal_features   74,955  10,682.7    none         155.6x155.6 672.1     1,360.9   80.2     30.8
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -215,7 +217,7 @@ twice and still had router violations, 1,223 at 40% core utilization and
 default units. ``hal_msix`` (39,776 cells after synthesis and nine
 register-file macros) was tried once and ended with 922 router violations.
 The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
-``hal_features``, ``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
+``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
 been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
