@@ -1,0 +1,14 @@
+# laypnr: hold repair may add buffers up to 60% of the cells, read through PRE_CTS_TCL
+# and PRE_GLOBAL_ROUTE_TCL
+# Units with thousands of input bits behind a deep clock tree (hal_dma) need more
+# hold buffers than the default cap of repair_timing, which then stops with ends
+# that miss hold.
+if {[info commands pnr_flow_repair_timing] eq ""} {
+  rename repair_timing pnr_flow_repair_timing
+  proc repair_timing {args} {
+    if {[lsearch -exact $args -max_buffer_percent] < 0} {
+      lappend args -max_buffer_percent 60
+    }
+    uplevel 1 [list pnr_flow_repair_timing {*}$args]
+  }
+}
