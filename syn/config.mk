@@ -45,11 +45,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 # Units with many ports for their logic get a lower utilization, so that the
-# die edge holds every pin on every track.
+# die edge holds every pin on every track. hal_tag_ctx gets room between its
+# register-file macros for the hold buffers of its inputs.
 UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \
                     hal_sq_fetch=40 hal_admin=40 hal_msix=40 hal_be_port=40 \
                     hal_cq=40 hal_features=40 hal_dma=40 hal_qstate=40 \
-                    hal_tag_ctx=40 hal_prp_sgl=40
+                    hal_tag_ctx=35 hal_prp_sgl=40
 export CORE_UTILIZATION  ?= $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_UTILIZATION))))
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO  = 1
