@@ -186,7 +186,9 @@ Variable                    Value             Reason
 =========================== ================= =========================================
 ``CORNERS``                 ``WC BC``         setup and hold at both corners
 ``CORE_UTILIZATION``        20 to 40 %        units with many ports for their logic
-                                              get a larger die, so that every pin fits
+                                              get a larger die, so that every pin fits,
+                                              and ``hal_tag_ctx`` room between its
+                                              macros
 ``PLACE_PINS_ARGS``         every track       the same, for the pin count
 ``MACRO_PLACE_HALO``        2 um              room for the macro pins
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
@@ -196,6 +198,10 @@ Variable                    Value             Reason
                             layer blocked     on the pins break the spacing rules
                             over the whole
                             macro
+``PRE_CTS_TCL``,            hold repair may   a unit with thousands of input bits
+``PRE_GLOBAL_ROUTE_TCL``    add buffers up    behind a deep clock tree needs more
+                            to 60 % of the    hold buffers than the default cap
+                            cells
 =========================== ================= =========================================
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
@@ -223,8 +229,13 @@ twice and still had router violations, 1,223 at 40% core utilization and
 1,560 at 25%, so it is listed in ``known_issues.list`` and left out of the
 default units. Both runs, and a first run of ``hal_msix`` with 922
 violations, were made before the macro abstracts were read with full
-obstructions. The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
-``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
+obstructions. ``hal_dma`` (80,617 cells after synthesis, 77 register-file
+macros and 6,266 port bits) was tried twice at 40% core utilization and is
+listed in ``known_issues.list``. Its clock tree reaches the registers 270 to
+530 ps after the clock port, and because the inputs have no minimum delay,
+tens of thousands of hold buffers are needed. With them the second run failed
+global routing at the write-beat inputs. The other units (``hal_qstate``,
+``hal_tag_ctx``, ``hal_cq``, ``hal_prp_sgl`` and ``hal_be_port``) have not
 been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
