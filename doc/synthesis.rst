@@ -234,9 +234,12 @@ macros and 6,266 port bits) was tried twice at 40% core utilization and is
 listed in ``known_issues.list``. Its clock tree reaches the registers 270 to
 530 ps after the clock port, and because the inputs have no minimum delay,
 tens of thousands of hold buffers are needed. With them the second run failed
-global routing at the write-beat inputs. The other units (``hal_qstate``,
-``hal_tag_ctx``, ``hal_cq``, ``hal_prp_sgl`` and ``hal_be_port``) have not
-been laid out.
+global routing at the write-beat inputs. ``hal_tag_ctx`` (132,200 cells
+after synthesis and 128 register-file macros) was tried once at 35% on a
+407 um die. Its clock tree reaches the registers 413 to 820 ps after the
+clock port, and hold repair stopped at 100,720 buffers with hold at -812 ps,
+so it is listed too. The other units (``hal_qstate``, ``hal_cq``,
+``hal_prp_sgl`` and ``hal_be_port``) have not been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
