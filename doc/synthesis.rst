@@ -230,13 +230,14 @@ twice and still had router violations, 1,223 at 40% core utilization and
 default units. Both runs, and a first run of ``hal_msix`` with 922
 violations, were made before the macro abstracts were read with full
 obstructions. ``hal_dma`` (80,617 cells after synthesis, 77 register-file
-macros and 6,266 port bits) was tried twice at 40% core utilization and is
-listed in ``known_issues.list``. Its clock tree reaches the registers 270 to
+macros and 6,266 port bits) was tried twice with ``make pnr-units
+PNR_UNITS=hal_dma`` at 40% core utilization and is listed in
+``known_issues.list``. Its clock tree reaches the registers 270 to
 530 ps after the clock port, and because the inputs have no minimum delay,
 tens of thousands of hold buffers are needed. With them the second run failed
 global routing at the write-beat inputs. ``hal_tag_ctx`` (132,200 cells
-after synthesis and 128 register-file macros) was tried once at 35% on a
-407 um die. Its clock tree reaches the registers 413 to 820 ps after the
+after synthesis and 128 register-file macros) was tried once the same way
+at 35% on a 407 um die. Its clock tree reaches the registers 413 to 820 ps after the
 clock port, and hold repair stopped at 100,720 buffers with hold at -812 ps,
 so it is listed too. The other units (``hal_qstate``, ``hal_cq``,
 ``hal_prp_sgl`` and ``hal_be_port``) have not been laid out.
