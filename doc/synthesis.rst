@@ -207,10 +207,10 @@ Variable                    Value             Reason
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix`` and
 ``hal_features``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
-``hal_msix`` and ``hal_features`` were measured before ``hal_power`` dropped
-host requests of the current power state and before ``hal_msix_send`` and
-``hal_features_device`` were split off, and have not been run again.
+fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power`` and
+``hal_msix`` were measured before ``hal_power`` dropped host requests of the
+current power state and before ``hal_msix_send`` was split off, and have not
+been run again.
 
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -222,7 +222,7 @@ hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   
 hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
 hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
 hal_msix       52,367  6,838.7     9, 2,528.1   149.9x149.9 206.3     746.3     69.0     31.5
-hal_features   74,955  10,682.7    none         155.6x155.6 672.1     1,360.9   80.2     30.8
+hal_features   73,595  10,605.8    none         155.3x155.3 750.3     1,389.6   76.5     30.8
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
