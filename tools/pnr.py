@@ -29,8 +29,7 @@ def flow_make(unit, work, args):
     return ["make", "-f", os.path.join(FLOW_HOME, "Makefile"),
             f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"DESIGN_NAME={unit}",
             f"WORK_HOME={work}", f"NUM_CORES={args.cores}",
-            f"OPENROAD_EXE={shutil.which('laypnr')}",
-            f"PRE_CTS_TCL={TOOLS}/pnr_hold.tcl", f"PRE_GLOBAL_ROUTE_TCL={TOOLS}/pnr_hold.tcl"]
+            f"OPENROAD_EXE={shutil.which('laypnr')}"]
 
 
 def flow_variable(unit, work, args, name):
