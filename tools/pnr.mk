@@ -4,6 +4,7 @@ PNR_CONFIG ?= syn/config.mk
 PNR_DIR    ?= build/pnr
 PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
+PNR_TIMEOUT ?= 7200
 PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl hal_msix hal_features
 
 .PHONY: pnr pnr-units gate-test
@@ -12,7 +13,7 @@ pnr: pnr-units gate-test
 
 pnr-units:
 	python3 tools/pnr.py --out $(PNR_DIR) --config $(PNR_CONFIG) --cores $(PNR_CORES) \
-	  --jobs $(PNR_JOBS) $(PNR_UNITS)
+	  --jobs $(PNR_JOBS) --timeout $(PNR_TIMEOUT) $(PNR_UNITS)
 
 # the synthesized top in poppy, from make synth's netlist
 gate-test:
