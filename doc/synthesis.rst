@@ -226,9 +226,20 @@ twice and still had router violations, 1,223 at 40% core utilization and
 1,560 at 25%, so it is listed in ``known_issues.list`` and left out of the
 default units. Both runs, and a first run of ``hal_msix`` with 922
 violations, were made before the macro abstracts were read with full
-obstructions. The other units (``hal_qstate``, ``hal_tag_ctx``, ``hal_cq``,
-``hal_prp_sgl``, ``hal_dma`` and ``hal_be_port``) have not
-been laid out.
+obstructions. ``hal_qstate`` (197,306 cells and six register-file macros
+after synthesis) routes with every net routed and no violation from the
+router or the final check, and at 277,223 placed cells on a die of 283.4 um
+a side it has a setup slack of 85.9 ps at WC and 1,089.4 ps at BC and a hold
+slack of 68.5 ps at WC and 21.2 ps at BC, by ``make pnr-units`` with
+``PNR_UNITS=hal_qstate``. Its detailed routing was stopped when the build
+machine ran out of memory, so the flow was continued from its saved global
+route with the same inputs and the report and equivalence steps were run by
+hand as ``make pnr-units`` runs them. The equivalence check of that run had
+not ended when this was written, so the unit is not in the table and not
+among the default units. A first ``hal_qstate`` run, before the full
+obstructions, ended with 745 router violations at the pins of its macros.
+``hal_prp_sgl`` has not been laid out, and neither have ``hal_tag_ctx``,
+``hal_cq``, ``hal_dma`` and ``hal_be_port``.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
