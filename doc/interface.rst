@@ -210,17 +210,17 @@ dropped and raises a firmware event ``EVT_BAD_DOORBELL`` whose reason is one
 of ``hal_db_reason_e``, with arg0 the doorbell dword index ((offset - 1000h)
 / 4) and arg1 the written value. E is the queue's size in entries (QSIZE + 1).
 
-============================================== ==========================
-condition                                      reason
-============================================== ==========================
-q above the granted count, or queue not created DB_NO_QUEUE
-SQ tail value >= E                             DB_TAIL_RANGE
-SQ tail outside the free region: (new - head)  DB_TAIL_LAPS
+================================================ ==========================
+condition                                        reason
+================================================ ==========================
+q above the granted count, or queue not created  DB_NO_QUEUE
+SQ tail value >= E                               DB_TAIL_RANGE
+SQ tail outside the free region: (new - head)    DB_TAIL_LAPS
 mod E < (old tail - head) mod E
-CQ head value >= E                             DB_HEAD_RANGE
-CQ head beyond the tail: (new - old head) mod  DB_HEAD_BEYOND_TAIL
+CQ head value >= E                               DB_HEAD_RANGE
+CQ head beyond the tail: (new - old head) mod    DB_HEAD_BEYOND_TAIL
 E > (tail - old head) mod E
-============================================== ==========================
+================================================ ==========================
 
 For the SQ check, head is the SQ head as it stands in the cycle of the check,
 including the advance of a fetch that lands in that cycle. A tail equal to the

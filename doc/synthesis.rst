@@ -232,7 +232,20 @@ Variable                    Value             Reason
                                               macros directly, so hold is repaired
                                               again at the ends that still miss it,
                                               with a cap of 60%
-=========================== ================= ==================================
+=========================== ================= =========================================
+
+Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
+with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
+``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port`` and
+``hal_qstate``. Cells are the placed standard cells without taps and
+fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
+``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured before
+``hal_power`` dropped host requests of the current power state, before
+``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
+were changed and before the back-end dispatch registered its context and
+completions, and have not been run again. The row of ``hal_features`` is
+from a run on its present RTL.
+
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
                        (um2)       (um2)
@@ -247,6 +260,7 @@ hal_features   73,595  10,605.8    none         155.3x155.3 750.3     1,389.6   
 hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
 hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
 hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
+hal_qstate     277,223 36,056.3    6, 1,685.4   283.4x283.4 85.9      1,089.4   68.5     21.2
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -261,6 +275,15 @@ missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
 ``be_cpl_i`` to the read address of a register-file macro and from the input
 ``ctx_i`` to the registers of the dispatch command FIFO.
 
+The detailed routing of the ``hal_qstate`` run was stopped when the build
+machine ran out of memory, so the flow was continued from its saved global
+route with the same inputs, and the report and equivalence steps were then
+run by hand as ``make pnr-units`` runs them. A first ``hal_qstate`` run,
+before the full obstructions, ended with 745 router violations at the pins
+of its six register-file macros. ``hal_qstate`` was laid out on the RTL
+before the admin mover and back-end dispatch stages, which do not change its
+own RTL.
+
 ``hal_dma`` (80,617 cells after synthesis, 77 register-file macros and 6,266
 port bits) was tried twice with ``make pnr-units PNR_UNITS=hal_dma`` at 40%
 core utilization and is listed in ``known_issues.list``. Its clock tree
@@ -272,7 +295,8 @@ was tried once the same way at 35% on a 407 um die. Its clock tree reaches
 the registers 413 to 820 ps after the clock port, and hold repair stopped at
 100,720 buffers with hold at -812 ps, so it is listed too. Both runs were
 made with the flow's own hold repair allowed up to 60% of the cells, a
-setting that is not kept in the configuration.
+setting that is not kept in the configuration. ``hal_prp_sgl`` has not
+been laid out.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
