@@ -317,5 +317,4 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack -247.6 ps), and with the
-netlist of the -189.3 ps run before it.
+run recorded under Whole design (worst slack -145.0 ps).
