@@ -541,6 +541,16 @@ test                             result
 ``bme_clear_reads``
 ================================ =============================================
 
+On the final design, ``.ci/run`` was started on a clean clone. Lint passed,
+and every run of ``make test`` in both simulators passed except the listed
+ones: ``vf_reset_latency`` in Verilator (the FLR of fn 2 ended after 205
+cycles, before any QD1 read could complete inside it) and
+``thermal_smart_counters`` in Verilator (time limit). ``cq_full_stopped_host``
+failed in the simulator in an earlier run on the same RTL (fn 2 completed 90
+commands where the test asks for 100) and passed in this one in both. The
+figures of this run are given in the README. The elaboration, coverage,
+proof and mutant steps of this run had not ended when this was written.
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
