@@ -544,11 +544,10 @@ test                             result
 On the final design, ``.ci/run`` was started on a clean clone. Lint passed,
 and every run of ``make test`` in both simulators passed except the listed
 ones: ``vf_reset_latency`` in Verilator (the FLR of fn 2 ended after 205
-cycles, before any QD1 read could complete inside it) and
-``thermal_smart_counters`` in Verilator (time limit). ``cq_full_stopped_host``
-failed in the simulator in an earlier run on the same RTL (fn 2 completed 90
-commands where the test asks for 100) and passed in this one in both. The
-figures of this run are given in the README. The elaboration, coverage,
+cycles, before any QD1 read could complete inside it),
+``thermal_smart_counters`` in Verilator (time limit) and
+``cq_full_stopped_host`` in the simulator (fn 2 completed 90 commands where
+the test asks for 100), which passed in Verilator. The figures of this run are given in the README. The elaboration, coverage,
 proof and mutant steps of this run had not ended when this was written.
 
 Verilator differs from the simulator in two ways that the testbench allows
