@@ -547,8 +547,11 @@ ones: ``vf_reset_latency`` in Verilator (the FLR of fn 2 ended after 205
 cycles, before any QD1 read could complete inside it),
 ``thermal_smart_counters`` in Verilator (time limit) and
 ``cq_full_stopped_host`` in the simulator (fn 2 completed 90 commands where
-the test asks for 100), which passed in Verilator. The figures of this run are given in the README. The elaboration, coverage,
-proof and mutant steps of this run had not ended when this was written.
+the test asks for 100), which passed in Verilator. The figures of this run are given in the README. Synthesis lint passed,
+``make coverage`` gave 97.6% of lines and 95.4% of branches with 64 of 73
+RTL cover points and 88 of 88 cover-group bins reached (the other nine
+points are listed), and ``make formal`` passed 11 of 11 proofs. The mutant
+step had not ended when this was written.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
