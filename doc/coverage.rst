@@ -84,29 +84,27 @@ Results
 -------
 
 The table below was measured by ``make coverage`` over the data of the
-``make test`` run of ``.ci/run`` on a clean clone, with all 183 tests of
-``dv/tests.list`` in Verilator, before the last change to the completion
-engine (holding a function's new CQ entries until its retired entries are
-written again). Every test wrote its data file except
-``thermal_smart_counters``, which exceeded the runner's time limit in
+``make test`` run of ``.ci/run`` on a clean clone of the final design, with
+every test of ``dv/tests.list`` in Verilator. Every test wrote its data file
+except ``thermal_smart_counters``, which exceeded the runner's time limit in
 Verilator and is listed in ``known_issues.list``. Failing tests count. The
 exclusions remove 26 lines of the RAM wrappers.
 
 ========== ===================== =====================
 Unit       Lines                 Branches
 ========== ===================== =====================
-admin      1329 of 1400 (94.9%)  634 of 714 (88.8%)
+admin      1371 of 1444 (94.9%)  653 of 735 (88.8%)
 arb        511 of 518 (98.6%)    238 of 243 (97.9%)
 common     134 of 134 (100%)     50 of 50 (100%)
-cq         505 of 505 (100%)     235 of 235 (100%)
+cq         564 of 564 (100%)     265 of 265 (100%)
 ctrl       679 of 689 (98.5%)    299 of 306 (97.7%)
-decode     349 of 349 (100%)     148 of 148 (100%)
-dma        425 of 429 (99.1%)    214 of 216 (99.1%)
-prp_sgl    1097 of 1131 (97.0%)  462 of 478 (96.7%)
-total      5029 of 5155 (97.6%)  2280 of 2390 (95.4%)
+decode     378 of 378 (100%)     154 of 154 (100%)
+dma        450 of 454 (99.1%)    222 of 224 (99.1%)
+prp_sgl    1108 of 1142 (97.0%)  462 of 478 (96.7%)
+total      5195 of 5323 (97.6%)  2343 of 2455 (95.4%)
 ========== ===================== =====================
 
-Every one of the 88 cover group bins was hit. Of the 70 cover points, 59
-were reached. The other eleven are listed in ``dv/coverage/unreached.txt``,
+Every one of the 88 cover group bins was hit. Of the 73 cover points, 64
+were reached. The other nine are listed in ``dv/coverage/unreached.txt``,
 each with the condition that no test produces, and ``make coverage`` fails on
 any unreached point or bin that is not listed there.
