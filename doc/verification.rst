@@ -550,8 +550,8 @@ cycles, before any QD1 read could complete inside it),
 the test asks for 100), which passed in Verilator. The figures of this run are given in the README. Synthesis lint passed,
 ``make coverage`` gave 97.6% of lines and 95.4% of branches with 64 of 73
 RTL cover points and 88 of 88 cover-group bins reached (the other nine
-points are listed), and ``make formal`` passed 11 of 11 proofs. The mutant
-step had not ended when this was written.
+points are listed), ``make formal`` passed 11 of 11 proofs, and ``make
+mutants`` killed 29 rows and waived one. The run as a whole passed.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
