@@ -53,7 +53,10 @@ Constraint             Value               Reason
 ====================== =================== ===========================================
 clock ``clk_i``        2778 ps (360 MHz)   one clock for every port and unit
 input delay, maximum   833.4 ps            30% of the period for logic outside
-input delay, minimum   0 ps                hold met with no delay outside
+input delay, minimum   0 ps from the       the sending register sits on the same
+                       virtual clock       clock tree (see Layout)
+                       ``clk_sender``,
+                       400 ps late
 output delay, maximum  833.4 ps            30% of the period for logic outside
 output delay, minimum  0 ps                hold met with no delay outside
 false path             from ``rst_ni``     asynchronous, synchronized in ``hal_rst_sync``
@@ -213,8 +216,22 @@ these steps under ``build/pnr/<unit>/``:
 
 A unit passes when every signal net is routed, the router and the final
 check report no design rule violation, setup and hold slack are not negative
-at either corner, and the equivalence check ends with a proof. Flow settings
-that differ from the platform's defaults are listed below.
+at either corner, and the equivalence check ends with a proof.
+
+Inside ``hal_top`` every input of a unit is driven by a register of another
+unit on the same clock tree, so the minimum input delays count from the
+virtual clock ``clk_sender``, whose source latency of 400 ps is an estimated
+tree insertion delay of 600 ps less 200 ps for skew between units. The trees
+of ``hal_dma`` and ``hal_tag_ctx`` reach their registers 272 to 820 ps after
+the clock port at WC, and the estimate is for the larger tree of
+``hal_top``. The latency is one value for both corners, although the tree is
+about twice as fast at BC, so input hold at BC is timed against a later
+launch than the chip has. Before this constraint the minimum input delay was
+0 from ``clk_i``. The new one only moves the launch of hold paths from the
+inputs 400 ps later and leaves every other path as it was, so by this
+reasoning the earlier layouts of the results table still meet it.
+
+Flow settings that differ from the platform's defaults are listed below.
 
 =========================== ================= =========================================
 Variable                    Value             Reason
