@@ -5,6 +5,7 @@ PNR_DIR    ?= build/pnr
 PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
 PNR_TIMEOUT ?= 7200
+PNR_EQ_BUDGET ?= 3600
 PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl hal_msix hal_features hal_sq_fetch hal_cq \
               hal_be_port hal_qstate
 
@@ -14,7 +15,8 @@ pnr: pnr-units gate-test
 
 pnr-units:
 	python3 tools/pnr.py --out $(PNR_DIR) --config $(PNR_CONFIG) --cores $(PNR_CORES) \
-	  --jobs $(PNR_JOBS) --timeout $(PNR_TIMEOUT) $(PNR_UNITS)
+	  --jobs $(PNR_JOBS) --timeout $(PNR_TIMEOUT) \
+	  --eq-budget $(PNR_EQ_BUDGET) $(PNR_UNITS)
 
 # the synthesized top in poppy, from make synth's netlist
 gate-test:

@@ -42,7 +42,7 @@ def flow_variable(unit, work, args, name):
     return lines[0][len(prefix):].split()
 
 
-def write_job(unit, path, libs):
+def write_job(unit, path, libs, budget):
     quoted = ", ".join(f"'{lib}'" for lib in libs)
     with open(path, "w") as handle:
         handle.write(
@@ -59,7 +59,7 @@ def write_job(unit, path, libs):
             "hints: ['in/stages']\n"
             "report_json: 'report.json'\n"
             "log_file: 'detail.log'\n"
-            "budget_wall_s: 1800\n")
+            f"budget_wall_s: {budget}\n")
 
 
 def lay_out(unit, args):
@@ -107,7 +107,7 @@ def lay_out(unit, args):
         raise RunError(f"the reference was not written, log {work}/ref.log")
     final = os.path.join(work, "results", "asap7", unit, "base", "6_final.v")
     shutil.copy(final, os.path.join(equivalence, "in", "net.v"))
-    write_job(unit, os.path.join(equivalence, "job.yaml"), libs)
+    write_job(unit, os.path.join(equivalence, "job.yaml"), libs, args.eq_budget)
     run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "eqcheck.log"),
         args.timeout, cwd=equivalence)
 
@@ -127,6 +127,7 @@ def main():
     parser.add_argument("--cores", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--eq-budget", type=int, default=3600)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     for tool in ("gatesyn", "laypnr", "eqcheck"):
