@@ -222,12 +222,12 @@ Inside ``hal_top`` every input of a unit is driven by a register of another
 unit on the same clock tree, so the minimum input delays count from the
 virtual clock ``clk_sender``, whose source latency of 400 ps is an estimated
 tree insertion delay of 600 ps less 200 ps for skew between units. The trees
-of ``hal_dma`` and ``hal_tag_ctx`` reach their registers 272 to 820 ps after
-the clock port at WC, and the estimate is for the larger tree of
-``hal_top``. The latency is one value for both corners, although the tree at
-BC takes about 0.6 of its WC delay, so input hold at BC is timed against a
-later launch than the chip has. Before this constraint the minimum input delay was
-0 from ``clk_i``. The new one only moves the launch of hold paths from the
+of the first ``hal_dma`` and ``hal_tag_ctx`` runs reached their registers 272
+to 820 ps after the clock port at WC, and the estimate is for the larger tree
+of ``hal_top``. The latency is one value for both corners, although the tree
+at BC takes about 0.6 of its WC delay, so input hold at BC is timed against a
+later launch than the chip has. Before this constraint the minimum input delay
+was 0 from ``clk_i``. The new one only moves the launch of hold paths from the
 inputs 400 ps later and leaves every other path as it was, so by this
 reasoning the earlier layouts of the results table still meet it.
 
