@@ -260,9 +260,11 @@ Variable                    Value             Reason
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port`` and
-``hal_qstate``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
+``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
+``hal_qstate`` and ``hal_tag_ctx``. Cells are the placed standard cells
+without taps and fillers, and slacks are in ps at 2,778 ps. Every row but
+that of ``hal_tag_ctx`` was measured with the earlier minimum input delay of
+0 from ``clk_i``. The rows of ``hal_power``,
 ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured before
 ``hal_power`` dropped host requests of the current power state, before
 ``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
@@ -270,31 +272,33 @@ were changed and before the back-end dispatch registered its context and
 completions, and have not been run again. The row of ``hal_features`` is
 from a run on its present RTL.
 
-============== ======= =========== ============ =========== ========= ========= ======== ========
-Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
+============== ======= =========== ============= =========== ========= ========= ======== ========
+Unit           Cells   Cell area   Macros        Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
                        (um2)       (um2)
-============== ======= =========== ============ =========== ========= ========= ======== ========
-hal_power      4,407   515.5       none         47.3x47.3   701.7     922.0     41.0     14.6
-hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
-hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
-hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
-hal_msix       55,586  7,102.4     9, 2,528.1   149.9x149.9 144.2     707.2     79.0     34.3
-hal_features   73,595  10,605.8    none         155.3x155.3 750.3     1,389.6   76.5     30.8
-hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
-hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
-hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
-hal_qstate     277,223 36,056.3    6, 1,685.4   283.4x283.4 85.9      1,089.4   68.5     21.2
-============== ======= =========== ============ =========== ========= ========= ======== ========
+============== ======= =========== ============= =========== ========= ========= ======== ========
+hal_power      4,407   515.5       none          47.3x47.3   701.7     922.0     41.0     14.6
+hal_decode     13,477  1,547.4     none          62.8x62.8   808.8     1,073.1   42.8     11.2
+hal_ctrl       20,805  2,783.4     none          83.0x83.0   856.0     1,429.6   74.5     24.8
+hal_arb        22,700  2,704.7     none          79.6x79.6   486.1     1,061.6   61.8     18.9
+hal_admin      73,142  9,177.0     22, 3,449.5   161.1x161.1 445.9     795.4     28.9     21.9
+hal_msix       55,586  7,102.4     9, 2,528.1    149.9x149.9 144.2     707.2     79.0     34.3
+hal_features   73,595  10,605.8    none          155.3x155.3 750.3     1,389.6   76.5     30.8
+hal_sq_fetch   48,835  6,131.1     16, 4,494.3   155.1x155.1 316.1     738.0     32.6     16.7
+hal_cq         81,804  10,744.4    40, 11,235.8  228.8x228.8 144.6     640.6     0.0      0.0
+hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7     75.2     17.9
+hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
+hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
+============== ======= =========== ============= =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
-RTL. Before the macro abstracts were read with full obstructions,
+RTL, for ``hal_tag_ctx`` by a second run of its equivalence step (below).
+Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with no delay outside the unit. Only ``hal_be_port`` and ``hal_msix``
-were laid out with the second hold repair. Without it, ``hal_be_port``
+timed with the earlier minimum input delay of 0. Only ``hal_be_port`` and
+``hal_msix`` were laid out with the second hold repair. Without it, ``hal_be_port``
 missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
 ``be_cpl_i`` to the read address of a register-file macro and from the input
 ``ctx_i`` to the registers of the dispatch command FIFO.
@@ -312,15 +316,31 @@ own RTL.
 port bits) was tried twice with ``make pnr-units PNR_UNITS=hal_dma`` at 40%
 core utilization and is listed in ``known_issues.list``. Its clock tree
 reaches the registers 270 to 530 ps after the clock port, and because the
-inputs have no minimum delay, tens of thousands of hold buffers are needed.
+inputs had no minimum delay, tens of thousands of hold buffers were needed.
 With them the second run failed global routing at the write-beat inputs.
-``hal_tag_ctx`` (132,200 cells after synthesis and 128 register-file macros)
-was tried once the same way at 35% on a 407 um die. Its clock tree reaches
-the registers 413 to 820 ps after the clock port, and hold repair stopped at
-100,720 buffers with hold at -812 ps, so it is listed too. Both runs were
-made with the flow's own hold repair allowed up to 60% of the cells, a
-setting that is not kept in the configuration. ``hal_prp_sgl`` has not
-been laid out.
+Both runs were made with the flow's own hold repair allowed up to 60% of the
+cells, a setting that is not kept in the configuration. ``hal_prp_sgl`` has
+not been laid out.
+
+``hal_tag_ctx`` (133,257 cells after synthesis, 128 register-file macros and
+2,817 port bits) was first tried at 35% core utilization with a minimum input
+delay of 0 from ``clk_i``. Its clock tree reached the registers 413 to 820 ps
+after the clock port, and hold repair stopped at 100,720 buffers with hold at
+-812 ps. The row of the table is from the second run, at the same
+utilization with the sender clock, on the RTL of this tree. The clock tree
+step reports the tree at 428 to 607 ps, the flow's own hold repair adds
+12,444 buffers after the clock tree and after global routing, and the second
+hold repair finds no end left to repair, so the cap of 60% is not reached.
+The equivalence check of that run gave no answer within its budget of
+1,800 s while the build machine was loaded far beyond its cores, so it was
+run again by hand on the same inputs with the budget of 3,600 s that ``make
+pnr-units`` now gives it, and it ended with a proof after 2,270 s.
+
+A separate timing of the routed ``hal_tag_ctx``, outside the make target,
+gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
+at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
+hold at BC is then met with 12.6 ps, and it is met for any BC latency from
+228 ps.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
