@@ -72,7 +72,9 @@ Hazards and forwarding
 
 The fetch pointer of the last formed pick is forwarded to the count stage
 while that pick waits and for 4 cycles after its commit, so a read of the
-same SQ that returns the older pointer is corrected. Slot headroom is taken
+same SQ that returns the older pointer is corrected. The queue state leaves
+a commit of the read cycle out of the pointer that it returns, so this
+forwarding also covers that case. Slot headroom is taken
 from ``slot_headroom_i`` less the count of the waiting pick and of any pick
 committed in the last 2 cycles. This can only under-state headroom, so
 reservations never exceed what ``hal_tag_ctx`` allows.

@@ -167,12 +167,14 @@ than those outputs. A stale ready can only cost the arbiter an abandoned
 selection.
 
 The read ports return, one cycle later, the state of the request cycle
-including that cycle's commit, land, doorbell and CQ write. The sum of a
-commit or land of the request cycle is selected at the port output, and
-``arb_rd`` keeps it after that cycle. An SQ or CQ that is not valid in the
-request cycle reads base, host queue ID, vector and interrupt enable as 0,
-because the memories are not reset. ``fn_has_ioq`` comes from a count of
-valid pool queues per function.
+including that cycle's land, doorbell and CQ write. The sum of a land of the
+request cycle is selected at the port output, and ``arb_rd`` keeps it after
+that cycle. A commit of the request cycle is left out of ``arb_rd``, because
+the arbiter makes every commit and forwards its own fetch pointer, and the
+commit sum would otherwise lead into the arbiter's count stage. An SQ or CQ
+that is not valid in the request cycle reads base, host queue ID, vector and
+interrupt enable as 0, because the memories are not reset. ``fn_has_ioq``
+comes from a count of valid pool queues per function.
 
 Doorbells
 ---------

@@ -1,4 +1,5 @@
 rtl/arb/hal_arb_rotate.sv
+rtl/arb/hal_arb_search.sv
 rtl/arb/hal_arb_summary.sv
 rtl/arb/hal_arb.sv
 rtl/arb/hal_sq_fetch_issue.sv

@@ -131,6 +131,7 @@ module hal_arb
 
   logic [Slots-1:0] onehot_q;
   slot_t read_slot_q;
+  slot_t read_next_q;
   qidx_t read_sq_q;
   count_t read_burst_q;
 
@@ -139,6 +140,7 @@ module hal_arb
   fn_t fn_turn_q;
   class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] class_credit_q;
   slot_t [NUM_FN-1:0][Classes-1:0] lane_ptr_q;
+  slot_t [NUM_FN-1:0][Classes-1:0] lane_next_q;
   count_t [NUM_FN-1:0][Classes-1:0] lane_burst_q;
   count_t [NUM_FN-1:0] headroom_cap_q;
 
@@ -184,13 +186,18 @@ module hal_arb
   // stage 1: function and class
   logic [NUM_FN-1:0] fn_eligible;
   logic [NUM_FN-1:0] fn_credited;
-  logic [NUM_FN-1:0] fn_candidates;
+  logic [NUM_FN-1:0] fn_eligible_credited;
+  logic [NUM_FN-1:0] fn_credited_grant;
+  logic [NUM_FN-1:0] fn_reload_grant;
+  logic [NUM_FN-1:0] fn_turn_onehot;
+  logic [NUM_FN-1:0] fn_grant;
+  logic fn_credited_any;
   logic fn_reload;
   logic fn_keep;
   logic fn_any;
-  fn_t fn_next;
   fn_t fn_select;
-  logic [NUM_FN-1:0] unused_fn_grant;
+  fn_t unused_fn_credited_index;
+  fn_t unused_fn_reload_index;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
@@ -198,30 +205,59 @@ module hal_arb
       fn_eligible[f] = fn_running_q[f] && ((|class_ready[f]) || admin_ready_q[f]) &&
           headroom_cap_q[f] != '0;
       fn_credited[f] = fn_credit_q[f] != '0;
+      fn_turn_onehot[f] = fn_turn_q == fn_t'(f);
     end
   end
 
-  assign fn_reload = (fn_eligible & fn_credited) == '0;
-  assign fn_candidates = fn_reload ? fn_eligible : (fn_eligible & fn_credited);
+  // both rounds are searched at once, the reload decides between them
+  assign fn_eligible_credited = fn_eligible & fn_credited;
 
   hal_arb_rotate #(
       .N(NUM_FN)
   ) u_fn_rotate (
-      .request_i    (fn_candidates),
+      .request_i    (fn_eligible_credited),
       .start_i      (fn_turn_q + fn_t'(1)),
-      .grant_o      (unused_fn_grant),
-      .grant_index_o(fn_next),
+      .grant_o      (fn_credited_grant),
+      .grant_index_o(unused_fn_credited_index),
+      .grant_valid_o(fn_credited_any)
+  );
+
+  hal_arb_rotate #(
+      .N(NUM_FN)
+  ) u_fn_reload_rotate (
+      .request_i    (fn_eligible),
+      .start_i      (fn_turn_q + fn_t'(1)),
+      .grant_o      (fn_reload_grant),
+      .grant_index_o(unused_fn_reload_index),
       .grant_valid_o(fn_any)
   );
 
-  assign fn_keep   = fn_candidates[fn_turn_q] && !fn_reload;
-  assign fn_select = fn_keep ? fn_turn_q : fn_next;
+  assign fn_reload = !fn_credited_any;
+  assign fn_keep = |(fn_eligible_credited & fn_turn_onehot);
+  assign fn_grant = fn_reload ? fn_reload_grant :
+      (fn_keep ? fn_turn_onehot : fn_credited_grant);
 
+  always_comb begin
+    fn_select = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      fn_select |= fn_grant[f] ? fn_t'(f) : '0;
+    end
+  end
+
+  // class, lane and credits of every function, ahead of the function pick
   logic [NUM_FN-1:0] fn_admin;
   logic [NUM_FN-1:0] fn_limited;
   logic [NUM_FN-1:0] fn_class_reload;
   logic [NUM_FN-1:0] unused_low_candidate;
   hal_prio_e [NUM_FN-1:0] fn_class;
+  lane_t [NUM_FN-1:0] fn_lane;
+  class_credit_t [NUM_FN-1:0] fn_class_credit;
+  credit_t [NUM_FN-1:0] fn_weight;
+  slot_t [NUM_FN-1:0] fn_ptr;
+  slot_t [NUM_FN-1:0] fn_start;
+  count_t [NUM_FN-1:0] fn_burst_left;
+  count_t [NUM_FN-1:0] fn_burst_full;
+  logic [NUM_FN-1:0][POOL_CNT_W:0] fn_limit;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
@@ -229,6 +265,7 @@ module hal_arb
       logic [WeightedClasses-1:0] credited;
       logic [WeightedClasses-1:0] candidates;
       logic urgent;
+      class_credit_t credit;
       ready = class_ready[f][PRIO_LOW:PRIO_HIGH];
       for (int unsigned k = 0; k < WeightedClasses; k++) begin
         credited[k] = class_credit_q[f][k] != '0;
@@ -239,38 +276,43 @@ module hal_arb
       fn_admin[f] = fn_wrr_q[f] && admin_ready_q[f];
       fn_limited[f] = fn_wrr_q[f] && !admin_ready_q[f] && !urgent;
       fn_class_reload[f] = fn_limited[f] && (ready & credited) == '0;
+
+      // the weighted index is the class minus one, and urgent reads the high entry
       if (!fn_limited[f]) begin
         fn_class[f] = PRIO_URGENT;
+        credit = class_credit_q[f][0];
       end else if (candidates[0]) begin
         fn_class[f] = PRIO_HIGH;
+        credit = class_credit_q[f][0];
       end else if (candidates[1]) begin
         fn_class[f] = PRIO_MEDIUM;
+        credit = class_credit_q[f][1];
       end else begin
         fn_class[f] = PRIO_LOW;
+        credit = class_credit_q[f][2];
       end
+      fn_class_credit[f] = fn_class_reload[f] ? class_weight_of(
+          arb_feat_i[f].hpw,
+          arb_feat_i[f].mpw,
+          arb_feat_i[f].lpw,
+          (fn_class[f] == PRIO_URGENT) ? 0 : int'(fn_class[f]) - 1
+      ) : credit;
+
+      fn_lane[f] = fn_wrr_q[f] ? lane_t'(fn_class[f]) : '0;
+      fn_ptr[f] = lane_ptr_q[f][fn_lane[f]];
+      fn_burst_left[f] = lane_burst_q[f][fn_lane[f]];
+      fn_start[f] = (fn_burst_left[f] != '0) ? fn_ptr[f] : lane_next_q[f][fn_lane[f]];
+      fn_limit[f] = (POOL_CNT_W + 1)'(grant_i[f].sq_base) + (POOL_CNT_W + 1)'(grant_i[f].sq_count);
+      fn_burst_full[f] = burst_of(arb_feat_i[f].ab);
+      fn_weight[f] = weight_of(fn_weight_i[f]);
     end
   end
 
   logic pipe_busy;
   logic start;
-  lane_t start_lane;
-  int unsigned start_weighted;
 
   assign pipe_busy = select_valid_q || onehot_valid_q || read_valid_q;
   assign start = pick_allow_i && !pipe_busy && (!pick_valid_q || pick_fresh_q) && fn_any;
-  assign start_lane = fn_wrr_q[fn_select] ? lane_t'(fn_class[fn_select]) : '0;
-  class_credit_t start_class_credit;
-
-  // three weighted classes, so the index is decoded rather than used as an address
-  always_comb begin
-    case (start_weighted)
-      0: start_class_credit = class_credit_q[fn_select][0];
-      1: start_class_credit = class_credit_q[fn_select][1];
-      default: start_class_credit = class_credit_q[fn_select][2];
-    endcase
-  end
-
-  assign start_weighted = (fn_class[fn_select] == PRIO_URGENT) ? 0 : int'(fn_class[fn_select]) - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -280,31 +322,68 @@ module hal_arb
     end
   end
 
+  // the selected function's values, as an and-or over the one-hot grant
+  hal_prio_e select_class;
+  lane_t select_lane;
+  credit_t select_fn_credit;
+  credit_t select_fn_weight;
+  class_credit_t select_class_credit;
+  logic [POOL_IDX_W-1:0] select_base;
+  logic [POOL_CNT_W:0] select_limit;
+  slot_t select_ptr;
+  slot_t select_start;
+  count_t select_burst_left;
+  count_t select_burst_full;
+
+  always_comb begin
+    logic [1:0] class_bits;
+    class_bits = '0;
+    select_lane = '0;
+    select_fn_credit = '0;
+    select_fn_weight = '0;
+    select_class_credit = '0;
+    select_base = '0;
+    select_limit = '0;
+    select_ptr = '0;
+    select_start = '0;
+    select_burst_left = '0;
+    select_burst_full = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      class_bits |= fn_grant[f] ? 2'(fn_class[f]) : '0;
+      select_lane |= fn_grant[f] ? fn_lane[f] : '0;
+      select_fn_credit |= fn_grant[f] ? fn_credit_q[f] : '0;
+      select_fn_weight |= fn_grant[f] ? fn_weight[f] : '0;
+      select_class_credit |= fn_grant[f] ? fn_class_credit[f] : '0;
+      select_base |= fn_grant[f] ? grant_i[f].sq_base : '0;
+      select_limit |= fn_grant[f] ? fn_limit[f] : '0;
+      select_ptr |= fn_grant[f] ? fn_ptr[f] : '0;
+      select_start |= fn_grant[f] ? fn_start[f] : '0;
+      select_burst_left |= fn_grant[f] ? fn_burst_left[f] : '0;
+      select_burst_full |= fn_grant[f] ? fn_burst_full[f] : '0;
+    end
+    select_class = hal_prio_e'(class_bits);
+  end
+
+  // The selection registers load in every cycle that the pipe is empty rather than on start,
+  // which keeps the late start out of their enables. Only a started selection reads them.
   always_ff @(posedge clk_i) begin
-    if (start) begin
+    if (!pipe_busy) begin
       sel_fn_q <= fn_select;
-      sel_wrr_q <= fn_wrr_q[fn_select];
-      sel_admin_q <= fn_admin[fn_select];
-      sel_limited_q <= fn_limited[fn_select];
-      sel_class_q <= fn_class[fn_select];
-      sel_lane_q <= start_lane;
+      sel_wrr_q <= |(fn_grant & fn_wrr_q);
+      sel_admin_q <= |(fn_grant & fn_admin);
+      sel_limited_q <= |(fn_grant & fn_limited);
       sel_fn_reload_q <= fn_reload;
-      sel_fn_credit_q <= fn_reload ? weight_of(fn_weight_i[fn_select]) : fn_credit_q[fn_select];
-      sel_class_reload_q <= fn_class_reload[fn_select];
-      sel_class_credit_q <= fn_class_reload[fn_select] ? class_weight_of(
-          arb_feat_i[fn_select].hpw,
-          arb_feat_i[fn_select].mpw,
-          arb_feat_i[fn_select].lpw,
-          start_weighted
-      ) : start_class_credit;
-      sel_base_q <= grant_i[fn_select].sq_base;
-      sel_limit_q <= (POOL_CNT_W + 1)'(grant_i[fn_select].sq_base) +
-          (POOL_CNT_W + 1)'(grant_i[fn_select].sq_count);
-      sel_ptr_q <= lane_ptr_q[fn_select][start_lane];
-      sel_start_q <= (lane_burst_q[fn_select][start_lane] != '0) ?
-          lane_ptr_q[fn_select][start_lane] : lane_ptr_q[fn_select][start_lane] + slot_t'(1);
-      sel_burst_left_q <= lane_burst_q[fn_select][start_lane];
-      sel_burst_full_q <= burst_of(arb_feat_i[fn_select].ab);
+      sel_class_reload_q <= |(fn_grant & fn_class_reload);
+      sel_class_q <= select_class;
+      sel_lane_q <= select_lane;
+      sel_fn_credit_q <= fn_reload ? select_fn_weight : select_fn_credit;
+      sel_class_credit_q <= select_class_credit;
+      sel_base_q <= select_base;
+      sel_limit_q <= select_limit;
+      sel_ptr_q <= select_ptr;
+      sel_start_q <= select_start;
+      sel_burst_left_q <= select_burst_left;
+      sel_burst_full_q <= select_burst_full;
     end
   end
 
@@ -315,13 +394,42 @@ module hal_arb
   logic [Slots-1:0] sq_grant;
   slot_t sq_start;
   logic sq_any;
-  slot_t unused_sq_index;
   logic [Classes-1:0] select_class_ready;
 
+  // the range is decoded per group of 16 slots, which keeps the fanout of the bounds low
+  localparam int unsigned GroupW = 4;
+  localparam int unsigned Group = 1 << GroupW;
+  localparam int unsigned PoolGroups = NUM_POOL_QUEUES / Group;
+
+  logic [Group-1:0] from_base;
+  logic [Group-1:0] below_limit;
+
   always_comb begin
-    for (int unsigned i = 0; i < NUM_POOL_QUEUES; i++) begin
-      pool_range[i] = (POOL_CNT_W + 1)'(i) >= (POOL_CNT_W + 1)'(sel_base_q) &&
-                      (POOL_CNT_W + 1)'(i) < sel_limit_q;
+    for (int unsigned j = 0; j < Group; j++) begin
+      from_base[j]   = GroupW'(j) >= sel_base_q[GroupW-1:0];
+      below_limit[j] = GroupW'(j) < sel_limit_q[GroupW-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < PoolGroups; g++) begin
+      logic [Group-1:0] above;
+      logic [Group-1:0] below;
+      if ((POOL_IDX_W - GroupW)'(g) > sel_base_q[POOL_IDX_W-1:GroupW]) begin
+        above = '1;
+      end else if ((POOL_IDX_W - GroupW)'(g) == sel_base_q[POOL_IDX_W-1:GroupW]) begin
+        above = from_base;
+      end else begin
+        above = '0;
+      end
+      if ((POOL_CNT_W + 1 - GroupW)'(g) < sel_limit_q[POOL_CNT_W:GroupW]) begin
+        below = '1;
+      end else if ((POOL_CNT_W + 1 - GroupW)'(g) == sel_limit_q[POOL_CNT_W:GroupW]) begin
+        below = below_limit;
+      end else begin
+        below = '0;
+      end
+      pool_range[g*Group+:Group] = above & below;
     end
   end
 
@@ -334,17 +442,15 @@ module hal_arb
   assign pool_candidates = pool_ready & pool_range &
       (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
   assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
-  // The rotation start is formed in stage 1, because its add was too slow in
-  // front of the queue rotation.
+  // the rotation start of each lane is kept beside its pointer, so neither stage adds
   assign sq_start = sel_start_q;
 
-  hal_arb_rotate #(
+  hal_arb_search #(
       .N(Slots)
-  ) u_sq_rotate (
+  ) u_sq_search (
       .request_i    (candidates),
       .start_i      (sq_start),
       .grant_o      (sq_grant),
-      .grant_index_o(unused_sq_index),
       .grant_valid_o(sq_any)
   );
 
@@ -415,6 +521,7 @@ module hal_arb
   always_ff @(posedge clk_i) begin
     if (onehot_valid_q) begin
       read_slot_q <= read_slot;
+      read_next_q <= read_slot + slot_t'(1);
       read_sq_q <= sq_rd_sq_o;
       read_burst_q <= read_burst;
       read_limit_q <= min_count(
@@ -482,6 +589,7 @@ module hal_arb
       fn_turn_q <= fn_t'(NUM_FN - 1);
       class_credit_q <= '0;
       lane_ptr_q <= {(NUM_FN * Classes) {AdminSlot}};
+      lane_next_q <= {(NUM_FN * Classes) {AdminSlot + slot_t'(1)}};
       lane_burst_q <= '0;
     end else if (form) begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
@@ -505,6 +613,7 @@ module hal_arb
       if (!sel_admin_q) begin
         lane_ptr_q[sel_fn_q][sel_lane_q]   <= read_slot_q;
         lane_burst_q[sel_fn_q][sel_lane_q] <= burst_next;
+        lane_next_q[sel_fn_q][sel_lane_q]  <= read_next_q;
       end
     end
   end
@@ -584,8 +693,8 @@ module hal_arb
 
   logic unused_inputs;
   assign unused_inputs = ^{sq_prio_i[NUM_QUEUES-1:NUM_POOL_QUEUES], sq_rd_state_i.head,
-                           sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_grant,
-                           unused_sq_index};
+                           sq_rd_state_i.prio, sq_rd_state_i.fn, unused_fn_credited_index,
+                           unused_fn_reload_index};
 
 `ifndef SYNTHESIS
   // entries of each weighted class since its function's last class reload, against the
@@ -639,6 +748,9 @@ module hal_arb
   `HAL_ASSERT(fn_credit_covers_a, form |-> credit_t'(count) <= sel_fn_credit_q)
   `HAL_ASSERT(class_credit_covers_a,
               form && sel_limited_q |-> class_credit_t'(count) <= sel_class_credit_q)
+  // the queue state leaves a commit of the read cycle out of the pointer it returns
+  `HAL_ASSERT(commit_read_forward_a,
+              sq_rd_valid_o && commit_valid_o && commit_o.sq == sq_rd_sq_o |=> forward_hit_q)
   `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
   `HAL_ASSERT(read_tail_range_a,
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)

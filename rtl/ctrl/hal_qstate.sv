@@ -498,21 +498,20 @@ module hal_qstate
   );
 
   // read ports, updates of the request cycle included. A commit or land of the request cycle is
-  // written one cycle later, so its sum is selected at the output in the cycle it is formed.
+  // written one cycle later, so its sum is selected at the output in the cycle it is formed. The
+  // arb port leaves out the commit of its request cycle, because the arbiter forwards the fetch
+  // pointer of its own last pick, and the commit sum would otherwise run into its count stage.
   hal_sq_state_t arb_state_q;
   hal_cq_state_t cq_state_q;
   qptr_t sqhd_q;
-  logic arb_commit_hit_q;
   logic arb_land_hit_q;
   logic sqhd_land_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arb_commit_hit_q <= 1'b0;
       arb_land_hit_q   <= 1'b0;
       sqhd_land_hit_q  <= 1'b0;
     end else begin
-      arb_commit_hit_q <= arb_rd_valid_i && commit_valid_i && commit_i.sq == arb_rd_sq_i;
       arb_land_hit_q   <= arb_rd_valid_i && land_valid_i && land_sq_i == arb_rd_sq_i;
       sqhd_land_hit_q  <= land_valid_i && land_sq_i == sqhd_rd_sq_i;
     end
@@ -523,9 +522,6 @@ module hal_qstate
       arb_state_q <= '0;
     end else if (!arb_rd_valid_i) begin
       // keep the shown value once the sum is gone
-      if (arb_commit_hit_q) begin
-        arb_state_q.fptr <= commit_fptr;
-      end
       if (arb_land_hit_q) begin
         arb_state_q.head <= land_head;
       end
@@ -593,7 +589,6 @@ module hal_qstate
 
   always_comb begin
     arb_rd_state_o = arb_state_q;
-    arb_rd_state_o.fptr = arb_commit_hit_q ? commit_fptr : arb_state_q.fptr;
     arb_rd_state_o.head = arb_land_hit_q ? land_head : arb_state_q.head;
     arb_rd_state_o.base = sq_config_shown.base;
     arb_rd_state_o.host_qid = sq_config_shown.host_qid;
