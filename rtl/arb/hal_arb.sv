@@ -144,6 +144,12 @@ module hal_arb
   count_t [NUM_FN-1:0][Classes-1:0] lane_burst_q;
   count_t [NUM_FN-1:0] headroom_cap_q;
 
+  // credits after the update of the last formed pick, which stage 1 reads
+  credit_t [NUM_FN-1:0] fn_credit_now;
+  class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] class_credit_now;
+  logic [NUM_FN-1:0] fn_credited_now;
+  logic [NUM_FN-1:0][WeightedClasses-1:0] class_credited_now;
+
   // reservations that slot_headroom_i may not show yet
   logic [$clog2(SettleCycles+1)-1:0] settle_q;
   count_t settle_count_q;
@@ -204,7 +210,7 @@ module hal_arb
       fn_ready[f] = (|class_ready[f]) | admin_ready[f];
       fn_eligible[f] = fn_running_q[f] && ((|class_ready[f]) || admin_ready_q[f]) &&
           headroom_cap_q[f] != '0;
-      fn_credited[f] = fn_credit_q[f] != '0;
+      fn_credited[f] = fn_credited_now[f];
       fn_turn_onehot[f] = fn_turn_q == fn_t'(f);
     end
   end
@@ -268,7 +274,7 @@ module hal_arb
       class_credit_t credit;
       ready = class_ready[f][PRIO_LOW:PRIO_HIGH];
       for (int unsigned k = 0; k < WeightedClasses; k++) begin
-        credited[k] = class_credit_q[f][k] != '0;
+        credited[k] = class_credited_now[f][k];
       end
       candidates = ((ready & credited) == '0) ? ready : (ready & credited);
       unused_low_candidate[f] = candidates[2];
@@ -280,16 +286,16 @@ module hal_arb
       // the weighted index is the class minus one, and urgent reads the high entry
       if (!fn_limited[f]) begin
         fn_class[f] = PRIO_URGENT;
-        credit = class_credit_q[f][0];
+        credit = class_credit_now[f][0];
       end else if (candidates[0]) begin
         fn_class[f] = PRIO_HIGH;
-        credit = class_credit_q[f][0];
+        credit = class_credit_now[f][0];
       end else if (candidates[1]) begin
         fn_class[f] = PRIO_MEDIUM;
-        credit = class_credit_q[f][1];
+        credit = class_credit_now[f][1];
       end else begin
         fn_class[f] = PRIO_LOW;
-        credit = class_credit_q[f][2];
+        credit = class_credit_now[f][2];
       end
       fn_class_credit[f] = fn_class_reload[f] ? class_weight_of(
           arb_feat_i[f].hpw,
@@ -351,7 +357,7 @@ module hal_arb
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       class_bits |= fn_grant[f] ? 2'(fn_class[f]) : '0;
       select_lane |= fn_grant[f] ? fn_lane[f] : '0;
-      select_fn_credit |= fn_grant[f] ? fn_credit_q[f] : '0;
+      select_fn_credit |= fn_grant[f] ? fn_credit_now[f] : '0;
       select_fn_weight |= fn_grant[f] ? fn_weight[f] : '0;
       select_class_credit |= fn_grant[f] ? fn_class_credit[f] : '0;
       select_base |= fn_grant[f] ? grant_i[f].sq_base : '0;
@@ -553,8 +559,6 @@ module hal_arb
   logic drained_straight;
   logic drained_wrapped;
   logic [PickIndexW-1:0] count_index;
-  credit_t fn_credit_next;
-  class_credit_t class_credit_next;
   count_t burst_next;
 
   assign limit = min_count(read_limit_q, headroom_cap_q[sel_fn_q]);
@@ -579,42 +583,105 @@ module hal_arb
                 fn_running_i[sel_fn_q] && pick_space;
 
   assign count_index = drained ? avail[PickIndexW-1:0] : limit[PickIndexW-1:0];
-  assign fn_credit_next = fn_credit_after_q[count_index];
-  assign class_credit_next = class_credit_after_q[count_index];
   assign burst_next = (drained || limit == read_burst_q) ? '0 : read_burst_q - limit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fn_credit_q <= '0;
       fn_turn_q <= fn_t'(NUM_FN - 1);
-      class_credit_q <= '0;
       lane_ptr_q <= {(NUM_FN * Classes) {AdminSlot}};
       lane_next_q <= {(NUM_FN * Classes) {AdminSlot + slot_t'(1)}};
       lane_burst_q <= '0;
     end else if (form) begin
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        if (fn_t'(f) == sel_fn_q) begin
-          fn_credit_q[f] <= fn_credit_next;
-        end else if (sel_fn_reload_q) begin
-          fn_credit_q[f] <= weight_of(fn_weight_i[f]);
-        end
-      end
       fn_turn_q <= sel_fn_q;
-      if (sel_limited_q) begin
-        for (int unsigned k = 0; k < WeightedClasses; k++) begin
-          if (hal_prio_e'(k + 1) == sel_class_q) begin
-            class_credit_q[sel_fn_q][k] <= class_credit_next;
-          end else if (sel_class_reload_q) begin
-            class_credit_q[sel_fn_q][k] <= class_weight_of(
-                arb_feat_i[sel_fn_q].hpw, arb_feat_i[sel_fn_q].mpw, arb_feat_i[sel_fn_q].lpw, k);
-          end
-        end
-      end
       if (!sel_admin_q) begin
         lane_ptr_q[sel_fn_q][sel_lane_q]   <= read_slot_q;
         lane_burst_q[sel_fn_q][sel_lane_q] <= burst_next;
         lane_next_q[sel_fn_q][sel_lane_q]  <= read_next_q;
       end
+    end
+  end
+
+  // Credits are written in the cycle after the pick is formed, from the registered count
+  // index, so that the late count drives only a few flops. Stage 1 of the next selection runs in
+  // that cycle and reads the written values through fn_credit_now and class_credit_now. The
+  // selection registers still hold the formed pick then, because they load only after it.
+  logic credit_update_q;
+  logic [PickIndexW-1:0] credit_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_update_q <= 1'b0;
+      credit_index_q  <= '0;
+    end else begin
+      credit_update_q <= form;
+      if (form) begin
+        credit_index_q <= count_index;
+      end
+    end
+  end
+
+  // A reload never gives a zero credit, so the credited flags take the reload without its
+  // weights, which keeps the weight inputs out of the function pick.
+  logic fn_after_credited;
+  logic class_after_credited;
+
+  assign fn_after_credited = fn_credit_after_q[credit_index_q] != '0;
+  assign class_after_credited = class_credit_after_q[credit_index_q] != '0;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      fn_credited_now[f] = fn_credit_q[f] != '0;
+      for (int unsigned k = 0; k < WeightedClasses; k++) begin
+        class_credited_now[f][k] = class_credit_q[f][k] != '0;
+      end
+      if (credit_update_q && fn_t'(f) == sel_fn_q) begin
+        fn_credited_now[f] = fn_after_credited;
+      end else if (credit_update_q && sel_fn_reload_q) begin
+        fn_credited_now[f] = 1'b1;
+      end
+      if (credit_update_q && sel_limited_q && fn_t'(f) == sel_fn_q) begin
+        for (int unsigned k = 0; k < WeightedClasses; k++) begin
+          if (hal_prio_e'(k + 1) == sel_class_q) begin
+            class_credited_now[f][k] = class_after_credited;
+          end else if (sel_class_reload_q) begin
+            class_credited_now[f][k] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fn_credit_now = fn_credit_q;
+    class_credit_now = class_credit_q;
+    if (credit_update_q) begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        if (fn_t'(f) == sel_fn_q) begin
+          fn_credit_now[f] = fn_credit_after_q[credit_index_q];
+        end else if (sel_fn_reload_q) begin
+          fn_credit_now[f] = weight_of(fn_weight_i[f]);
+        end
+      end
+      if (sel_limited_q) begin
+        for (int unsigned k = 0; k < WeightedClasses; k++) begin
+          if (hal_prio_e'(k + 1) == sel_class_q) begin
+            class_credit_now[sel_fn_q][k] = class_credit_after_q[credit_index_q];
+          end else if (sel_class_reload_q) begin
+            class_credit_now[sel_fn_q][k] = class_weight_of(
+                arb_feat_i[sel_fn_q].hpw, arb_feat_i[sel_fn_q].mpw, arb_feat_i[sel_fn_q].lpw, k);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fn_credit_q <= '0;
+      class_credit_q <= '0;
+    end else begin
+      fn_credit_q <= fn_credit_now;
+      class_credit_q <= class_credit_now;
     end
   end
 
@@ -697,6 +764,19 @@ module hal_arb
                            unused_fn_reload_index};
 
 `ifndef SYNTHESIS
+  // the credited flags against the credit values they stand for
+  logic [NUM_FN-1:0] fn_credited_values;
+  logic [NUM_FN-1:0][WeightedClasses-1:0] class_credited_values;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      fn_credited_values[f] = fn_credit_now[f] != '0;
+      for (int unsigned k = 0; k < WeightedClasses; k++) begin
+        class_credited_values[f][k] = class_credit_now[f][k] != '0;
+      end
+    end
+  end
+
   // entries of each weighted class since its function's last class reload, against the
   // credit that reload gave it
   class_credit_t [NUM_FN-1:0][WeightedClasses-1:0] round_used_q;
@@ -734,6 +814,8 @@ module hal_arb
   end
 
   `HAL_ASSERT(round_within_weight_a, &round_within)
+  `HAL_ASSERT(credited_now_a, fn_credited_now == fn_credited_values &&
+              class_credited_now == class_credited_values)
 `endif
 
   `HAL_ASSERT_KNOWN(pick_valid_known_a, pick_valid_o)
@@ -751,6 +833,7 @@ module hal_arb
   // the queue state leaves a commit of the read cycle out of the pointer it returns
   `HAL_ASSERT(commit_read_forward_a,
               sq_rd_valid_o && commit_valid_o && commit_o.sq == sq_rd_sq_o |=> forward_hit_q)
+  `HAL_ASSERT(credit_update_idle_a, credit_update_q |-> !pipe_busy)
   `HAL_ASSERT(one_pick_in_flight_a, $onehot0({select_valid_q, onehot_valid_q, read_valid_q}))
   `HAL_ASSERT(read_tail_range_a,
               read_valid_q && sq_rd_state_i.valid |-> sq_rd_state_i.tail <= sq_rd_state_i.size)
