@@ -19,13 +19,17 @@ stage work
 1     function and class selection from registered credits, ready
       summaries and registered copies of the admin ready bits,
       ``fn_running_i`` and the arbitration mechanism, gated by
-      ``pick_allow_i``
+      ``pick_allow_i``. The class, rotation start, credits and slice
+      bounds of every function are formed in parallel, and those of the
+      selected function are taken through its one-hot grant.
 2     SQ selection inside the function (rotating priority over the
-      function's pool slice and its admin SQ)
+      function's pool slice and its admin SQ), searched inside groups of
+      16 slots and then over the groups, with the slice decoded per group
+      from the registered bounds
 3     queue-state read (``sq_rd_valid_o``, ``sq_rd_sq_o``), count bounds
       other than the available entries and headroom, credits after each
       possible count, forwarding match
-4     count computation, credit and turn update, pick formed
+4     count computation, turn, pointer and burst update, pick formed
 5     ``pick_valid_o`` held until ``pick_ready_i``; the commit event is
       driven in the transfer cycle
 ===== ==============================================================
@@ -35,11 +39,14 @@ went idle or that stopped running in the previous cycle can still be
 selected. Stage 2 reads the live ready bits and stage 4 the live running
 bits, so such a selection is abandoned.
 
-Credits, turns and bursts are updated when the pick is formed. A formed pick
-is never withdrawn, so the commit applies exactly that update. A selection
-that finds nothing to fetch (no ready SQ in stage 2, a count of zero, an
-invalid SQ, a function that stopped running) is abandoned without any state
-change and selection starts again.
+Turns and bursts are updated when the pick is formed. The credits are written
+one cycle later from the registered count, so that the late count drives few
+registers. The next selection starts in that cycle and reads the credits
+through a bypass, and the selection registers still hold the formed pick
+then. A formed pick is never withdrawn, so the commit applies exactly that
+update. A selection that finds nothing to fetch (no ready SQ in stage 2, a
+count of zero, an invalid SQ, a function that stopped running) is abandoned
+without any state change and selection starts again.
 
 The count is the smallest of the remaining burst of the SQ's turn, the class
 credit (weighted classes only), the function credit, the entries between the
