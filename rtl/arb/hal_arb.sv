@@ -448,7 +448,7 @@ module hal_arb
   assign pool_candidates = pool_ready & pool_range &
       (sel_wrr_q ? prio_match[sel_class_q] : '1) & {NUM_POOL_QUEUES{!sel_admin_q}};
   assign candidates = {admin_ready[sel_fn_q] && (sel_admin_q || !sel_wrr_q), pool_candidates};
-  // the rotation start of each lane is kept beside its pointer, so neither stage adds
+  // the slot after each lane pointer is kept beside it, so no stage adds to form the start
   assign sq_start = sel_start_q;
 
   hal_arb_search #(
