@@ -73,8 +73,8 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
+hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
+hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
@@ -91,12 +91,21 @@ hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The rows of ``hal_qstate`` and
-``hal_prp_sgl`` are from one run of ``make synth-units`` with
+``hal_prp_sgl`` meets the clock. The row of ``hal_prp_sgl`` is from a run of
+``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
-its present RTL. The worst path of ``hal_qstate`` starts at a unit input
-port, which a unit run times against 40% of the period.
+with the admin mover stages.
+
+The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
+the RTL with the arbiter changes described under Whole design. The arbiter
+has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
+port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
+``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
+times against 70% of the period, and misses the clock by 14.9 ps at one
+endpoint, although the RTL of the queue operations did not change. The run
+before met the clock with 73 ps, and the path does not fail in the whole
+design. It is listed in ``known_issues.list``.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
@@ -119,12 +128,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            962,332
-area                             241,732.8 um2
+cells                            957,642
+area                             241,643.0 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -145.0 ps
-total negative setup slack       -3,379.5 ps
+worst setup slack                -67.4 ps
+total negative setup slack       -216.5 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -134,19 +143,16 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -145.0       35
-``u_cq.u_post.s3_cq_q`` to                          -69.6        8
+``u_cq.u_post.s3_cq_q`` to                          -67.4        9
 ``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -64.1        40
+``u_sq_fetch.state_q`` into the first headroom      -17.4        4
 stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_prp_sgl.u_admin.first_length_q`` to             -34.5        1
-``plan_length_q``
 =================================================== ============ ==========
 
 The worst paths move between runs of ``make synth``, also where the RTL on
 a path has not changed. Earlier runs on the RTL of earlier merges had worst
-setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and
--232.1 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
+setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
+-232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
 -324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
 shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
 rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
@@ -164,17 +170,29 @@ registered per function before the first stage. The admin mover registers
 its staging shift, lane range, last row and beat count in the cycle before
 their use.
 
-A longer arbiter pipeline, which decoded the pool slice, class and rotation
-start per slot a stage ahead and searched the slots in two stages, removed
-every arbiter path from the failing list (its last run failed by -77.1 ps
-in other units), but it committed a pick every 7 cycles rather than every 4 and
-``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
-range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The drain
-pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into the quota
-fail again without a change to their RTL. Paths of earlier runs that do not
-fail in this one are the completion join of ``hal_tag_ctx`` from the
+The arbiter keeps its four selection stages and one pick in 4 cycles. It
+searches the queues of the selected function inside groups of 16 slots and
+then over the groups, and decodes the function's pool slice per group from
+the registered bounds. The class, rotation start, credits and slice bounds of
+every function are formed before the function pick, and those of the
+selected function are taken through its one-hot grant. The credits are
+written in the cycle after a pick is formed, from the registered count, and
+the next selection reads them through a bypass. The queue state leaves the
+commit of the read cycle out of the fetch pointer that it returns to the
+arbiter, which forwards the pointer of its own last pick. No arbiter path
+fails in this run, which was made on the RTL before the delayed credit write
+(the unit figures above include it). The paths that these changes removed
+are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
+the committed pick count of ``hal_qstate`` into the arbiter credits
+(-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
+which searched the slots in two stages, also removed them, but it committed
+a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
+kept.
+
+The drain pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into
+the quota fail again without a change to their RTL. Paths of earlier runs
+that do not fail in this one are the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
 device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
 write ready input into the write data stage of the DMA (-107.1 ps) and the
 back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
