@@ -128,12 +128,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            957,642
-area                             241,643.0 um2
+cells                            953,520
+area                             241,417.4 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -67.4 ps
-total negative setup slack       -216.5 ps
+worst setup slack                -55.7 ps
+total negative setup slack       -630.2 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -143,23 +143,21 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_cq.u_post.s3_cq_q`` to                          -67.4        9
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -17.4        4
+``u_sq_fetch.state_q`` into the first headroom      -55.7        21
 stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
 =================================================== ============ ==========
 
-The worst paths move between runs of ``make synth``, also where the RTL on
-a path has not changed. Earlier runs on the RTL of earlier merges had worst
+The worst paths move between runs of ``make synth``, also where the RTL on a
+path has not changed. Earlier runs on the RTL of earlier merges had worst
 setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
--232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
--324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
-shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
-rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
-fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
-count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps) and the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps).
+-232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below
+gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps and -67.4 ps.
+Paths of those runs that were shortened in the RTL are the drain pick of
+``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
+bus master enable in front of the fetch retry select of ``hal_sq_fetch``
+(-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
+-63.5 ps and -232.1 ps), the quota headroom of ``hal_tag_ctx`` (-9.1 ps) and
+the staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
@@ -180,8 +178,9 @@ written in the cycle after a pick is formed, from the registered count, and
 the next selection reads them through a bypass. The queue state leaves the
 commit of the read cycle out of the fetch pointer that it returns to the
 arbiter, which forwards the pointer of its own last pick. No arbiter path
-fails in this run, which was made on the RTL before the delayed credit write
-(the unit figures above include it). The paths that these changes removed
+fails in this run, nor in the run before it on the RTL without the delayed
+credit write (-67.4 ps, in the drain pick of ``hal_cq_post`` and the path
+from ``hal_sq_fetch`` into the quota). The paths that these changes removed
 are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
 the committed pick count of ``hal_qstate`` into the arbiter credits
 (-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
@@ -189,9 +188,9 @@ which searched the slots in two stages, also removed them, but it committed
 a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
 kept.
 
-The drain pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into
-the quota fail again without a change to their RTL. Paths of earlier runs
-that do not fail in this one are the admin mover from ``first_length_q`` to
+The path from ``hal_sq_fetch`` into the quota fails again without a change
+to its RTL. Paths of earlier runs that do not fail in this one are the drain
+pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
 ``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
 device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
 write ready input into the write data stage of the DMA (-107.1 ps) and the
