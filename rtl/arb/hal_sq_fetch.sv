@@ -152,7 +152,30 @@ module hal_sq_fetch
       .grant_valid_o(free_any)
   );
 
-  assign pick_ready_o = free_any && issue_fifo_ready;
+  // The ready is registered because a commit fans out to the quota sums. It
+  // is set when a block other than the one allocated in this cycle is free, so
+  // a block freed in this cycle is offered one cycle later. The issue FIFO
+  // holds only allocated blocks and has a place for every block, so it has
+  // room whenever a block is free.
+  logic pick_ready_q;
+  block_vector_t free_after;
+
+  always_comb begin
+    free_after = free;
+    if (allocate) begin
+      free_after[alloc_block] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_ready_q <= 1'b0;
+    end else begin
+      pick_ready_q <= free_after != '0;
+    end
+  end
+
+  assign pick_ready_o = pick_ready_q;
   assign allocate = pick_valid_i && pick_ready_o;
 
   // issue
@@ -640,6 +663,7 @@ module hal_sq_fetch
   `HAL_ASSERT_KNOWN(event_known_a, {land_valid_o, unreserve_valid_o, fatal_valid_o})
   `HAL_ASSERT(sqe_stable_a, sqe_valid_o && !sqe_ready_i |=> sqe_valid_o && $stable(sqe_o))
   `HAL_ASSERT(alloc_free_a, allocate |-> state_q[alloc_block] == BlockFree)
+  `HAL_ASSERT(ready_has_block_a, pick_ready_o |-> free_any && issue_fifo_ready)
   `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> track_valid)
   `HAL_ASSERT(beat_count_a, beat |-> beat_count_q < track_head.entries)
   `HAL_ASSERT(beat_last_a, beat && beat_count_q + 1'b1 == track_head.entries |-> rd_beat_i.last)
