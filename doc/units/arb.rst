@@ -88,7 +88,11 @@ same summaries and the live admin ready bits.
 Fetch
 -----
 
-A pick is accepted when a block of the prefetch memory is free. The memory
+A pick is accepted when a block of the prefetch memory is free.
+``pick_ready_o`` comes from a register, because the commit it forms with the
+arbiter's valid feeds the quota sums of the tag manager. It is set when a
+block other than the one taken in the cycle is free, so a freed block is
+offered one cycle after it shows as free. The memory
 holds 256 entries of 512 bits in 32 blocks of 8 (one ``hal_ram_1r1w``, landing
 writes and delivery reads). Accepted picks wait in a queue of block numbers.
 A retried block goes ahead of new picks. A pick of a quiesced function is
