@@ -380,6 +380,10 @@
       create_queues();
       for (int f = 1; f < 3; f++) bring_up(f, 4, 2);
       irq_exact[0] = 0;
+      // Transfers of up to 128 KiB fill the shared data path, so that each
+      // function's completion count would follow its own draw of large
+      // commands rather than the parked cq.
+      host.random_big_pct = 0;
       cq = host.fns[0].cqs[1];
       for (int f = 1; f < 3; f++) start_load(f, 4, 12, 0);
       stream_sqs = '{2, 4};
