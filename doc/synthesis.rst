@@ -75,7 +75,7 @@ Unit           Cells    Slack (ps)   Worst path
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
 hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
-hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
+hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
 hal_cq         53,645   118          ``pcie_bme_i`` to ``ctx_rd_tag_o``
@@ -109,6 +109,15 @@ counters through the ready vector to the pick mask), although the join's RTL
 did not change. The run before, on the RTL without the unreserve register,
 met the clock with 336.9 ps, and the path does not fail in the whole design.
 It is listed in ``known_issues.list``.
+
+The row of ``hal_sq_fetch`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready
+(tns -682.8 ps, 38 failing endpoints). Its failing paths start at the
+``fn_quiesce_i`` input port, which a unit run drives 30% of the period late,
+and end in the issue stage and the block states. Their RTL did not change
+since the run before, which met the clock on them with 157 ps. Inside
+``hal_top`` the port is decoded from the state register of the function reset
+in ``hal_ctrl``.
 
 Whole design
 ------------
