@@ -128,12 +128,13 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            962,332
-area                             241,732.8 um2
+cells                            952,350
+area                             241,055.0 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -145.0 ps
-total negative setup slack       -3,379.5 ps
+worst setup slack                -150.8 ps
+total negative setup slack       -60,328.6 ps
+failing endpoints                692
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -143,33 +144,44 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -145.0       35
-``u_cq.u_post.s3_cq_q`` to                          -69.6        8
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -64.1        40
-stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_prp_sgl.u_admin.first_length_q`` to             -34.5        1
-``plan_length_q``
+``u_qstate.u_pointer.commit_base_q`` to             -150.8       383
+``u_arb.class_credit_q``
+``u_arb.sel_class_q`` to ``onehot_q``               -148.2       13
+``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q``         -132.7       144
+``u_arb.sel_limit_q`` to ``onehot_q``               -109.6       4
+``u_qstate.u_pointer.commit_base_q`` to             -108.2       112
+``u_arb.fn_credit_q``
+``u_prp_sgl.u_h2d.u_chunks.read_pointer_q`` to      -43.5        4
+``u_dma.u_rd.busy_q``
+``u_ctrl.g_fn[5].u_fn.state_q`` to                  -29.1        14
+``u_tag_ctx.u_join.write_count_q``
+``u_prp_sgl.u_walk.entry_lane_q`` to                -26.2        17
+``u_dma.u_rd.busy_q``
+``u_prp_sgl.u_walk.entry_lane_q`` to                -8.2         1
+``current_q``
 =================================================== ============ ==========
 
 The worst paths move between runs of ``make synth``, also where the RTL on
 a path has not changed. Earlier runs on the RTL of earlier merges had worst
 setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and
 -232.1 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
--324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
+-324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps and -145.0 ps. Paths of those runs that were
 shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
 rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
 fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
 count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps) and the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps).
+quota headroom of ``hal_tag_ctx`` (-9.1 ps), the state of ``hal_sq_fetch``
+into the first headroom stage (-64.1 ps in the run before this one) and the
+staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
 and units from the record RAM before the count. No dispatch path has failed
 in the last five runs. The headroom has a third register stage between the
 sum of the claims and the comparison with the room, and an unreserve is
-registered per function before the first stage. The admin mover registers
+registered per function before the first stage. The fetch registers its
+pick ready, so a commit reaches the first headroom stage from registers. The
+admin mover registers
 its staging shift, lane range, last row and beat count in the cycle before
 their use.
 
@@ -179,11 +191,12 @@ every arbiter path from the failing list (its last run failed by -77.1 ps
 in other units), but it committed a pick every 7 cycles rather than every 4 and
 ``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
 range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The drain
-pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into the quota
-fail again without a change to their RTL. Paths of earlier runs that do not
-fail in this one are the completion join of ``hal_tag_ctx`` from the
+``hal_qstate`` into the arbiter credits (-247.6 ps in one run, -150.8 ps in
+this one) and the summary into ``sel_start_q`` remain open. The drain pick
+of ``hal_cq_post`` (-69.6 ps) and the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps) failed in the run before and not in this one,
+without a change to their RTL. Paths of earlier runs that do not fail in
+this one are also the completion join of ``hal_tag_ctx`` from the
 device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
 write ready input into the write data stage of the DMA (-107.1 ps) and the
 back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
