@@ -371,9 +371,10 @@ test                             stimulus and expected result                   
 ``cq_full_stopped_host``         the host reads a CQ of 8 but writes no head doorbell    interface spec
                                  for 40,000 cycles while its two SQs are kept full of
                                  Flushes and 4 KiB reads and writes; the function's
-                                 other CQ and functions 1 and 2 complete at least 100
-                                 commands each meanwhile, exactly 7 entries are
-                                 posted, then every parked entry in completion order
+                                 other CQ and functions 1 and 2, with random commands
+                                 of at most 16 KiB, complete at least 100 commands
+                                 each meanwhile, exactly 7 entries are posted, then
+                                 every parked entry in completion order
 ``flr_slow_writes``              FLR of function 5 while functions 0 to 7 run random     requirements
                                  traffic with write responses after 800 to 2,500
                                  cycles, so that all 64 write IDs are held; every other
