@@ -198,7 +198,17 @@ a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
 kept.
 
 The path from ``hal_sq_fetch`` into the quota fails again without a change
-to its RTL. Paths of earlier runs that do not fail in this one are the drain
+to its RTL. The fetch now registers its pick ready, so a commit reaches the
+first headroom stage from registers. A run of ``make synth`` with that
+register but without the arbiter changes above did not fail on the path. It
+missed the clock by 150.8 ps (total -60,328.6 ps, 692 endpoints) in paths
+that the arbiter changes remove (``hal_qstate`` into the arbiter credits,
+-150.8 ps, and the queue range into ``onehot_q``, -148.2 ps) and in the
+host-to-device mover from ``stage_q`` to ``cursor_q`` (-132.7 ps), the chunk
+read pointer and the walker's entry lane into the read busy flags of the DMA
+(-43.5 ps and -26.2 ps), the function reset state of ``hal_ctrl`` into the
+write counts of the completion join (-29.1 ps) and the walker from
+``entry_lane_q`` to ``current_q`` (-8.2 ps). Paths of earlier runs that do not fail in this one are the drain
 pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
 ``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
 device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
