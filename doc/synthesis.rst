@@ -131,8 +131,8 @@ in ``hal_ctrl``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree before the fetch's pick
+ready was registered. The cell count and area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
