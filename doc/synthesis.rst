@@ -131,18 +131,19 @@ in ``hal_ctrl``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree before the fetch's pick
-ready was registered. The cell count and area include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree. The cell count and area
+include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            953,520
-area                             241,417.4 um2
+cells                            953,149
+area                             241,226.5 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -55.7 ps
-total negative setup slack       -630.2 ps
+worst setup slack                -84.3 ps
+total negative setup slack       -20,343.6 ps
+failing endpoints                474
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -152,16 +153,21 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_sq_fetch.state_q`` into the first headroom      -55.7        21
-stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
+``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q``         -84.3        35
+``u_prp_sgl.u_admin.beat_q`` to                     -72.8        434
+``u_features.u_apst.staging_q``
+``u_cq.u_post.s3_cq_q`` to                          -8.4         1
+``u_cq.u_post.u_drain_arb.mask_q``
+``pcie_bme_i`` to                                   -1.3         4
+``u_cq.u_store.u_retired.nonempty_q``
 =================================================== ============ ==========
 
 The worst paths move between runs of ``make synth``, also where the RTL on a
 path has not changed. Earlier runs on the RTL of earlier merges had worst
 setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
--232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below
-gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps and -67.4 ps.
-Paths of those runs that were shortened in the RTL are the drain pick of
+-232.1 ps, -145.0 ps and -55.7 ps, and runs on intermediate RTL of the
+changes below gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps,
+-67.4 ps and -150.8 ps. Paths of those runs that were shortened in the RTL are the drain pick of
 ``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
 bus master enable in front of the fetch retry select of ``hal_sq_fetch``
 (-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
@@ -197,23 +203,23 @@ which searched the slots in two stages, also removed them, but it committed
 a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
 kept.
 
-The path from ``hal_sq_fetch`` into the quota fails again without a change
-to its RTL. The fetch now registers its pick ready, so a commit reaches the
-first headroom stage from registers. A run of ``make synth`` with that
-register but without the arbiter changes above did not fail on the path. It
-missed the clock by 150.8 ps (total -60,328.6 ps, 692 endpoints) in paths
-that the arbiter changes remove (``hal_qstate`` into the arbiter credits,
--150.8 ps, and the queue range into ``onehot_q``, -148.2 ps) and in the
-host-to-device mover from ``stage_q`` to ``cursor_q`` (-132.7 ps), the chunk
-read pointer and the walker's entry lane into the read busy flags of the DMA
-(-43.5 ps and -26.2 ps), the function reset state of ``hal_ctrl`` into the
-write counts of the completion join (-29.1 ps) and the walker from
-``entry_lane_q`` to ``current_q`` (-8.2 ps). Paths of earlier runs that do not fail in this one are the drain
-pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
-``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
-device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
-write ready input into the write data stage of the DMA (-107.1 ps) and the
-back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
+The path from ``hal_sq_fetch`` into the first headroom stage of the quota
+(-55.7 ps in the run before this one) no longer fails, because the fetch
+registers its pick ready and a commit reaches the stage from registers. A run
+with that register but without the arbiter changes above missed the clock by
+150.8 ps (total -60,328.6 ps, 692 endpoints) in paths that the arbiter
+changes remove (``hal_qstate`` into the arbiter credits, -150.8 ps, and the
+queue range into ``onehot_q``, -148.2 ps) and in the host-to-device mover
+from ``stage_q`` to ``cursor_q`` (-132.7 ps), the chunk read pointer and the
+walker's entry lane into the read busy flags of the DMA (-43.5 ps and
+-26.2 ps), the function reset state of ``hal_ctrl`` into the write counts of
+the completion join (-29.1 ps) and the walker from ``entry_lane_q`` to
+``current_q`` (-8.2 ps). Paths of earlier runs that do not fail in this one
+are the admin mover from ``first_length_q`` to ``plan_length_q`` (-34.5 ps),
+the completion join of ``hal_tag_ctx`` from the device-to-host chunker
+(-82.1 ps) and in its own pick (-17.8 ps), the host write ready input into
+the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
+pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
