@@ -260,11 +260,11 @@ Variable                    Value             Reason
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port`` and
-``hal_qstate``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
-``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured before
-``hal_power`` dropped host requests of the current power state, before
+``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
+``hal_qstate`` and ``hal_prp_sgl``. Cells are the placed standard cells
+without taps and fillers, and slacks are in ps at 2,778 ps. The rows of
+``hal_power``, ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured
+before ``hal_power`` dropped host requests of the current power state, before
 ``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
 were changed and before the back-end dispatch registered its context and
 completions, and have not been run again. The row of ``hal_features`` is
@@ -285,6 +285,7 @@ hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     
 hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
 hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
 hal_qstate     277,223 36,056.3    6, 1,685.4   283.4x283.4 85.9      1,089.4   68.5     21.2
+hal_prp_sgl    248,107 33,465.3    44, 19,203.1 353.6x353.6 171.3     661.2     37.3     30.6
 ============== ======= =========== ============ =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -319,8 +320,22 @@ was tried once the same way at 35% on a 407 um die. Its clock tree reaches
 the registers 413 to 820 ps after the clock port, and hold repair stopped at
 100,720 buffers with hold at -812 ps, so it is listed too. Both runs were
 made with the flow's own hold repair allowed up to 60% of the cells, a
-setting that is not kept in the configuration. ``hal_prp_sgl`` has not
-been laid out.
+setting that is not kept in the configuration.
+
+``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
+bits) was laid out at 40% core utilization with the minimum input delays
+counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_prp_sgl
+PNR_JOBS=1 PNR_CORES=3`` with ``PNR_TIMEOUT=14400``. The flow steps took
+59 minutes, the detailed router peaked at 4.0 GB, and the equivalence
+check took 16 of its 30 minutes on a busy machine. The clock tree reaches
+the registers 370 to 630 ps after the clock port at WC, so 3,608 ends missed
+hold after the tree (worst -209.4 ps) and were repaired with 17,086 buffers,
+and 3,680 more were added after global routing. A first run, with the
+minimum input delay of 0 from ``clk_i``, was stopped at the clock tree step.
+Its tree reached the registers 273 to 601 ps after the clock port, 20,417
+ends missed hold, and after 28,729 buffers hold was still at -599.4 ps at
+``u_d2h.u_drain.wr_done_valid_o``, which is loaded straight from the input
+``d2h_wr_rsp_valid_i``.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
