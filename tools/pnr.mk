@@ -6,7 +6,7 @@ PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
 PNR_TIMEOUT ?= 7200
 PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl hal_msix hal_features hal_sq_fetch hal_cq \
-              hal_be_port hal_qstate
+              hal_be_port hal_qstate hal_prp_sgl
 
 .PHONY: pnr pnr-units gate-test
 
