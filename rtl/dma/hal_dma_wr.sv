@@ -307,6 +307,10 @@ module hal_dma_wr
     end
   end
 
+  logic w_buffer_valid;
+  logic w_buffer_pop;
+  w_entry_t w_buffer_entry;
+
   hal_fifo #(
       .data_t(w_entry_t),
       .DEPTH (DataDepth)
@@ -317,11 +321,49 @@ module hal_dma_wr
       .in_valid_i (burst_beat_fire && !burst_retire_q),
       .in_ready_o (w_push_ready),
       .in_data_i  (w_push_entry),
-      .out_valid_o(m_host_wvalid_o),
-      .out_ready_i(m_host_wready_i),
-      .out_data_o (w_entry),
+      .out_valid_o(w_buffer_valid),
+      .out_ready_i(w_buffer_pop),
+      .out_data_o (w_buffer_entry),
       .count_o    (data_count)
   );
+
+  // port stage
+  // the two entries are filled and sent in turn, so the host ready drives only
+  // the send side and the buffer pops on registered state
+  w_entry_t [1:0] w_port_q;
+  logic [1:0] w_port_valid_q;
+  logic w_port_fill_q;
+  logic w_port_send_q;
+  logic w_port_pop;
+
+  assign w_buffer_pop = w_buffer_valid && !w_port_valid_q[w_port_fill_q];
+  assign w_port_pop   = m_host_wvalid_o && m_host_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_port_valid_q <= '0;
+      w_port_fill_q  <= 1'b0;
+      w_port_send_q  <= 1'b0;
+    end else begin
+      if (w_buffer_pop) begin
+        w_port_valid_q[w_port_fill_q] <= 1'b1;
+        w_port_fill_q <= !w_port_fill_q;
+      end
+      if (w_port_pop) begin
+        w_port_valid_q[w_port_send_q] <= 1'b0;
+        w_port_send_q <= !w_port_send_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_buffer_pop) begin
+      w_port_q[w_port_fill_q] <= w_buffer_entry;
+    end
+  end
+
+  assign m_host_wvalid_o = w_port_valid_q[w_port_send_q];
+  assign w_entry = w_port_q[w_port_send_q];
 
   assign m_host_wdata_o = w_entry.data;
   assign m_host_wstrb_o = w_entry.strb;
@@ -352,14 +394,33 @@ module hal_dma_wr
 
   // a retired write answers in the cycle after its last beat, so no bus
   // response is taken in that cycle to keep one answer per client
-  assign m_host_bready_o = running_q &&
-      !(burst_active_q && burst_retire_q && burst_beat_q == burst_last_q);
+  logic retire_last;
+  logic retire_last_d;
+  logic b_ready_q;
+
+  assign retire_last = burst_active_q && burst_retire_q && burst_beat_q == burst_last_q;
+
+  // the same condition for the next cycle, so that bready leaves a register
+  always_comb begin
+    retire_last_d = retire_last;
+    if (req_accept) begin
+      retire_last_d = req_retire && req_last_beat == '0;
+    end else if (burst_ending) begin
+      retire_last_d = 1'b0;
+    end else if (burst_beat_fire) begin
+      retire_last_d = burst_retire_q && burst_beat_q + beat_t'(1) == burst_last_q;
+    end
+  end
+
+  assign m_host_bready_o = b_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      b_ready_q <= 1'b0;
       b_valid_q <= 1'b0;
       retire_rsp_q <= 1'b0;
     end else begin
+      b_ready_q <= !retire_last_d;
       b_valid_q <= m_host_bvalid_i && m_host_bready_o;
       retire_rsp_q <= burst_ending && burst_retire_q;
     end
@@ -467,6 +528,12 @@ module hal_dma_wr
   `HAL_ASSERT(w_burst_length_a, m_host_wvalid_o && !m_host_wlast_o |-> w_count_q != beat_t'('1))
   `HAL_ASSERT(w_no_overflow_a, burst_beat_fire && !burst_retire_q |-> w_push_ready)
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
+  `HAL_ASSERT(b_ready_a, m_host_bready_o == (running_q && !retire_last))
+  `HAL_ASSERT(w_port_order_a,
+              w_port_fill_q == w_port_send_q |-> w_port_valid_q[0] == w_port_valid_q[1])
+  `HAL_ASSERT(
+      w_port_fill_a,
+      w_port_fill_q != w_port_send_q |-> w_port_valid_q[w_port_send_q] && !w_port_valid_q[w_port_fill_q])
   `HAL_ASSERT(free_range_a, 32'(free_count) <= 32'(fresh_q))
   `HAL_ASSERT(aw_range_a, aw_count <= 2'd2)
   `HAL_ASSERT(alloc_unique_a, req_accept && !req_retire |-> !on_bus_q[alloc_id])
@@ -480,5 +547,6 @@ module hal_dma_wr
   `HAL_COVER(all_ids_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)
   `HAL_COVER(back_to_back_c, req_accept && burst_ending)
+  `HAL_COVER(w_port_full_c, &w_port_valid_q)
 
 endmodule
