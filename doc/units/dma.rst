@@ -73,9 +73,17 @@ its strobes (partial first and last beats) as it enters the W buffer. The
 next request can be accepted in the cycle of the previous last beat, so one
 client can stream one beat per cycle. W data follow AW order.
 
-BREADY is high out of reset. The response goes to ``wr_rsp_o`` of the
-request's client one cycle after the B handshake, with DMA_ERROR for SLVERR
-or DECERR. Responses of different IDs come back in bus order.
+Beats leave the W buffer through a port stage of two registers that are
+filled and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage,
+WREADY moves only its send side, and the buffer moves a beat into the stage
+whenever the entry to be filled is empty, so the stage sustains one beat per
+cycle while WREADY is high. A beat is on the bus at the earliest two cycles
+after the cycle in which it enters the W buffer.
+
+BREADY is high out of reset and comes from a register. The response goes to
+``wr_rsp_o`` of the request's client one cycle after the B handshake, with
+DMA_ERROR for SLVERR or DECERR. Responses of different IDs come back in bus
+order.
 
 Retire and busy
 ~~~~~~~~~~~~~~~

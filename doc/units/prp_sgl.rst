@@ -245,9 +245,13 @@ walk context port (ahead of the walker), treats PRP2 as a page when
 ``total`` fits PRP1 and one page and as a list otherwise, and reads the list
 entry of each page through the admin read client, following chains from
 PRP2. The entry is chosen in one cycle and its address is added in the
-next. The length of the part of the transfer in PRP1 is registered once per
-move, and the position of the next byte in the command's data is kept in a
-register that advances with the moved count. Toward the host, each chunk is
+next. The position of the next byte in the command's data is kept relative
+to the end of the part in PRP1, negative inside that part, in a register
+that advances with the moved count. It is set up once per move by one add of
+the command offset and the PRP1 page offset less one page, in the cycle that
+also registers the list entry count and the choice between a PRP2 page and
+a list. The length and address of each chunk then follow from the relative
+position by one subtraction and a mask, with no compare in front. Toward the host, each chunk is
 staged in a 512-byte buffer from the buffer rows and then written. The
 staging shift and lane range of each row are registered with its buffer read,
 and the chunk's last row in the cycle after the chunk is cut, so no sum from

@@ -82,27 +82,29 @@ module hal_admin_mover
   beat_data_t acc_q;
   logic [OutstandingW-1:0] outstanding_q;
 
-  // position of the next byte in the command's data, kept beside moved_q
-  logic [XFER_LEN_W-1:0] position_q;
-  logic [XFER_LEN_W-1:0] position;
+  // The position of the next byte is kept relative to the end of the PRP1
+  // part (negative inside it) and advances with moved_q. It starts from
+  // position + offset - page, in which the offset and the negated page share
+  // no bit, so one add sets it up and the plan needs no compare.
+  logic [XFER_LEN_W:0] relative_q;
+  logic [XFER_LEN_W:0] total_less_q;
+  logic [XFER_LEN_W-1:0] list_entries_q;
+  logic single_page_q;
   logic [PAGE_W-1:0] page;
-  logic [XFER_LEN_W-1:0] first_length;
-  logic [XFER_LEN_W-1:0] first_length_q;
-  logic [XFER_LEN_W-1:0] relative;
+  logic [PAGE_W-1:0] page_mask;
+  logic [PAGE_W-1:0] first_offset;
+  logic [XFER_LEN_W:0] list_span;
+  logic past_first;
   logic [XFER_LEN_W-1:0] page_index;
   logic [XFER_LEN_W-1:0] in_page;
-  logic single_page;
-  logic [XFER_LEN_W-1:0] list_entries;
 
   assign page = page_bytes(ctx_q.mps);
-  assign position = position_q;
-  assign first_length = XFER_LEN_W'(page - page_offset(ctx_q.dptr1[PAGE_W-1:0], ctx_q.mps));
-  assign relative = position - first_length_q;
-  assign page_index = relative >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
-  assign in_page = relative & XFER_LEN_W'(page - PAGE_W'(1));
-  assign single_page = req_q.total <= first_length_q + XFER_LEN_W'(page);
-  assign list_entries = (req_q.total - first_length_q + XFER_LEN_W'(page) - XFER_LEN_W'(1)) >>
-      (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
+  assign page_mask = ~(PAGE_W'('1) << (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
+  assign first_offset = ctx_q.dptr1[PAGE_W-1:0] & page_mask;
+  assign list_span = total_less_q + (XFER_LEN_W + 1)'(first_offset);
+  assign past_first = !relative_q[XFER_LEN_W];
+  assign page_index = XFER_LEN_W'(relative_q >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
+  assign in_page = XFER_LEN_W'(relative_q) & XFER_LEN_W'(page_mask);
 
   // list entry cache and walk
   logic cache_valid_q;
@@ -119,7 +121,7 @@ module hal_admin_mover
   logic [PAGE_W-1:0] entry_page_left;
 
   assign entry = rd_beat_i.data[32'(entry_addr_q[LANE_W-1:3])*64+:64];
-  assign entry_page_left = (page - page_offset(entry[PAGE_W-1:0], ctx_q.mps)) >> 3;
+  assign entry_page_left = (page - (entry[PAGE_W-1:0] & page_mask)) >> 3;
 
   // chunk
   haddr_t chunk_addr_q;
@@ -136,6 +138,7 @@ module hal_admin_mover
   logic [6:0] row_q;
   logic rows_fresh_q;
   logic [5:0] last_row_q;
+  logic last_chunk_q;
   logic [LANE_W:0] last_lane_q;
 
   assign host_last = beat_q == last_beat_q;
@@ -236,20 +239,22 @@ module hal_admin_mover
   assign buf_rd_valid_o = request_rows;
   assign buf_rd_row_o = req_q.buf_row + row_q[5:0];
 
-  assign buf_wr_valid_o = (data_beat && (row_complete || 13'(piece) + fill_q == req_q.length)) ||
+  assign buf_wr_valid_o = (data_beat && (row_complete || (host_last && last_chunk_q))) ||
       state_q == MoveFlush;
   assign buf_wr_row_o = req_q.buf_row + fill_q[11:6];
   assign buf_wr_data_o = (state_q == MoveFlush) ? acc_q : merged;
 
   // plan the next chunk
+  // Inside PRP1 the relative position is the offset in the page less one
+  // page, so the same length and lane sum serve both cases. A list entry or
+  // PRP2 page in use has a zero page offset, and PRP1 is never read past its
+  // page, so no add carries out of the page.
+  assign plan_length = XFER_LEN_W'(page) - in_page;
+
   always_comb begin
-    plan_length = first_length_q - position;
-    plan_addr   = {ctx_q.dptr1[HOST_ADDR_W-1:PAGE_W], ctx_q.dptr1[PAGE_W-1:0] + PAGE_W'(position)};
-    // A list entry or PRP2 page in use has a zero page offset, and PRP1 is
-    // never read past its page, so no add carries out of the page.
-    if (position >= first_length_q) begin
-      plan_length = XFER_LEN_W'(page) - in_page;
-      plan_addr   = (single_page ? ctx_q.dptr2 : cache_entry_q) | haddr_t'(in_page);
+    plan_addr = (ctx_q.dptr1 & ~haddr_t'(page_mask)) | haddr_t'(in_page);
+    if (past_first) begin
+      plan_addr = (single_page_q ? ctx_q.dptr2 : cache_entry_q) | haddr_t'(in_page);
     end
   end
 
@@ -260,8 +265,10 @@ module hal_admin_mover
       ctx_q <= '0;
       error_q <= 1'b0;
       moved_q <= '0;
-      position_q <= '0;
-      first_length_q <= '0;
+      relative_q <= '0;
+      total_less_q <= '0;
+      list_entries_q <= '0;
+      single_page_q <= 1'b0;
       fill_q <= '0;
       acc_q <= '0;
       cache_valid_q <= 1'b0;
@@ -284,6 +291,7 @@ module hal_admin_mover
       beat_last_lane_q <= '0;
       rows_fresh_q <= 1'b0;
       last_row_q <= '0;
+      last_chunk_q <= 1'b0;
       last_lane_q <= '0;
       to_buffer_q <= '0;
       stage_write_q <= 1'b0;
@@ -298,6 +306,7 @@ module hal_admin_mover
       beat_last_lane_q <= final_lane(chunk_addr_q[LANE_W-1:0], chunk_length_q[LANE_W-1:0]);
       rows_fresh_q <= state_q == MoveChunk;
       last_row_q <= 6'((moved_q + 13'(chunk_length_q) - 13'd1) >> 6);
+      last_chunk_q <= moved_q + 13'(chunk_length_q) == req_q.length;
       last_lane_q <= final_lane(moved_q[5:0], chunk_length_q[LANE_W-1:0]);
       to_buffer_q <= LANE_W'(moved_q) - chunk_addr_q[LANE_W-1:0];
       stage_write_q <= request_rows;
@@ -315,34 +324,36 @@ module hal_admin_mover
           ctx_q <= ctx_i;
           error_q <= 1'b0;
           moved_q <= '0;
-          position_q <= XFER_LEN_W'(req_q.cmd_offset);
+          relative_q <= (XFER_LEN_W + 1)'(req_q.cmd_offset);
+          total_less_q <= (XFER_LEN_W + 1)'(req_q.total) - (XFER_LEN_W + 1)'(1);
           fill_q <= '0;
           acc_q <= '0;
           cache_valid_q <= 1'b0;
           state_q <= (req_q.length == '0) ? MoveFinish : MoveSetup;
         end
+        // total_less_q has its top bit set only for an empty command
         MoveSetup: begin
-          first_length_q <= first_length;
+          relative_q <= relative_q + ((XFER_LEN_W + 1)'(first_offset) | ~(XFER_LEN_W + 1)'(page_mask));
+          list_entries_q <= XFER_LEN_W'(list_span >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
+          single_page_q <= total_less_q[XFER_LEN_W] ||
+              (list_span >> (MIN_PAGE_SHIFT + 1 + 32'(ctx_q.mps))) == '0;
           state_q <= MovePlan;
         end
         // the plan is registered here and cut to the chunk rules in MoveChunk
         MovePlan: begin
           plan_addr_q   <= plan_addr;
           plan_length_q <= plan_length;
-          if (position < first_length_q || single_page ||
-              (cache_valid_q && cache_index_q == page_index)) begin
+          if (!past_first || single_page_q || (cache_valid_q && cache_index_q == page_index)) begin
             state_q <= MoveChunk;
-            if (position >= first_length_q && single_page && page_offset(
-                    ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps
-                ) != '0) begin
+            if (past_first && single_page_q && (ctx_q.dptr2[PAGE_W-1:0] & page_mask) != '0) begin
               error_q <= 1'b1;
               state_q <= MoveFinish;
             end
           end else begin
             list_addr_q <= ctx_q.dptr2;
             list_index_q <= page_index;
-            list_left_q <= list_entries;
-            page_left_q <= (page - page_offset(ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps)) >> 3;
+            list_left_q <= list_entries_q;
+            page_left_q <= (page - (ctx_q.dptr2[PAGE_W-1:0] & page_mask)) >> 3;
             state_q <= MoveListStep;
             if (ctx_q.dptr2[2:0] != '0) begin
               error_q <= 1'b1;
@@ -395,7 +406,7 @@ module hal_admin_mover
               cache_index_q <= page_index;
               cache_entry_q <= entry;
               state_q <= MovePlan;
-              if (page_offset(entry[PAGE_W-1:0], ctx_q.mps) != '0) begin
+              if ((entry[PAGE_W-1:0] & page_mask) != '0) begin
                 error_q <= 1'b1;
                 state_q <= MoveFinish;
               end
@@ -434,8 +445,8 @@ module hal_admin_mover
             beat_q <= beat_q + (ROW_W + 1)'(1);
             if (host_last) begin
               moved_q <= moved_q + 13'(chunk_length_q);
-              position_q <= position_q + XFER_LEN_W'(chunk_length_q);
-              state_q <= (moved_q + 13'(chunk_length_q) == req_q.length) ? MoveFinish : MovePlan;
+              relative_q <= relative_q + (XFER_LEN_W + 1)'(chunk_length_q);
+              state_q <= last_chunk_q ? MoveFinish : MovePlan;
             end
           end
         end
@@ -454,10 +465,10 @@ module hal_admin_mover
             end
             if (host_last) begin
               moved_q <= moved_q + 13'(chunk_length_q);
-              position_q <= position_q + XFER_LEN_W'(chunk_length_q);
+              relative_q <= relative_q + (XFER_LEN_W + 1)'(chunk_length_q);
               if (rd_beat_i.resp != DMA_OK || error_q) begin
                 state_q <= MoveFinish;
-              end else if (moved_q + 13'(chunk_length_q) == req_q.length) begin
+              end else if (last_chunk_q) begin
                 state_q <= (row_complete && (fill_q + 13'(piece)) % 13'd64 != '0) ?
                     MoveFlush : MoveFinish;
               end else begin
@@ -519,28 +530,50 @@ module hal_admin_mover
   `HAL_ASSERT(
       wr_boundary_a,
       wr_req_valid_o |-> 32'(wr_req_o.addr[8:0]) + 32'(wr_req_o.length) <= CHUNK_BYTES && wr_req_o.length != '0)
-  `HAL_ASSERT(
-      position_a,
-      state_q != MoveIdle && state_q != MoveContext |-> position_q == XFER_LEN_W'(req_q.cmd_offset) + XFER_LEN_W'(moved_q))
 `ifndef SYNTHESIS
-  // the chunk plan by whole adds, for the check only
+  // the chunk plan by whole adds and compares, for the checks only
+  logic [XFER_LEN_W-1:0] position;
+  logic [XFER_LEN_W-1:0] first_length;
+  logic [XFER_LEN_W-1:0] added_relative;
+  logic added_single;
   haddr_t added_addr;
   logic [XFER_LEN_W-1:0] added_end;
+  logic [XFER_LEN_W-1:0] added_entries;
+
+  assign position = XFER_LEN_W'(req_q.cmd_offset) + XFER_LEN_W'(moved_q);
+  assign first_length = XFER_LEN_W'(page - page_offset(ctx_q.dptr1[PAGE_W-1:0], ctx_q.mps));
+  assign added_relative = position - first_length;
+  assign added_single = req_q.total <= first_length + XFER_LEN_W'(page);
+  assign added_entries = (req_q.total - first_length + XFER_LEN_W'(page) - XFER_LEN_W'(1)) >>
+      (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
 
   always_comb begin
     added_addr = ctx_q.dptr1 + haddr_t'(position);
-    added_end  = first_length_q;
-    if (position >= first_length_q) begin
-      added_addr = (single_page ? ctx_q.dptr2 : cache_entry_q) + haddr_t'(in_page);
-      added_end = first_length_q + ((page_index + XFER_LEN_W'(1)) << (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
+    added_end  = first_length;
+    if (position >= first_length) begin
+      added_addr = (added_single ? ctx_q.dptr2 : cache_entry_q) +
+          haddr_t'(XFER_LEN_W'(added_relative & XFER_LEN_W'(page - PAGE_W'(1))));
+      added_end = first_length + (((added_relative >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps))) +
+          XFER_LEN_W'(1)) << (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
     end
   end
 `endif
+  `HAL_ASSERT(
+      relative_a,
+      state_q == MovePlan |-> relative_q == (XFER_LEN_W + 1)'(position) - (XFER_LEN_W + 1)'(first_length))
+  `HAL_ASSERT(single_page_a, state_q == MovePlan |-> single_page_q == added_single)
+  `HAL_ASSERT(list_entries_a,
+              state_q == MovePlan && !single_page_q |-> list_entries_q == added_entries)
   `HAL_ASSERT(
       entry_page_a,
       state_q == MoveListAddress |=> entry_addr_q == list_addr_q + (haddr_t'(entry_index_q) << EntryShift))
   `HAL_ASSERT(plan_addr_a, state_q == MoveChunk |-> plan_addr_q == added_addr)
   `HAL_ASSERT(plan_length_a, state_q == MoveChunk |-> plan_length_q == added_end - position)
+  `HAL_ASSERT(
+      last_chunk_a,
+      data_beat || wr_beat_valid_o |-> last_chunk_q == (moved_q + 13'(chunk_length_q) == req_q.length))
+  `HAL_ASSERT(move_end_a,
+              data_beat |-> (13'(piece) + fill_q == req_q.length) == (host_last && last_chunk_q))
   `HAL_ASSERT(
       last_row_a,
       state_q == MoveStage && !rows_fresh_q |-> last_row_q == 6'((moved_q + 13'(chunk_length_q) - 13'd1) >> 6))
