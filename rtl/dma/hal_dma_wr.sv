@@ -160,15 +160,21 @@ module hal_dma_wr
   client_t req_client;
   logic req_any;
   logic req_accept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the length is read per client, ahead of the select
   hal_dma_wr_req_t req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic req_retire;
-  logic [8:0] req_end;
-  beat_t req_end_beat;
+  logic [5:0] req_end_byte;
   beat_t req_last_beat;
   logic aw_push_ready;
   data_count_t data_count;
   logic [BeatWidth:0] data_pending;
   logic data_space;
+  logic [DMA_WR_CLIENTS-1:0][8:0] client_end;
+  beat_t [DMA_WR_CLIENTS-1:0] client_last_beat;
+  logic [DMA_WR_CLIENTS-1:0] client_retire;
+  logic [DMA_WR_CLIENTS-1:0] client_space;
 
   assign req_request = running_q ? wr_req_valid_i : '0;
 
@@ -200,16 +206,25 @@ module hal_dma_wr
   assign req_client = urgent_any ? urgent_client : bulk_client;
   assign req_any = urgent_any || bulk_any;
 
-  assign req = wr_req_i[req_client];
-  assign req_retire = !pcie_bme_i[req.fn] || fn_quiesce_i[req.fn];
-  assign req_end = req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1));
-  assign req_end_beat = req_end[8:6];
-  assign req_last_beat = req_end_beat - req.addr[8:6];
-
   // every beat of a request must fit in the data buffer when it is accepted
   assign data_pending = (burst_active_q && !burst_retire_q) ?
       {1'b0, burst_last_q - burst_beat_q} + (BeatWidth + 1)'(1) : '0;
-  assign data_space = 32'(data_count) + 32'(data_pending) + 32'(req_last_beat) + 1 <= DataDepth;
+
+  // the burst end, function lookup and room check run beside the arbiters
+  // to keep accept short
+  for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_client
+    assign client_end[c] = wr_req_i[c].addr[8:0] + 9'(wr_req_i[c].length - CHUNK_LEN_W'(1));
+    assign client_last_beat[c] = client_end[c][8:6] - wr_req_i[c].addr[8:6];
+    assign client_retire[c] = !pcie_bme_i[wr_req_i[c].fn] || fn_quiesce_i[wr_req_i[c].fn];
+    assign client_space[c] = 32'(data_count) + 32'(data_pending) + 32'(client_last_beat[c]) + 1 <=
+        DataDepth;
+  end
+
+  assign req = wr_req_i[req_client];
+  assign req_retire = |(req_grant & client_retire);
+  assign req_end_byte = client_end[req_client][5:0];
+  assign req_last_beat = client_last_beat[req_client];
+  assign data_space = |(req_grant & client_space);
 
   assign req_accept = req_any && (!burst_active_q || burst_ending) &&
       (req_retire || (id_available && aw_push_ready && data_space));
@@ -247,7 +262,7 @@ module hal_dma_wr
   always_ff @(posedge clk_i) begin
     if (req_accept) begin
       burst_first_byte_q <= req.addr[5:0];
-      burst_end_byte_q <= req_end[5:0];
+      burst_end_byte_q <= req_end_byte;
       burst_cookie_q <= req.cookie;
       burst_fn_q <= req.fn;
     end

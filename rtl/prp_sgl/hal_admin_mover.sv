@@ -324,16 +324,19 @@ module hal_admin_mover
           ctx_q <= ctx_i;
           error_q <= 1'b0;
           moved_q <= '0;
-          relative_q <= (XFER_LEN_W + 1)'(req_q.cmd_offset);
           total_less_q <= (XFER_LEN_W + 1)'(req_q.total) - (XFER_LEN_W + 1)'(1);
           fill_q <= '0;
           acc_q <= '0;
           cache_valid_q <= 1'b0;
           state_q <= (req_q.length == '0) ? MoveFinish : MoveSetup;
         end
-        // total_less_q has its top bit set only for an empty command
+        // The set-up add does not take relative_q, so that it is not merged
+        // with the per-chunk add behind a select that waits for the beat
+        // valid input. total_less_q has its top bit set only for an empty
+        // command.
         MoveSetup: begin
-          relative_q <= relative_q + ((XFER_LEN_W + 1)'(first_offset) | ~(XFER_LEN_W + 1)'(page_mask));
+          relative_q <= (XFER_LEN_W + 1)'(req_q.cmd_offset) +
+              ((XFER_LEN_W + 1)'(first_offset) | ~(XFER_LEN_W + 1)'(page_mask));
           list_entries_q <= XFER_LEN_W'(list_span >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps)));
           single_page_q <= total_less_q[XFER_LEN_W] ||
               (list_span >> (MIN_PAGE_SHIFT + 1 + 32'(ctx_q.mps))) == '0;
