@@ -172,7 +172,7 @@ id unit    file                  kind    operator              status caught by
 12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
 13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
 15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
-16 dma     hal_dma_wr.sv:193     control and-to-or             killed dma_wr_bulk_order
+16 dma     hal_dma_wr.sv:199     control and-to-or             killed dma_wr_bulk_order
 17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
 18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed dma_write_rate
 19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress

@@ -83,20 +83,38 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    205,262  137          ``u_admin.first_length_q`` to ``u_admin.list_left_q``
-hal_dma        79,644   77           write request to ``wr_req_ready_o``
+hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
+hal_dma        85,102   107.9        write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The rows of ``hal_qstate`` and
-``hal_prp_sgl`` are from one run of ``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
-its present RTL. The worst path of ``hal_qstate`` starts at a unit input
-port, which a unit run times against 40% of the period.
+``hal_prp_sgl`` meets the clock. The row of ``hal_qstate`` is from a run of
+``make synth-units`` with ``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl
+hal_prp_sgl=prp_sgl"`` on the RTL with the admin mover stages, and the row
+of ``hal_arb`` from an earlier run on its present RTL. The worst path of
+``hal_qstate`` starts at a unit input port, which a unit run times against
+40% of the period.
+
+The rows of ``hal_prp_sgl`` and ``hal_dma`` are from ``make synth-units``
+with ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` on the RTL of this
+tree. The admin mover keeps the position of the next byte relative to the
+end of the PRP1 part and registers the list entry count and the PRP2 choice
+once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
+and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
+(``first_length_q`` to ``list_left_q``) and 255.9 ps. In ``hal_dma`` the host
+write data leave a two-entry port stage, so ``m_host_wready_i`` reaches only
+that stage's valid and send registers (1,810.9 ps, 453.9 ps before into the
+W buffer's output stage). The ready inputs of AW and AR reach only the count
+and pointer of their two-entry buffers (1,733.3 ps and 1,737.8 ps), and
+``m_host_rvalid_i`` and the R fields only the landing registers (1,439.0 ps).
+Every host output comes from a register, a compare of a count register
+(AWVALID, ARVALID) or a two-way select of registers by a register (1,497.7 ps
+for WDATA, 1,545.2 ps for AW), and BREADY from a register of its own. The room check and retirement of each
+write client run beside the arbiters. The worst path of both units starts
+at a unit input port.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
