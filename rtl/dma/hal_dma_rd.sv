@@ -491,16 +491,46 @@ module hal_dma_rd
     assign out_pop_last[c] = rd_beat_valid_o[c] && rd_beat_ready_i[c] && out_entry[c].beat.last;
   end
 
+  function automatic busy_t plus_one(busy_t value);
+    busy_t result;
+    for (int unsigned i = 0; i < $bits(busy_t); i++) begin
+      result[i] = value[i] ^ (i == 0 || &(value | ~busy_t'((1 << i) - 1)));
+    end
+    return result;
+  endfunction
+
   // requests of each function not yet answered
+  // The answers are taken off first, and an accepted request only selects
+  // the count one higher, so the accept decision ends in a select. The
+  // increment is written in gates because an adder behind a select is
+  // turned into an add of the select by synthesis.
+  localparam int unsigned DropWidth = $clog2(DMA_RD_CLIENTS + 1);
+
   busy_t [NUM_FN-1:0] busy_q;
   busy_t [NUM_FN-1:0] busy_d;
+  busy_t [NUM_FN-1:0] busy_less;
+  logic [NUM_FN-1:0] busy_raise;
+  logic [DMA_RD_CLIENTS-1:0][NUM_FN-1:0] client_fn;
+
+  for (genvar c = 0; c < DMA_RD_CLIENTS; c++) begin : g_client_fn
+    for (genvar f = 0; f < NUM_FN; f++) begin : g_fn
+      assign client_fn[c][f] = rd_req_i[c].fn == fn_t'(f);
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
-      busy_d[f] = busy_q[f] + busy_t'(req_accept && req.fn == fn_t'(f));
+      logic [DropWidth-1:0] drop;
+      drop = '0;
       for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
-        busy_d[f] -= busy_t'(out_pop_last[c] && out_entry[c].fn == fn_t'(f));
+        drop += DropWidth'(out_pop_last[c] && out_entry[c].fn == fn_t'(f));
       end
+      busy_less[f]  = busy_q[f] - busy_t'(drop);
+      busy_raise[f] = 1'b0;
+      for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+        busy_raise[f] |= req_grant[c] && client_fn[c][f];
+      end
+      busy_d[f] = (req_accept && busy_raise[f]) ? plus_one(busy_less[f]) : busy_less[f];
     end
   end
 
@@ -583,6 +613,7 @@ module hal_dma_rd
   `HAL_ASSERT_KNOWN(busy_known_a, fn_busy_o)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_busy_checks
     `HAL_ASSERT(busy_range_a, 32'(busy_q[f]) <= READ_SLOTS)
+    `HAL_ASSERT(busy_step_a, plus_one(busy_less[f]) == busy_less[f] + busy_t'(1))
   end
   `HAL_COVER(all_slots_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)

@@ -470,17 +470,47 @@ module hal_dma_wr
     end
   end
 
+  function automatic busy_t plus_one(busy_t value);
+    busy_t result;
+    for (int unsigned i = 0; i < $bits(busy_t); i++) begin
+      result[i] = value[i] ^ (i == 0 || &(value | ~busy_t'((1 << i) - 1)));
+    end
+    return result;
+  endfunction
+
   // requests of each function not yet answered
+  // The answers are taken off first, and an accepted request only selects
+  // the count one higher, so the accept decision ends in a select. The
+  // increment is written in gates because an adder behind a select is
+  // turned into an add of the select by synthesis.
   busy_t [NUM_FN-1:0] busy_q;
+  busy_t [NUM_FN-1:0] busy_less;
+  logic [NUM_FN-1:0] busy_raise;
+  logic [DMA_WR_CLIENTS-1:0][NUM_FN-1:0] client_fn;
+
+  for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_client_fn
+    for (genvar f = 0; f < NUM_FN; f++) begin : g_fn
+      assign client_fn[c][f] = wr_req_i[c].fn == fn_t'(f);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      busy_less[f] = busy_q[f] - busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
+          busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
+      busy_raise[f] = 1'b0;
+      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+        busy_raise[f] |= req_grant[c] && client_fn[c][f];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        busy_q[f] <= busy_q[f] + busy_t'(req_accept && req.fn == fn_t'(f)) -
-            busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
-            busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
+        busy_q[f] <= (req_accept && busy_raise[f]) ? plus_one(busy_less[f]) : busy_less[f];
       end
     end
   end
@@ -558,6 +588,7 @@ module hal_dma_wr
   `HAL_ASSERT_KNOWN(bready_known_a, m_host_bready_o)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_busy_checks
     `HAL_ASSERT(busy_range_a, 32'(busy_q[f]) <= WRITE_IDS + 2)
+    `HAL_ASSERT(busy_step_a, plus_one(busy_less[f]) == busy_less[f] + busy_t'(1))
   end
   `HAL_COVER(all_ids_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)
