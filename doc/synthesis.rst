@@ -131,35 +131,47 @@ It is listed in ``known_issues.list``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL with the W port stage of the DMA and
+the relative position of the admin mover. The per-client write request
+checks, the separate set-up add of the admin mover and the busy count
+select of the DMA came after this run, and their figures are from
+``make synth-units`` (see Results). The cell count and area include the RAM
+macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            962,332
-area                             241,732.8 um2
+cells                            956,933
+area                             241,580.0 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -145.0 ps
-total negative setup slack       -3,379.5 ps
+worst setup slack                -141.1 ps
+total negative setup slack       -1,430.7 ps
 ================================ ==============
 
-The failing endpoints fall into the paths below, as listed by
+The 71 failing endpoints fall into the paths below, as listed by
 ``build/synth/top/summary.txt`` and the failing section of the log. They
 are listed in ``known_issues.list``.
 
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -145.0       35
-``u_cq.u_post.s3_cq_q`` to                          -69.6        8
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -64.1        40
-stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_prp_sgl.u_admin.first_length_q`` to             -34.5        1
-``plan_length_q``
+``u_arb.sel_limit_q`` to ``onehot_q``               -141.1       20
+``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q``  -47.3        1
+``u_prp_sgl.u_h2d.u_chunks.read_pointer_q`` to      -39.9        32
+``u_dma.u_rd.busy_q``
+``u_sq_fetch.state_q`` into the first headroom      -19.3        18
+stage (``u_tag_ctx.u_quota.room_q``)
 =================================================== ============ ==========
+
+In this run ``m_host_wready_i`` reaches the W port stage with 1,807.9 ps of
+slack and the admin mover's ``plan_length_q`` has 1,724.0 ps, and the worst
+admin mover endpoint is its staging rotation (``stage_lane0_q`` to the
+chunk buffer rows, 158.5 ps). The read busy count of the DMA added one to
+the count of the granted client's function ahead of four chained
+subtractions. It now takes the answers off first and selects the count one
+higher at the end, and ``make synth-units`` gives it 465.1 ps from a unit
+input, but the whole design has not been synthesized with that change.
 
 The worst paths move between runs of ``make synth``, also where the RTL on
 a path has not changed. Earlier runs on the RTL of earlier merges had worst
@@ -189,13 +201,17 @@ in other units), but it committed a pick every 7 cycles rather than every 4 and
 ``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
 range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
 ``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The drain
-pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into the quota
-fail again without a change to their RTL. Paths of earlier runs that do not
-fail in this one are the completion join of ``hal_tag_ctx`` from the
-device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
-write ready input into the write data stage of the DMA (-107.1 ps) and the
-back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
+in this one) and the summary into ``sel_start_q`` remain open. The path from
+``hal_sq_fetch`` into the quota fails again, as the drain pick of
+``hal_cq_post`` did in the run before, without a change to their RTL. The
+run before, on the RTL of the last merge, missed the clock by 145.0 ps
+(total -3,379.5 ps, 84 endpoints). Paths of earlier
+runs that do not fail in this one are the drain pick of ``hal_cq_post``
+(-69.6 ps), the completion join of ``hal_tag_ctx`` from the device-to-host
+chunker (-82.1 ps) and in its own pick (-17.8 ps), the host write ready input
+into the write data stage of the DMA (-107.1 ps), the admin mover from
+``first_length_q`` to ``plan_length_q`` (-34.5 ps) and the back-end read
+FIFO pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
