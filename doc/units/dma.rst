@@ -73,12 +73,14 @@ its strobes (partial first and last beats) as it enters the W buffer. The
 next request can be accepted in the cycle of the previous last beat, so one
 client can stream one beat per cycle. W data follow AW order.
 
-Beats leave the W buffer through a port stage of two registers that are
-filled and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage,
-WREADY moves only its send side, and the buffer moves a beat into the stage
-whenever the entry to be filled is empty, so the stage sustains one beat per
-cycle while WREADY is high. A beat is on the bus at the earliest two cycles
-after the cycle in which it enters the W buffer.
+The W channel is driven by a port stage of two registers that are filled
+and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage, and
+WREADY moves only its send side. A beat goes straight into the stage while
+the W buffer is empty and the entry to be filled is free, and otherwise into
+the W buffer, which moves its oldest beat into the stage whenever that entry
+is free. The stage sustains one beat per cycle while WREADY is high, and a
+beat is on the bus at the earliest in the cycle after it is taken from the
+client.
 
 BREADY is high out of reset and comes from a register. The response goes to
 ``wr_rsp_o`` of the request's client one cycle after the B handshake, with

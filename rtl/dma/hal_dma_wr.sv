@@ -322,9 +322,13 @@ module hal_dma_wr
     end
   end
 
+  logic w_push;
+  logic w_bypass;
   logic w_buffer_valid;
   logic w_buffer_pop;
   w_entry_t w_buffer_entry;
+
+  assign w_push = burst_beat_fire && !burst_retire_q;
 
   hal_fifo #(
       .data_t(w_entry_t),
@@ -333,7 +337,7 @@ module hal_dma_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (burst_beat_fire && !burst_retire_q),
+      .in_valid_i (w_push && !w_bypass),
       .in_ready_o (w_push_ready),
       .in_data_i  (w_push_entry),
       .out_valid_o(w_buffer_valid),
@@ -349,10 +353,14 @@ module hal_dma_wr
   logic [1:0] w_port_valid_q;
   logic w_port_fill_q;
   logic w_port_send_q;
+  logic w_port_fill;
   logic w_port_pop;
 
+  // a beat skips the buffer while it is empty and a port entry is free
+  assign w_bypass = data_count == '0 && !w_port_valid_q[w_port_fill_q];
   assign w_buffer_pop = w_buffer_valid && !w_port_valid_q[w_port_fill_q];
-  assign w_port_pop   = m_host_wvalid_o && m_host_wready_i;
+  assign w_port_fill = w_buffer_pop || (w_push && w_bypass);
+  assign w_port_pop = m_host_wvalid_o && m_host_wready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,7 +368,7 @@ module hal_dma_wr
       w_port_fill_q  <= 1'b0;
       w_port_send_q  <= 1'b0;
     end else begin
-      if (w_buffer_pop) begin
+      if (w_port_fill) begin
         w_port_valid_q[w_port_fill_q] <= 1'b1;
         w_port_fill_q <= !w_port_fill_q;
       end
@@ -372,8 +380,8 @@ module hal_dma_wr
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_buffer_pop) begin
-      w_port_q[w_port_fill_q] <= w_buffer_entry;
+    if (w_port_fill) begin
+      w_port_q[w_port_fill_q] <= w_buffer_valid ? w_buffer_entry : w_push_entry;
     end
   end
 
@@ -574,6 +582,7 @@ module hal_dma_wr
   `HAL_ASSERT(w_no_overflow_a, burst_beat_fire && !burst_retire_q |-> w_push_ready)
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
   `HAL_ASSERT(b_ready_a, m_host_bready_o == (running_q && !retire_last))
+  `HAL_ASSERT(w_bypass_order_a, w_buffer_valid |-> !w_bypass)
   `HAL_ASSERT(w_port_order_a,
               w_port_fill_q == w_port_send_q |-> w_port_valid_q[0] == w_port_valid_q[1])
   `HAL_ASSERT(
