@@ -84,7 +84,7 @@ hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
-hal_dma        85,102   107.9        write request to the AW buffer (``u_wr.u_aw``)
+hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
@@ -98,23 +98,28 @@ of ``hal_arb`` from an earlier run on its present RTL. The worst path of
 ``hal_qstate`` starts at a unit input port, which a unit run times against
 40% of the period.
 
-The rows of ``hal_prp_sgl`` and ``hal_dma`` are from ``make synth-units``
-with ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` on the RTL of this
-tree. The admin mover keeps the position of the next byte relative to the
+The row of ``hal_prp_sgl`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
+from ``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma"``, both on the RTL
+of this tree. The admin mover keeps the position of the next byte relative to the
 end of the PRP1 part and registers the list entry count and the PRP2 choice
 once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
 and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
 (``first_length_q`` to ``list_left_q``) and 255.9 ps. In ``hal_dma`` the host
 write data leave a two-entry port stage, so ``m_host_wready_i`` reaches only
-that stage's valid and send registers (1,810.9 ps, 453.9 ps before into the
+that stage's valid and send registers (1,810.7 ps, 453.9 ps before into the
 W buffer's output stage). The ready inputs of AW and AR reach only the count
-and pointer of their two-entry buffers (1,733.3 ps and 1,737.8 ps), and
-``m_host_rvalid_i`` and the R fields only the landing registers (1,439.0 ps).
+and pointer of their two-entry buffers (1,714.2 ps and 1,746.0 ps), and
+``m_host_rvalid_i`` and the R fields only the landing registers (1,345.2 ps).
 Every host output comes from a register, a compare of a count register
-(AWVALID, ARVALID) or a two-way select of registers by a register (1,497.7 ps
-for WDATA, 1,545.2 ps for AW), and BREADY from a register of its own. The room check and retirement of each
-write client run beside the arbiters. The worst path of both units starts
-at a unit input port.
+(AWVALID, ARVALID) or a two-way select of registers by a register (1,199.4 ps
+for WVALID, 1,449.1 ps for AW), and BREADY from a register of its own. The
+room check and retirement of each write client run beside the arbiters, and
+the busy counts select the raised count after the answers are taken off
+(456.9 ps for reads, 392.9 ps for writes). The worst path of both units
+starts at a unit input port. That of ``hal_dma`` runs from the length of a
+write request through the room check and the accept to the AW buffer, and
+four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
@@ -133,8 +138,8 @@ Whole design
 
 Measured by ``make synth`` on the RTL with the W port stage of the DMA and
 the relative position of the admin mover. The per-client write request
-checks, the separate set-up add of the admin mover and the busy count
-select of the DMA came after this run, and their figures are from
+checks, the W buffer bypass into the port stage, the separate set-up add of
+the admin mover and the busy count select of the DMA came after this run, and their figures are from
 ``make synth-units`` (see Results). The cell count and area include the RAM
 macros.
 
@@ -170,7 +175,7 @@ admin mover endpoint is its staging rotation (``stage_lane0_q`` to the
 chunk buffer rows, 158.5 ps). The read busy count of the DMA added one to
 the count of the granted client's function ahead of four chained
 subtractions. It now takes the answers off first and selects the count one
-higher at the end, and ``make synth-units`` gives it 465.1 ps from a unit
+higher at the end, and ``make synth-units`` gives it 456.9 ps from a unit
 input, but the whole design has not been synthesized with that change.
 
 The worst paths move between runs of ``make synth``, also where the RTL on
