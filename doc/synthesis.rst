@@ -73,8 +73,8 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
+hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
+hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
@@ -91,17 +91,24 @@ hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The row of ``hal_qstate`` is from a run of
-``make synth-units`` with ``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl
-hal_prp_sgl=prp_sgl"`` on the RTL with the admin mover stages, and the row
-of ``hal_arb`` from an earlier run on its present RTL. The worst path of
-``hal_qstate`` starts at a unit input port, which a unit run times against
-40% of the period.
+``hal_prp_sgl`` meets the clock.
+
+The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
+the RTL with the arbiter changes described under Whole design. The arbiter
+has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
+port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
+``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
+times against 70% of the period, and misses the clock by 14.9 ps at one
+endpoint, although the RTL of the queue operations did not change. The run
+before met the clock with 73 ps, and the path does not fail in the whole
+design. It is listed in ``known_issues.list``.
 
 The row of ``hal_prp_sgl`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
 from ``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma"``, both on the RTL
-of this tree. The admin mover keeps the position of the next byte relative to the
+of the DMA and admin mover changes below, before the arbiter changes were
+merged. The admin mover keeps the position of the next byte relative to the
 end of the PRP1 part and registers the list entry count and the PRP2 choice
 once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
 and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
@@ -136,59 +143,43 @@ It is listed in ``known_issues.list``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL with the W port stage of the DMA and
-the relative position of the admin mover. The per-client write request
-checks, the W buffer bypass into the port stage, the separate set-up add of
-the admin mover and the busy count select of the DMA came after this run, and their figures are from
-``make synth-units`` (see Results). The cell count and area include the RAM
-macros.
+Measured by ``make synth`` on the RTL with the arbiter changes described
+below, before the DMA and admin mover changes were merged. The cell count and
+area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            956,933
-area                             241,580.0 um2
+cells                            953,520
+area                             241,417.4 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -141.1 ps
-total negative setup slack       -1,430.7 ps
+worst setup slack                -55.7 ps
+total negative setup slack       -630.2 ps
 ================================ ==============
 
-The 71 failing endpoints fall into the paths below, as listed by
+The failing endpoints fall into the paths below, as listed by
 ``build/synth/top/summary.txt`` and the failing section of the log. They
 are listed in ``known_issues.list``.
 
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -141.1       20
-``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q``  -47.3        1
-``u_prp_sgl.u_h2d.u_chunks.read_pointer_q`` to      -39.9        32
-``u_dma.u_rd.busy_q``
-``u_sq_fetch.state_q`` into the first headroom      -19.3        18
-stage (``u_tag_ctx.u_quota.room_q``)
+``u_sq_fetch.state_q`` into the first headroom      -55.7        21
+stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
 =================================================== ============ ==========
 
-In this run ``m_host_wready_i`` reaches the W port stage with 1,807.9 ps of
-slack and the admin mover's ``plan_length_q`` has 1,724.0 ps, and the worst
-admin mover endpoint is its staging rotation (``stage_lane0_q`` to the
-chunk buffer rows, 158.5 ps). The read busy count of the DMA added one to
-the count of the granted client's function ahead of four chained
-subtractions. It now takes the answers off first and selects the count one
-higher at the end, and ``make synth-units`` gives it 456.9 ps from a unit
-input, but the whole design has not been synthesized with that change.
-
-The worst paths move between runs of ``make synth``, also where the RTL on
-a path has not changed. Earlier runs on the RTL of earlier merges had worst
-setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and
--232.1 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
--324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
-shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
-rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
-fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
-count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps) and the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps).
+The worst paths move between runs of ``make synth``, also where the RTL on a
+path has not changed. Earlier runs on the RTL of earlier merges had worst
+setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
+-232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below
+gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps and -67.4 ps.
+Paths of those runs that were shortened in the RTL are the drain pick of
+``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
+bus master enable in front of the fetch retry select of ``hal_sq_fetch``
+(-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
+-63.5 ps and -232.1 ps), the quota headroom of ``hal_tag_ctx`` (-9.1 ps) and
+the staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
@@ -199,24 +190,51 @@ registered per function before the first stage. The admin mover registers
 its staging shift, lane range, last row and beat count in the cycle before
 their use.
 
-A longer arbiter pipeline, which decoded the pool slice, class and rotation
-start per slot a stage ahead and searched the slots in two stages, removed
-every arbiter path from the failing list (its last run failed by -77.1 ps
-in other units), but it committed a pick every 7 cycles rather than every 4 and
-``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
-range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The path from
-``hal_sq_fetch`` into the quota fails again, as the drain pick of
-``hal_cq_post`` did in the run before, without a change to their RTL. The
-run before, on the RTL of the last merge, missed the clock by 145.0 ps
-(total -3,379.5 ps, 84 endpoints). Paths of earlier
-runs that do not fail in this one are the drain pick of ``hal_cq_post``
-(-69.6 ps), the completion join of ``hal_tag_ctx`` from the device-to-host
-chunker (-82.1 ps) and in its own pick (-17.8 ps), the host write ready input
-into the write data stage of the DMA (-107.1 ps), the admin mover from
-``first_length_q`` to ``plan_length_q`` (-34.5 ps) and the back-end read
-FIFO pointer into the device-to-host chunker (-360.2 ps).
+The arbiter keeps its four selection stages and one pick in 4 cycles. It
+searches the queues of the selected function inside groups of 16 slots and
+then over the groups, and decodes the function's pool slice per group from
+the registered bounds. The class, rotation start, credits and slice bounds of
+every function are formed before the function pick, and those of the
+selected function are taken through its one-hot grant. The credits are
+written in the cycle after a pick is formed, from the registered count, and
+the next selection reads them through a bypass. The queue state leaves the
+commit of the read cycle out of the fetch pointer that it returns to the
+arbiter, which forwards the pointer of its own last pick. No arbiter path
+fails in this run, nor in the run before it on the RTL without the delayed
+credit write (-67.4 ps, in the drain pick of ``hal_cq_post`` and the path
+from ``hal_sq_fetch`` into the quota). The paths that these changes removed
+are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
+the committed pick count of ``hal_qstate`` into the arbiter credits
+(-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
+which searched the slots in two stages, also removed them, but it committed
+a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
+kept.
+
+A run of ``make synth`` on the RTL with the W port stage of the DMA and the
+relative position of the admin mover, before the arbiter changes, missed the
+clock by 141.1 ps (956,933 cells, total -1,430.7 ps, 71 endpoints): the
+arbiter's queue range (-141.1 ps, 20 endpoints), the walker from
+``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q`` (-47.3 ps, 1), the
+host-to-device chunk FIFO (``u_prp_sgl.u_h2d.u_chunks.read_pointer_q``) into
+the read busy count ``u_dma.u_rd.busy_q`` (-39.9 ps, 32) and the path from
+``hal_sq_fetch`` into the quota (-19.3 ps, 18). In it ``m_host_wready_i``
+reaches the W port stage with 1,807.9 ps of slack and the admin mover's
+``plan_length_q`` has 1,724.0 ps, and the worst admin mover endpoint is its
+staging rotation (``stage_lane0_q`` to the chunk buffer rows, 158.5 ps). The
+read busy count added one to the count of the granted client's function ahead
+of four chained subtractions. It now takes the answers off first and selects
+the count one higher at the end (456.9 ps in ``make synth-units``). The per-client
+write request checks, the W buffer bypass into the port stage, the separate
+set-up add of the admin mover and the busy count select came after that run,
+and the whole design has not been synthesized with them.
+
+The path from ``hal_sq_fetch`` into the quota fails again without a change
+to its RTL. Paths of earlier runs that do not fail in this one are the drain
+pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
+device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
+write ready input into the write data stage of the DMA (-107.1 ps) and the
+back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
