@@ -223,10 +223,24 @@ reaches the W port stage with 1,807.9 ps of slack and the admin mover's
 staging rotation (``stage_lane0_q`` to the chunk buffer rows, 158.5 ps). The
 read busy count added one to the count of the granted client's function ahead
 of four chained subtractions. It now takes the answers off first and selects
-the count one higher at the end (456.9 ps in ``make synth-units``). The per-client
-write request checks, the W buffer bypass into the port stage, the separate
-set-up add of the admin mover and the busy count select came after that run,
-and the whole design has not been synthesized with them.
+the count one higher at the end (456.9 ps in ``make synth-units``).
+
+A second run, with the per-client write request checks, the separate set-up
+add of the admin mover and the busy count select but still without the
+arbiter changes and without the W buffer bypass into the port stage, missed
+the clock by 193.5 ps (932,132 cells, total -28,354.6 ps, 554 endpoints).
+Its failing paths are the arbiter's queue range (-160.4 ps, 438 endpoints),
+the path from ``hal_sq_fetch`` into the quota (-109.8 ps, 63), the drain pick
+of ``hal_cq_post`` (-83.3 ps, 16), the walker into ``current_q`` (-75.2 ps,
+32), ``pcie_bme_i`` through the retirement of the read request stage into the
+order FIFO count of one read client (``u_dma.u_rd.g_order[3].u_order.count_q``,
+-193.5 ps, 4) and ``pcie_bme_i`` into ``u_cq.u_store.u_retired.pending_q``
+(-8.0 ps, 1). In it the read busy count has 193.2 ps, the write ready input
+1,806.4 ps, ``plan_length_q`` 1,783.0 ps and the worst admin mover endpoint
+211.2 ps. The read order path starts at the bus master enable input, which
+the request stage must read in the cycle it accepts a request, and ends in
+the count of the shared FIFO, so it is not yet shortened. The whole design
+has not been synthesized with the W buffer bypass or with the merged RTL.
 
 The path from ``hal_sq_fetch`` into the quota fails again without a change
 to its RTL. Paths of earlier runs that do not fail in this one are the drain
