@@ -86,18 +86,15 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    205,262  137          ``u_admin.first_length_q`` to ``u_admin.list_left_q``
-hal_dma        79,644   77           write request to ``wr_req_ready_o``
+hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
+hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The row of ``hal_prp_sgl`` is from a run of
-``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the admin mover stages.
+``hal_prp_sgl`` meets the clock.
 
 The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
@@ -109,6 +106,30 @@ times against 70% of the period, and misses the clock by 14.9 ps at one
 endpoint, although the RTL of the queue operations did not change. The run
 before met the clock with 73 ps, and the path does not fail in the whole
 design. It is listed in ``known_issues.list``.
+
+The row of ``hal_prp_sgl`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
+from ``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma"``, both on the RTL
+of the DMA and admin mover changes below, before the arbiter changes were
+merged. The admin mover keeps the position of the next byte relative to the
+end of the PRP1 part and registers the list entry count and the PRP2 choice
+once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
+and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
+(``first_length_q`` to ``list_left_q``) and 255.9 ps. In ``hal_dma`` the host
+write data leave a two-entry port stage, so ``m_host_wready_i`` reaches only
+that stage's valid and send registers (1,810.7 ps, 453.9 ps before into the
+W buffer's output stage). The ready inputs of AW and AR reach only the count
+and pointer of their two-entry buffers (1,714.2 ps and 1,746.0 ps), and
+``m_host_rvalid_i`` and the R fields only the landing registers (1,345.2 ps).
+Every host output comes from a register, a compare of a count register
+(AWVALID, ARVALID) or a two-way select of registers by a register (1,199.4 ps
+for WVALID, 1,449.1 ps for AW), and BREADY from a register of its own. The
+room check and retirement of each write client run beside the arbiters, and
+the busy counts select the raised count after the answers are taken off
+(456.9 ps for reads, 392.9 ps for writes). The worst path of both units
+starts at a unit input port. That of ``hal_dma`` runs from the length of a
+write request through the room check and the accept to the AW buffer, and
+four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
@@ -134,8 +155,9 @@ in ``hal_ctrl``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL with the arbiter changes described
+below, before the DMA and admin mover changes were merged. The cell count and
+area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
@@ -223,6 +245,46 @@ the completion join of ``hal_tag_ctx`` from the device-to-host chunker
 (-82.1 ps) and in its own pick (-17.8 ps), the host write ready input into
 the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
 pointer into the device-to-host chunker (-360.2 ps).
+
+A run of ``make synth`` on the RTL with the W port stage of the DMA and the
+relative position of the admin mover, before the arbiter changes, missed the
+clock by 141.1 ps (956,933 cells, total -1,430.7 ps, 71 endpoints): the
+arbiter's queue range (-141.1 ps, 20 endpoints), the walker from
+``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q`` (-47.3 ps, 1), the
+host-to-device chunk FIFO (``u_prp_sgl.u_h2d.u_chunks.read_pointer_q``) into
+the read busy count ``u_dma.u_rd.busy_q`` (-39.9 ps, 32) and the path from
+``hal_sq_fetch`` into the quota (-19.3 ps, 18). In it ``m_host_wready_i``
+reaches the W port stage with 1,807.9 ps of slack and the admin mover's
+``plan_length_q`` has 1,724.0 ps, and the worst admin mover endpoint is its
+staging rotation (``stage_lane0_q`` to the chunk buffer rows, 158.5 ps). The
+read busy count added one to the count of the granted client's function ahead
+of four chained subtractions. It now takes the answers off first and selects
+the count one higher at the end (456.9 ps in ``make synth-units``).
+
+A second run, with the per-client write request checks, the separate set-up
+add of the admin mover and the busy count select but still without the
+arbiter changes and without the W buffer bypass into the port stage, missed
+the clock by 193.5 ps (932,132 cells, total -28,354.6 ps, 554 endpoints).
+Its failing paths are the arbiter's queue range (-160.4 ps, 438 endpoints),
+the path from ``hal_sq_fetch`` into the quota (-109.8 ps, 63), the drain pick
+of ``hal_cq_post`` (-83.3 ps, 16), the walker into ``current_q`` (-75.2 ps,
+32), ``pcie_bme_i`` through the retirement of the read request stage into the
+order FIFO count of one read client (``u_dma.u_rd.g_order[3].u_order.count_q``,
+-193.5 ps, 4) and ``pcie_bme_i`` into ``u_cq.u_store.u_retired.pending_q``
+(-8.0 ps, 1). In it the read busy count has 193.2 ps, the write ready input
+1,806.4 ps, ``plan_length_q`` 1,783.0 ps and the worst admin mover endpoint
+211.2 ps. The read order path starts at the bus master enable input, which
+the request stage must read in the cycle it accepts a request, and ends in
+the count of the shared FIFO, so it is not yet shortened. The whole design
+has not been synthesized with the W buffer bypass or with the merged RTL.
+
+The path from ``hal_sq_fetch`` into the quota fails again without a change
+to its RTL. Paths of earlier runs that do not fail in this one are the drain
+pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
+device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
+write ready input into the write data stage of the DMA (-107.1 ps) and the
+back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
