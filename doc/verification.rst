@@ -84,10 +84,34 @@ them in ``tools/durations.txt``.
 
 In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
 design is busy or idle, because every cycle evaluates the whole of
-``hal_top``. In a profile of ``thermal_smart_counters``, over 85% of the time
-was in the clocked and combinational logic of the design and under 2% in the
-testbench classes. The simulator is event-driven and runs that idle test
-about 20 times faster.
+``hal_top``. The simulator is event-driven and runs an idle test such as
+``thermal_smart_counters`` about 20 times faster. The first 15,000 cycles of
+that test were profiled by source line with perf, outside make, on a build
+without coverage. The testbench classes, the coroutine scheduler and the
+sampling for the concurrent assertions took about 5% of the time and the
+design the rest. The instances of ``hal_rr_arb`` together took 37%. The
+largest parts were:
+
+=========================== ================ ====== ================================
+instance                    module           share  cause
+=========================== ================ ====== ================================
+``u_tag_ctx.u_join.u_pick`` ``hal_rr_arb``   25%    prefix OR and grant index of
+                                                    1,024 requests built one bit at
+                                                    a time in loops
+``u_cq.u_post.u_drain_arb`` ``hal_rr_arb``   7%     the same with 272 requests
+``u_msix.u_pick``           ``hal_rr_arb``   6%     the same with 272 requests
+``u_qstate``                ``hal_qstate``   5%     state of 272 SQs and 272 CQs in
+                                                    flops
+``u_tag_ctx.u_join``        ``hal_tag_join`` 5%     every per-tag counter written
+                                                    in every cycle
+=========================== ================ ====== ================================
+
+Line and user coverage cost about a quarter of the run time of ``hal_tb``.
+The same 20,000 cycles of ``thermal_smart_counters`` took 21.7 and 25.2 CPU
+seconds in the ``make test`` build and 15.9 and 19.4 without coverage, on the
+shared machine at a load average of 36 to 54. The coverage stays in the
+``make test`` build, because a separate build would run every Verilator test
+a second time for ``make coverage``.
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
