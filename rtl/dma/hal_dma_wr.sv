@@ -160,15 +160,21 @@ module hal_dma_wr
   client_t req_client;
   logic req_any;
   logic req_accept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the length is read per client, ahead of the select
   hal_dma_wr_req_t req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic req_retire;
-  logic [8:0] req_end;
-  beat_t req_end_beat;
+  logic [5:0] req_end_byte;
   beat_t req_last_beat;
   logic aw_push_ready;
   data_count_t data_count;
   logic [BeatWidth:0] data_pending;
   logic data_space;
+  logic [DMA_WR_CLIENTS-1:0][8:0] client_end;
+  beat_t [DMA_WR_CLIENTS-1:0] client_last_beat;
+  logic [DMA_WR_CLIENTS-1:0] client_retire;
+  logic [DMA_WR_CLIENTS-1:0] client_space;
 
   assign req_request = running_q ? wr_req_valid_i : '0;
 
@@ -200,16 +206,25 @@ module hal_dma_wr
   assign req_client = urgent_any ? urgent_client : bulk_client;
   assign req_any = urgent_any || bulk_any;
 
-  assign req = wr_req_i[req_client];
-  assign req_retire = !pcie_bme_i[req.fn] || fn_quiesce_i[req.fn];
-  assign req_end = req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1));
-  assign req_end_beat = req_end[8:6];
-  assign req_last_beat = req_end_beat - req.addr[8:6];
-
   // every beat of a request must fit in the data buffer when it is accepted
   assign data_pending = (burst_active_q && !burst_retire_q) ?
       {1'b0, burst_last_q - burst_beat_q} + (BeatWidth + 1)'(1) : '0;
-  assign data_space = 32'(data_count) + 32'(data_pending) + 32'(req_last_beat) + 1 <= DataDepth;
+
+  // the burst end, function lookup and room check run beside the arbiters
+  // to keep accept short
+  for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_client
+    assign client_end[c] = wr_req_i[c].addr[8:0] + 9'(wr_req_i[c].length - CHUNK_LEN_W'(1));
+    assign client_last_beat[c] = client_end[c][8:6] - wr_req_i[c].addr[8:6];
+    assign client_retire[c] = !pcie_bme_i[wr_req_i[c].fn] || fn_quiesce_i[wr_req_i[c].fn];
+    assign client_space[c] = 32'(data_count) + 32'(data_pending) + 32'(client_last_beat[c]) + 1 <=
+        DataDepth;
+  end
+
+  assign req = wr_req_i[req_client];
+  assign req_retire = |(req_grant & client_retire);
+  assign req_end_byte = client_end[req_client][5:0];
+  assign req_last_beat = client_last_beat[req_client];
+  assign data_space = |(req_grant & client_space);
 
   assign req_accept = req_any && (!burst_active_q || burst_ending) &&
       (req_retire || (id_available && aw_push_ready && data_space));
@@ -247,7 +262,7 @@ module hal_dma_wr
   always_ff @(posedge clk_i) begin
     if (req_accept) begin
       burst_first_byte_q <= req.addr[5:0];
-      burst_end_byte_q <= req_end[5:0];
+      burst_end_byte_q <= req_end_byte;
       burst_cookie_q <= req.cookie;
       burst_fn_q <= req.fn;
     end
@@ -307,6 +322,14 @@ module hal_dma_wr
     end
   end
 
+  logic w_push;
+  logic w_bypass;
+  logic w_buffer_valid;
+  logic w_buffer_pop;
+  w_entry_t w_buffer_entry;
+
+  assign w_push = burst_beat_fire && !burst_retire_q;
+
   hal_fifo #(
       .data_t(w_entry_t),
       .DEPTH (DataDepth)
@@ -314,14 +337,56 @@ module hal_dma_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (burst_beat_fire && !burst_retire_q),
+      .in_valid_i (w_push && !w_bypass),
       .in_ready_o (w_push_ready),
       .in_data_i  (w_push_entry),
-      .out_valid_o(m_host_wvalid_o),
-      .out_ready_i(m_host_wready_i),
-      .out_data_o (w_entry),
+      .out_valid_o(w_buffer_valid),
+      .out_ready_i(w_buffer_pop),
+      .out_data_o (w_buffer_entry),
       .count_o    (data_count)
   );
+
+  // port stage
+  // the two entries are filled and sent in turn, so the host ready drives only
+  // the send side and the buffer pops on registered state
+  w_entry_t [1:0] w_port_q;
+  logic [1:0] w_port_valid_q;
+  logic w_port_fill_q;
+  logic w_port_send_q;
+  logic w_port_fill;
+  logic w_port_pop;
+
+  // a beat skips the buffer while it is empty and a port entry is free
+  assign w_bypass = data_count == '0 && !w_port_valid_q[w_port_fill_q];
+  assign w_buffer_pop = w_buffer_valid && !w_port_valid_q[w_port_fill_q];
+  assign w_port_fill = w_buffer_pop || (w_push && w_bypass);
+  assign w_port_pop = m_host_wvalid_o && m_host_wready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_port_valid_q <= '0;
+      w_port_fill_q  <= 1'b0;
+      w_port_send_q  <= 1'b0;
+    end else begin
+      if (w_port_fill) begin
+        w_port_valid_q[w_port_fill_q] <= 1'b1;
+        w_port_fill_q <= !w_port_fill_q;
+      end
+      if (w_port_pop) begin
+        w_port_valid_q[w_port_send_q] <= 1'b0;
+        w_port_send_q <= !w_port_send_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_port_fill) begin
+      w_port_q[w_port_fill_q] <= w_buffer_valid ? w_buffer_entry : w_push_entry;
+    end
+  end
+
+  assign m_host_wvalid_o = w_port_valid_q[w_port_send_q];
+  assign w_entry = w_port_q[w_port_send_q];
 
   assign m_host_wdata_o = w_entry.data;
   assign m_host_wstrb_o = w_entry.strb;
@@ -352,14 +417,33 @@ module hal_dma_wr
 
   // a retired write answers in the cycle after its last beat, so no bus
   // response is taken in that cycle to keep one answer per client
-  assign m_host_bready_o = running_q &&
-      !(burst_active_q && burst_retire_q && burst_beat_q == burst_last_q);
+  logic retire_last;
+  logic retire_last_d;
+  logic b_ready_q;
+
+  assign retire_last = burst_active_q && burst_retire_q && burst_beat_q == burst_last_q;
+
+  // the same condition for the next cycle, so that bready leaves a register
+  always_comb begin
+    retire_last_d = retire_last;
+    if (req_accept) begin
+      retire_last_d = req_retire && req_last_beat == '0;
+    end else if (burst_ending) begin
+      retire_last_d = 1'b0;
+    end else if (burst_beat_fire) begin
+      retire_last_d = burst_retire_q && burst_beat_q + beat_t'(1) == burst_last_q;
+    end
+  end
+
+  assign m_host_bready_o = b_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      b_ready_q <= 1'b0;
       b_valid_q <= 1'b0;
       retire_rsp_q <= 1'b0;
     end else begin
+      b_ready_q <= !retire_last_d;
       b_valid_q <= m_host_bvalid_i && m_host_bready_o;
       retire_rsp_q <= burst_ending && burst_retire_q;
     end
@@ -394,17 +478,47 @@ module hal_dma_wr
     end
   end
 
+  function automatic busy_t plus_one(busy_t value);
+    busy_t result;
+    for (int unsigned i = 0; i < $bits(busy_t); i++) begin
+      result[i] = value[i] ^ (i == 0 || &(value | ~busy_t'((1 << i) - 1)));
+    end
+    return result;
+  endfunction
+
   // requests of each function not yet answered
+  // The answers are taken off first, and an accepted request only selects
+  // the count one higher, so the accept decision ends in a select. The
+  // increment is written in gates because an adder behind a select is
+  // turned into an add of the select by synthesis.
   busy_t [NUM_FN-1:0] busy_q;
+  busy_t [NUM_FN-1:0] busy_less;
+  logic [NUM_FN-1:0] busy_raise;
+  logic [DMA_WR_CLIENTS-1:0][NUM_FN-1:0] client_fn;
+
+  for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_client_fn
+    for (genvar f = 0; f < NUM_FN; f++) begin : g_fn
+      assign client_fn[c][f] = wr_req_i[c].fn == fn_t'(f);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      busy_less[f] = busy_q[f] - busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
+          busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
+      busy_raise[f] = 1'b0;
+      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+        busy_raise[f] |= req_grant[c] && client_fn[c][f];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        busy_q[f] <= busy_q[f] + busy_t'(req_accept && req.fn == fn_t'(f)) -
-            busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
-            busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
+        busy_q[f] <= (req_accept && busy_raise[f]) ? plus_one(busy_less[f]) : busy_less[f];
       end
     end
   end
@@ -467,6 +581,13 @@ module hal_dma_wr
   `HAL_ASSERT(w_burst_length_a, m_host_wvalid_o && !m_host_wlast_o |-> w_count_q != beat_t'('1))
   `HAL_ASSERT(w_no_overflow_a, burst_beat_fire && !burst_retire_q |-> w_push_ready)
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
+  `HAL_ASSERT(b_ready_a, m_host_bready_o == (running_q && !retire_last))
+  `HAL_ASSERT(w_bypass_order_a, w_buffer_valid |-> !w_bypass)
+  `HAL_ASSERT(w_port_order_a,
+              w_port_fill_q == w_port_send_q |-> w_port_valid_q[0] == w_port_valid_q[1])
+  `HAL_ASSERT(
+      w_port_fill_a,
+      w_port_fill_q != w_port_send_q |-> w_port_valid_q[w_port_send_q] && !w_port_valid_q[w_port_fill_q])
   `HAL_ASSERT(free_range_a, 32'(free_count) <= 32'(fresh_q))
   `HAL_ASSERT(aw_range_a, aw_count <= 2'd2)
   `HAL_ASSERT(alloc_unique_a, req_accept && !req_retire |-> !on_bus_q[alloc_id])
@@ -476,9 +597,11 @@ module hal_dma_wr
   `HAL_ASSERT_KNOWN(bready_known_a, m_host_bready_o)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_busy_checks
     `HAL_ASSERT(busy_range_a, 32'(busy_q[f]) <= WRITE_IDS + 2)
+    `HAL_ASSERT(busy_step_a, plus_one(busy_less[f]) == busy_less[f] + busy_t'(1))
   end
   `HAL_COVER(all_ids_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)
   `HAL_COVER(back_to_back_c, req_accept && burst_ending)
+  `HAL_COVER(w_port_full_c, &w_port_valid_q)
 
 endmodule
