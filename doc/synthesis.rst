@@ -343,8 +343,8 @@ Variable                    Value             Reason
 ``CORNERS``                 ``WC BC``         setup and hold at both corners
 ``CORE_UTILIZATION``        20 to 40 %        units with many ports for their logic
                                               get a larger die, so that every pin fits,
-                                              and ``hal_tag_ctx`` room between its
-                                              macros
+                                              and ``hal_tag_ctx`` and ``hal_dma``
+                                              room around their macros
 ``PLACE_PINS_ARGS``         every track       the same, for the pin count
 ``MACRO_PLACE_HALO``        2 um              room for the macro pins
 ``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
@@ -365,10 +365,11 @@ Variable                    Value             Reason
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
 ``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
-``hal_qstate``, ``hal_tag_ctx`` and ``hal_prp_sgl``. Cells are the placed
-standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
-Every row but those of ``hal_tag_ctx`` and ``hal_prp_sgl`` was measured with
-the earlier minimum input delay of 0 from ``clk_i``. The rows of
+``hal_qstate``, ``hal_tag_ctx``, ``hal_prp_sgl`` and ``hal_dma``. Cells are
+the placed standard cells without taps and fillers, and slacks are in ps at
+2,778 ps. Every row but those of ``hal_tag_ctx``, ``hal_prp_sgl`` and
+``hal_dma`` was measured with the earlier minimum input delay of 0 from
+``clk_i``. The rows of
 ``hal_power``, ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured
 before ``hal_power`` dropped host requests of the current power state, before
 ``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
@@ -393,6 +394,7 @@ hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7    
 hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
 hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
 hal_prp_sgl    248,107 33,465.3    44, 19,203.1  353.6x353.6 171.3     661.2     37.3     30.6
+hal_dma        105,193 13,748.6    77, 19,305.2  305.0x305.0 338.6     738.7     73.7     16.3
 ============== ======= =========== ============= =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -417,14 +419,26 @@ of its six register-file macros. ``hal_qstate`` was laid out on the RTL
 before the admin mover and back-end dispatch stages, which do not change its
 own RTL.
 
-``hal_dma`` (80,617 cells after synthesis, 77 register-file macros and 6,266
-port bits) was tried twice with ``make pnr-units PNR_UNITS=hal_dma`` at 40%
-core utilization and is listed in ``known_issues.list``. Its clock tree
-reaches the registers 270 to 530 ps after the clock port, and because the
-inputs had no minimum delay, tens of thousands of hold buffers were needed.
-With them the second run failed global routing at the write-beat inputs.
-Both runs were made with the flow's own hold repair allowed up to 60% of the
-cells, a setting that is not kept in the configuration.
+``hal_dma`` (86,809 cells after synthesis, 77 register-file macros and 6,266
+port bits) was laid out at 35% core utilization with the minimum input delays
+counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_dma PNR_JOBS=1
+PNR_CORES=4``, on the RTL of this tree with the W port stage of
+``hal_dma_wr``. The whole run took 11 minutes on a lightly loaded machine. The
+clock tree step reports the tree at 317 to 417 ps, no end misses hold after
+it, and 2,333 buffers are added for 173 ends after global routing. A run on
+the RTL before the W port stage (80,127 cells after synthesis) also passed,
+with 2,255 hold buffers, and is not in the table.
+
+Two earlier ``hal_dma`` runs, at 40% core utilization with the minimum input
+delay of 0 from ``clk_i``, failed. The first run's tree reached the registers 272
+to 560 ps after the clock port, so tens of thousands of hold buffers were
+needed. The first run was stopped in detailed routing at 5,083 violations
+with hold still at -367 ps, and the second, with 46,923 hold buffers, failed
+global routing with 9,049 tracks of overflow at the write-beat inputs beside
+eight macros. Both were made with the flow's own hold repair allowed up to
+60% of the cells, a setting that is not kept in the configuration. The lower
+utilization was chosen for that overflow, and whether 40% would also route
+with the sender clock was not tried.
 
 ``hal_tag_ctx`` (133,257 cells after synthesis, 128 register-file macros and
 2,817 port bits) was first tried at 35% core utilization with a minimum input
@@ -444,7 +458,10 @@ A separate timing of the routed ``hal_tag_ctx``, outside the make target,
 gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
 at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
 hold at BC is then met with 12.6 ps, and it is met for any BC latency from
-228 ps.
+228 ps. The same timing of the routed ``hal_dma``, whose worst input end at
+BC is a register of ``u_rd.u_ar`` (219.3 to 373.5 ps, so 235 ps), meets
+input hold at BC with 53.6 ps at a BC latency of 240 ps, and it is met for
+any BC latency from 187 ps.
 
 ``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
 bits) was laid out at 40% core utilization with the minimum input delays
