@@ -7,7 +7,7 @@ PNR_JOBS   ?= 2
 PNR_TIMEOUT ?= 7200
 PNR_EQ_BUDGET ?= 3600
 PNR_UNITS  ?= hal_power hal_decode hal_arb hal_ctrl hal_msix hal_features hal_sq_fetch hal_cq \
-              hal_be_port hal_qstate hal_tag_ctx hal_prp_sgl
+              hal_be_port hal_qstate hal_tag_ctx hal_prp_sgl hal_dma
 
 .PHONY: pnr pnr-units gate-test
 
