@@ -19,30 +19,17 @@ module hal_rr_arb #(
 
   // Kogge-Stone prefix OR, bit i covers bits 0 to i
   function automatic vector_t prefix_or(vector_t value);
-    vector_t level[Levels+1];
-    level[0] = value;
+    vector_t level;
+    level = value;
     for (int unsigned l = 0; l < Levels; l++) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        if (i >= (1 << l)) begin
-          level[l+1][i] = level[l][i] | level[l][i-(1<<l)];
-        end else begin
-          level[l+1][i] = level[l][i];
-        end
-      end
+      level = level | (level << (1 << l));
     end
-    return level[Levels];
+    return level;
   endfunction
 
   // prefix OR of the bits below each position
   function automatic vector_t prefix_or_below(vector_t value);
-    vector_t covered;
-    vector_t below;
-    covered = prefix_or(value);
-    below   = '0;
-    for (int unsigned i = 1; i < N; i++) begin
-      below[i] = covered[i-1];
-    end
-    return below;
+    return prefix_or(value) << 1;
   endfunction
 
   function automatic vector_t first_one(vector_t value);
@@ -62,10 +49,24 @@ module hal_rr_arb #(
   assign grant_o = (|masked) ? masked_grant : plain_grant;
   assign grant_valid_o = |request_i;
 
+  typedef logic [IndexWidth-1:0][N-1:0] index_masks_t;
+
+  // mask b holds the positions whose index has bit b set
+  function automatic index_masks_t index_masks();
+    index_masks_t masks;
+    for (int unsigned b = 0; b < IndexWidth; b++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        masks[b][i] = ((i >> b) & 1) != 0;
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam index_masks_t IndexMasks = index_masks();
+
   always_comb begin
-    grant_index_o = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      grant_index_o |= grant_o[i] ? IndexWidth'(i) : '0;
+    for (int unsigned b = 0; b < IndexWidth; b++) begin
+      grant_index_o[b] = |(grant_o & IndexMasks[b]);
     end
   end
 
