@@ -4,3 +4,4 @@ rtl/common/hal_ram_1p.sv
 rtl/common/hal_ram_1r1w.sv
 rtl/common/hal_fifo.sv
 rtl/common/hal_rr_arb.sv
+rtl/common/hal_rr_arb_staged.sv

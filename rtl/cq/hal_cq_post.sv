@@ -3,7 +3,8 @@ module hal_cq_post
   import hal_cq_pkg::*;
 #(
     parameter int unsigned QUEUES = NUM_QUEUES,
-    localparam int unsigned QueueWidth = (QUEUES > 1) ? $clog2(QUEUES) : 1
+    localparam int unsigned QueueWidth = (QUEUES > 1) ? $clog2(QUEUES) : 1,
+    localparam int unsigned DrainGroup = (QUEUES > 16) ? 16 : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -123,9 +124,6 @@ module hal_cq_post
   logic s3_ien_q;
   hal_cqe_t s3_cqe_q;
 
-  logic d4_valid_q;
-  qidx_t d4_cq_q;
-
   logic pick_valid_q;
   qidx_t pick_cq_q;
   logic [QUEUES-1:0] pick_onehot_q;
@@ -160,7 +158,6 @@ module hal_cq_post
 
   // drain candidates
   fn_t [QUEUES-1:0] cq_fn_q;
-  logic [QUEUES-1:0] eligible_q;
   logic [QUEUES-1:0] blocked;
   logic [QUEUES-1:0] drain_request;
   logic [QUEUES-1:0] drain_grant;
@@ -168,23 +165,9 @@ module hal_cq_post
   logic drain_any;
   logic pick_load;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eligible_q <= '0;
-    end else begin
-      // a list is eligible one cycle after it fills, once cq_fn_q names its function
-      for (int unsigned q = 0; q < QUEUES; q++) begin
-        eligible_q[q] <= pl_nonempty[q] && ((cq_space_i[q] && pcie_bme_i[cq_fn_q[q]] &&
-            !fn_hold_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]]);
-      end
-    end
-  end
-
   // one drain per cq in flight, held until the cq space it used is visible
-  // The pick is blocked through its registered one-hot grant rather than a
-  // decode of pick_cq_q, which was too slow in front of the drain arbiter.
   always_comb begin
-    blocked = pick_valid_q ? pick_onehot_q : '0;
+    blocked = pick_onehot_q;
     if (s1_valid_q && s1_kind_q == JobDrain) begin
       blocked[s1_cq_q] = 1'b1;
     end
@@ -194,15 +177,24 @@ module hal_cq_post
     if (s3_valid_q && s3_kind_q == JobDrain) begin
       blocked[s3_cq_q] = 1'b1;
     end
-    if (d4_valid_q) begin
-      blocked[d4_cq_q] = 1'b1;
+  end
+
+  // A list is eligible one cycle after it fills, once cq_fn_q names its
+  // function. The arbiter grants from the requests of the cycle before, so
+  // they stand for the jobs one stage further on: the drain in s3 now is in
+  // d4 when its request is granted, and the space it read is that of the
+  // cycle after the post.
+  always_comb begin
+    for (int unsigned q = 0; q < QUEUES; q++) begin
+      drain_request[q] = pl_nonempty[q] && pl_pop_allowed[q] && !blocked[q] &&
+          ((cq_space_i[q] && pcie_bme_i[cq_fn_q[q]] && !fn_hold_i[cq_fn_q[q]]) ||
+           fn_quiesce_i[cq_fn_q[q]]);
     end
   end
 
-  assign drain_request = pl_nonempty & eligible_q & pl_pop_allowed & ~blocked;
-
-  hal_rr_arb #(
-      .N(QUEUES)
+  hal_rr_arb_staged #(
+      .N    (QUEUES),
+      .GROUP(DrainGroup)
   ) u_drain_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -251,6 +243,7 @@ module hal_cq_post
       pick_onehot_q <= drain_grant;
     end else if (take_drain) begin
       pick_valid_q <= 1'b0;
+      pick_onehot_q <= '0;
     end
   end
 
@@ -388,10 +381,8 @@ module hal_cq_post
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
-      d4_valid_q <= 1'b0;
     end else begin
       s3_valid_q <= s2_valid_q;
-      d4_valid_q <= s3_valid_q && s3_kind_q == JobDrain;
     end
   end
 
@@ -410,9 +401,6 @@ module hal_cq_post
       s3_vector_q <= state.vector;
       s3_ien_q <= state.ien;
       s3_cqe_q <= s2_cqe;
-    end
-    if (s3_valid_q) begin
-      d4_cq_q <= s3_cq_q;
     end
   end
 
@@ -472,7 +460,8 @@ module hal_cq_post
   `HAL_ASSERT(never_post_full_a, s2_valid_q && s2_action == ActPost |-> !full)
   `HAL_ASSERT(drain_has_space_a, s2_valid_q && s2_kind_q == JobDrain |-> s2_action != ActPark)
   `HAL_ASSERT(pick_nonempty_a, pick_valid_q |-> pl_nonempty[pick_cq_q])
-  `HAL_ASSERT(pick_onehot_a, pick_valid_q |-> pick_onehot_q == (QUEUES'(1) << pick_cq_q))
+  `HAL_ASSERT(pick_onehot_a,
+              pick_onehot_q == (pick_valid_q ? QUEUES'(1) << pick_cq_q : QUEUES'(0)))
   `HAL_ASSERT(one_source_a, $onehot0({take_rewrite, take_drain, take_new}))
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_clear_checks
@@ -534,6 +523,36 @@ module hal_cq_post
     end
   end
 
+  // the requests formed from this cycle's state, as the pick read them before it was staged
+  logic shadow_drain_q;
+  qidx_t shadow_drain_cq_q;
+  logic [QUEUES-1:0] shadow_eligible_q;
+  logic [QUEUES-1:0] shadow_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_drain_q <= 1'b0;
+      shadow_drain_cq_q <= '0;
+      shadow_eligible_q <= '0;
+    end else begin
+      shadow_drain_q <= s3_valid_q && s3_kind_q == JobDrain;
+      shadow_drain_cq_q <= s3_cq_q;
+      for (int unsigned q = 0; q < QUEUES; q++) begin
+        shadow_eligible_q[q] <= pl_nonempty[q] && ((cq_space_i[q] && pcie_bme_i[cq_fn_q[q]] &&
+            !fn_hold_i[cq_fn_q[q]]) || fn_quiesce_i[cq_fn_q[q]]);
+      end
+    end
+  end
+
+  always_comb begin
+    shadow_request = pl_nonempty & shadow_eligible_q & pl_pop_allowed & ~blocked;
+    if (shadow_drain_q && 32'(shadow_drain_cq_q) < QUEUES) begin
+      shadow_request[shadow_drain_cq_q] = 1'b0;
+    end
+  end
+
+  `HAL_ASSERT(grant_current_a, (drain_grant & ~shadow_request) == '0)
+  `HAL_ASSERT(grant_valid_current_a, drain_any == (shadow_request != '0))
   `HAL_ASSERT(accept_idle_tag_a, take_new |-> tag_state_q[cpl_i.tag] == TagIdle)
   `HAL_ASSERT(drain_parked_tag_a, take_drain |-> tag_state_q[pl_pop_tag] == TagParked)
   `HAL_ASSERT(commit_busy_tag_a, s3_valid_q && s3_kind_q != JobRewrite |->

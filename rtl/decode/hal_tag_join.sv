@@ -117,7 +117,9 @@ module hal_tag_join
     end
   end
 
-  // pick one joined tag per cycle, round robin over the tags
+  // Pick one joined tag per cycle. The arbiter registers a candidate per
+  // group of tags from this cycle's ready vector and grants one of them in
+  // the next cycle, so a tag is picked a cycle after it is seen ready.
   logic stage_valid_q;
   logic stage_error_q;
   tag_t stage_tag_q;
@@ -132,8 +134,9 @@ module hal_tag_join
 
   assign stage_free = !stage_valid_q || join_ready_i;
 
-  hal_rr_arb #(
-      .N(NUM_TAGS)
+  hal_rr_arb_staged #(
+      .N    (NUM_TAGS),
+      .GROUP(32)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -188,6 +191,7 @@ module hal_tag_join
 
   `HAL_ASSERT_KNOWN(join_valid_known_a, join_valid_o)
   `HAL_ASSERT(join_stable_a, join_valid_o && !join_ready_i |=> join_valid_o && $stable(join_o))
+  `HAL_ASSERT(grant_ready_a, (grant & ~ready) == '0)
   `HAL_ASSERT(no_double_be_cpl_a, be_cpl_valid_i |-> !be_done_q[be_cpl_i.tag])
   `HAL_ASSERT(
       data_no_underflow_a,
