@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 SymbiYosys checks the blocks whose faults simulation finds least reliably:
-the queue (``hal_fifo``), the round-robin arbiter (``hal_rr_arb``), the two
+the queue (``hal_fifo``), the round-robin arbiters (``hal_rr_arb`` and
+``hal_rr_arb_staged``), the two
 linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``),
 completion posting (``hal_cq_post`` with ``hal_cq_store``), tag ownership
 (``hal_tag_ctx`` with ``hal_tag_quota``), the prefetch blocks of
@@ -21,7 +22,7 @@ index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``.
 
 Every property is written twice. The wrapper's ``FORMAL`` branch states it as
 an immediate assertion on a named signal, the form the proof reads. For the
-first four blocks the wrapper's other branch states it as concurrent SVA,
+first five blocks the wrapper's other branch states it as concurrent SVA,
 which ``tb_formal`` runs in the simulator and in Verilator through
 ``formal/tests.list`` with constrained random stimulus, and the environment
 constraints are concurrent ``assume property`` checks there. For the last four
@@ -60,6 +61,14 @@ Properties
        index after the last advanced winner
    * - ``hal_rr_arb``
      - a request held high is passed over by at most N-1 advances
+   * - ``hal_rr_arb_staged``
+     - the grant is one-hot or zero, ``grant_valid_o`` says which, and
+       ``grant_index_o`` names the granted bit
+   * - ``hal_rr_arb_staged``
+     - the grant equals that of a reference arbiter that searches the
+       requests of the cycle before, without the one granted and advanced
+       then, from the group after the last advanced group and inside that
+       group from the index after its last advanced winner
    * - ``hal_cq_list``
      - ``nonempty_o`` of every list matches the model
    * - ``hal_cq_list``
@@ -199,6 +208,16 @@ Results
      - abc pdr
      - proved
      - 58 s
+   * - ``arb_staged_5``
+     - N 5 in groups of 2
+     - abc pdr
+     - proved
+     - 106 s
+   * - ``arb_staged_8``
+     - N 8 in groups of 4
+     - abc pdr
+     - proved
+     - 10 s
    * - ``cq_list``
      - 2 lists, tags 0 to 3
      - abc bmc3
@@ -236,11 +255,12 @@ shared machine. The whole run took 7 minutes 12 seconds. The ``cq_post`` time
 is from a later run of that proof alone (``--only cq_post``), on the
 completion engine with its per-function write order, while the machine was
 heavily loaded. The other proofs, whose blocks did not change, were not run
-again then. Earlier runs of
+again then. The ``arb_staged`` times are from a run of those two proofs alone
+(``--only arb_staged``). Earlier runs of
 single proofs on the same machine took up to twice as long under load.
 
-The flop queue and the arbiter are proved for all depths of execution. The
-other nine are bounded. The bounded runs slow by about a factor of two with
+The flop queue and the two arbiters are proved for all depths of execution.
+The other nine are bounded. The bounded runs slow by about a factor of two with
 every cycle added, so their depths were set to keep the whole run within
 about eight minutes on two cores. At 15 cycles the RAM queue never fills, so
 its full condition is left to simulation, where ``tb_formal`` holds it full
@@ -261,7 +281,10 @@ weight (cycle 8). The fetch proof failed at cycle 11 on a harness error while
 it was written, which showed deliveries within its bound. The slot order
 check of the posting proof fails at cycle 9 on the completion engine as it
 was before entries were numbered per function, where a request retired at
-acceptance lets the next entry of its CQ reach host memory first.
+acceptance lets the next entry of its CQ reach host memory first. The
+staged arbiter proof ``arb_staged_8`` fails at step 4 on a copy whose
+search after a grant keeps the granted candidate, so that it is granted
+twice.
 
 Limits
 ------

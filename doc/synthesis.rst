@@ -77,8 +77,8 @@ hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
 hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
-hal_cq         53,645   118          ``pcie_bme_i`` to ``ctx_rd_tag_o``
+hal_tag_ctx    117,589  383.3        ``unreserve_valid_i`` to ``u_quota.sq_count_q``
+hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
@@ -98,17 +98,23 @@ with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
 its present RTL. The worst path of ``hal_qstate`` starts at a unit input
 port, which a unit run times against 40% of the period.
 
-The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
-with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
-dispatch and quota changes described under Whole design. The worst path of
-``hal_be_port`` runs from a unit input port to a unit output port, which a
-unit run times against 40% of the period. The quota paths of ``hal_tag_ctx``
-are no longer among its worst, but the round-robin pick of the completion
-join misses the clock by 104.9 ps (18 endpoints, from the join's write
-counters through the ready vector to the pick mask), although the join's RTL
-did not change. The run before, on the RTL without the unreserve register,
-met the clock with 336.9 ps, and the path does not fail in the whole design.
-It is listed in ``known_issues.list``.
+The row of ``hal_be_port`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
+dispatch and quota changes described under Whole design. Its worst path runs
+from a unit input port to a unit output port, which a unit run times against
+40% of the period.
+
+The rows of ``hal_tag_ctx`` and ``hal_cq`` are from ``make synth-units``
+with ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the
+staged picks of the completion join and the CQ drain. Both picks use
+``hal_rr_arb_staged``, which registers one candidate per group of requests
+and grants among the candidates in the next cycle. On the RTL before, the
+pick of the join missed the clock by 104.9 ps (from the join's write counters
+through the ready vector to the pick mask, 44 cells deep), and the drain pick
+of ``hal_cq`` was its worst path at 131.9 ps (from ``s2_cq_q`` through the
+drain block and the arbiter to its mask, 36 cells). Neither pick is among the
+three worst paths of its unit now. The worst path of ``hal_cq`` runs from a
+unit input port to a unit output port.
 
 Whole design
 ------------

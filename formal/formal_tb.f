@@ -6,6 +6,7 @@ rtl/prp_sgl/hal_tag_list.sv
 formal/fifo_formal.sv
 formal/fifo_ram_formal.sv
 formal/arb_formal.sv
+formal/arb_staged_formal.sv
 formal/cq_list_formal.sv
 formal/tag_list_formal.sv
 formal/tb_formal.sv

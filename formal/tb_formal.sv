@@ -92,6 +92,16 @@ module tb_formal;
       .advance_i(arb_advance)
   );
 
+  arb_staged_formal #(
+      .N    (5),
+      .GROUP(2)
+  ) u_arb_staged_5 (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .request_i(arb_request),
+      .advance_i(arb_advance)
+  );
+
   // completion lists
   logic                                    cq_append_valid;
   logic [ListWidth-1:0]                    cq_append_list;

@@ -43,10 +43,14 @@ memory.
 Draining is a level condition. A CQ is a drain candidate while its list is
 not empty, ``cq_space`` is set and its function's bus master enable is set
 and the function is not held, or while its function is quiesced. The
-condition is registered, from the cycle after the list fills, and a
-round-robin arbiter over the 272 CQs picks one candidate into a pick
-register. A CQ has at most one drain in flight and is blocked until one cycle
-after its drain commits, when ``cq_space`` shows the new tail. A drain
+condition counts from the cycle after the list fills. A ``hal_rr_arb_staged``
+arbiter in groups of 16 CQs registers one candidate per group, round robin
+inside the group, and in the next cycle grants one of them, round robin over
+the groups, into a pick register. A CQ has at most one drain in flight and
+is blocked until one cycle after its drain commits, when ``cq_space`` shows
+the new tail. The block is taken off the candidates one cycle before the
+grant, so the drain in S3 blocks its CQ in the cycle it commits and the
+candidate read in the next cycle sees the new space. A drain
 therefore never finds its CQ full, and a head doorbell that lands while a
 completion is between its head read and its append is seen on the next cycle
 (``cq_head_db`` is only used for coverage). A drain whose bus master enable

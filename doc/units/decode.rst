@@ -141,8 +141,14 @@ for the same tag or for different tags. The per-tag state is held in flops
 because up to eight ports update it in one cycle, and readiness is taken
 from the registered state only.
 
-A round-robin picker over the 1,024 ready bits takes one tag per cycle,
-clears its state and reads its back-end status and DW0 from a RAM. The
+The picker takes one tag per cycle, clears its state and reads its back-end
+status and DW0 from a RAM. It is ``hal_rr_arb_staged`` in groups of 32 tags.
+Each group registers one candidate from the ready bits, round robin inside
+the group, and in the next cycle one candidate is granted, round robin over
+the groups. A tag is therefore picked one cycle after it is ready. When a
+group's candidate is granted, the group's next candidate is searched above
+it and without it, because the granted tag is still ready in the registers
+for that cycle. The
 status becomes Data Transfer Error (DNR clear) when ``be_data_err`` or
 ``dma_data_err`` was seen for the tag, including in the cycle it was picked,
 and the back end's DW0 is passed unchanged.
