@@ -78,8 +78,13 @@ module hal_tag_join
   tag_vector_t  h2d_done_q;
   data_count_t  data_count_q [NUM_TAGS];
   write_count_t write_count_q[NUM_TAGS];
-  tag_vector_t  ready;
+  tag_vector_t  ready_q;
   tag_vector_t  picked;
+  tag_vector_t  need_h2d_d;
+  tag_vector_t  be_done_d;
+  tag_vector_t  h2d_done_d;
+  tag_vector_t  data_zero_d;
+  tag_vector_t  write_zero_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,10 +93,10 @@ module hal_tag_join
       error_q <= '0;
       h2d_done_q <= '0;
     end else begin
-      need_h2d_q <= (need_h2d_q & ~ctx_hit) | (ctx_hit & {NUM_TAGS{ctx_wr_h2d_i}});
-      be_done_q <= (be_done_q | be_hit) & ~picked;
+      need_h2d_q <= need_h2d_d;
+      be_done_q <= be_done_d;
       error_q <= (error_q | error_hit) & ~picked;
-      h2d_done_q <= (h2d_done_q | h2d_hit) & ~picked;
+      h2d_done_q <= h2d_done_d;
     end
   end
 
@@ -110,16 +115,32 @@ module hal_tag_join
     end
   end
 
+  // The ready vector is registered from the next state of the flags and
+  // counters, so the pick reads registers and still sees a tag in the cycle
+  // after its last event. A counter is zero next when it is zero and holds,
+  // or is one and only counts down.
+  assign need_h2d_d = (need_h2d_q & ~ctx_hit) | (ctx_hit & {NUM_TAGS{ctx_wr_h2d_i}});
+  assign be_done_d  = (be_done_q | be_hit) & ~picked;
+  assign h2d_done_d = (h2d_done_q | h2d_hit) & ~picked;
+
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      ready[t] = be_done_q[t] && data_count_q[t] == '0 && write_count_q[t] == '0 &&
-          (h2d_done_q[t] || !need_h2d_q[t]);
+      data_zero_d[t] = (data_count_q[t] == '0 && inc_hit[t] == dec_hit[t]) ||
+          (data_count_q[t] == data_count_t'(1) && dec_hit[t] && !inc_hit[t]);
+      write_zero_d[t] = (write_count_q[t] == '0 && issue_hit[t] == done_hit[t]) ||
+          (write_count_q[t] == write_count_t'(1) && done_hit[t] && !issue_hit[t]);
     end
   end
 
-  // Pick one joined tag per cycle. The arbiter registers a candidate per
-  // group of tags from this cycle's ready vector and grants one of them in
-  // the next cycle, so a tag is picked a cycle after it is seen ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= be_done_d & data_zero_d & write_zero_d & (h2d_done_d | ~need_h2d_d);
+    end
+  end
+
+  // pick one joined tag per cycle, round robin over the tags
   logic stage_valid_q;
   logic stage_error_q;
   tag_t stage_tag_q;
@@ -134,13 +155,12 @@ module hal_tag_join
 
   assign stage_free = !stage_valid_q || join_ready_i;
 
-  hal_rr_arb_staged #(
-      .N    (NUM_TAGS),
-      .GROUP(32)
+  hal_rr_arb #(
+      .N(NUM_TAGS)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (ready),
+      .request_i    (ready_q),
       .advance_i    (pick),
       .grant_o      (grant),
       .grant_index_o(grant_tag),
@@ -191,7 +211,19 @@ module hal_tag_join
 
   `HAL_ASSERT_KNOWN(join_valid_known_a, join_valid_o)
   `HAL_ASSERT(join_stable_a, join_valid_o && !join_ready_i |=> join_valid_o && $stable(join_o))
-  `HAL_ASSERT(grant_ready_a, (grant & ~ready) == '0)
+`ifndef SYNTHESIS
+  // the ready vector formed from the registered state
+  tag_vector_t ready_now;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      ready_now[t] = be_done_q[t] && data_count_q[t] == '0 && write_count_q[t] == '0 &&
+          (h2d_done_q[t] || !need_h2d_q[t]);
+    end
+  end
+
+  `HAL_ASSERT(ready_current_a, ready_q == ready_now)
+`endif
   `HAL_ASSERT(no_double_be_cpl_a, be_cpl_valid_i |-> !be_done_q[be_cpl_i.tag])
   `HAL_ASSERT(
       data_no_underflow_a,
