@@ -77,7 +77,7 @@ hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
 hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    117,589  383.3        ``unreserve_valid_i`` to ``u_quota.sq_count_q``
+hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
@@ -104,17 +104,22 @@ dispatch and quota changes described under Whole design. Its worst path runs
 from a unit input port to a unit output port, which a unit run times against
 40% of the period.
 
-The rows of ``hal_tag_ctx`` and ``hal_cq`` are from ``make synth-units``
-with ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the
-staged picks of the completion join and the CQ drain. Both picks use
-``hal_rr_arb_staged``, which registers one candidate per group of requests
-and grants among the candidates in the next cycle. On the RTL before, the
-pick of the join missed the clock by 104.9 ps (from the join's write counters
-through the ready vector to the pick mask, 44 cells deep), and the drain pick
-of ``hal_cq`` was its worst path at 131.9 ps (from ``s2_cq_q`` through the
-drain block and the arbiter to its mask, 36 cells). Neither pick is among the
-three worst paths of its unit now. The worst path of ``hal_cq`` runs from a
-unit input port to a unit output port.
+The row of ``hal_cq`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
+drain pick. The drain pick uses ``hal_rr_arb_staged``, which registers one
+candidate per group of 16 CQs and grants among the candidates in the next
+cycle. On the RTL before, the drain pick was the worst path of ``hal_cq`` at
+131.9 ps (from ``s2_cq_q`` through the drain block and the arbiter to its
+mask, 36 cells), and it is not among the three worst paths now. The worst
+path of ``hal_cq`` runs from a unit input port to a unit output port.
+
+The row of ``hal_tag_ctx`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_tag_ctx=decode"`` on the RTL with the registered ready
+vector of the completion join. On the RTL before, the pick of the join
+missed the clock by 104.9 ps, from the join's write counters through the
+ready vector to the pick mask (44 cells). The pick now starts at the ready
+register, and the round-robin search over the 1,024 tags is the worst path
+of the unit (42 cells).
 
 Whole design
 ------------

@@ -138,20 +138,17 @@ minus ``data_dec``) is zero, its count of outstanding writes (``wr_issue``
 minus ``wr_done``) is zero, and, for a host-to-device command with a nonzero
 length, ``h2d_done`` has arrived. Every event port can fire in every cycle,
 for the same tag or for different tags. The per-tag state is held in flops
-because up to eight ports update it in one cycle, and readiness is taken
-from the registered state only.
+because up to eight ports update it in one cycle.
 
-The picker takes one tag per cycle, clears its state and reads its back-end
-status and DW0 from a RAM. It is ``hal_rr_arb_staged`` in groups of 32 tags.
-Each group registers one candidate from the ready bits, round robin inside
-the group, and in the next cycle one candidate is granted, round robin over
-the groups. A tag is therefore picked one cycle after it is ready. When a
-group's candidate is granted, the group's next candidate is searched above
-it and without it, because the granted tag is still ready in the registers
-for that cycle. The
-status becomes Data Transfer Error (DNR clear) when ``be_data_err`` or
-``dma_data_err`` was seen for the tag, including in the cycle it was picked,
-and the back end's DW0 is passed unchanged.
+A round-robin picker over the 1,024 ready bits takes one tag per cycle,
+clears its state and reads its back-end status and DW0 from a RAM. The ready
+bits are registered. They are formed from the next state of the flags and
+counters (a counter is zero next when it is zero and holds, or is one and
+only counts down), so a tag is picked in the cycle after its last event, as
+from a ready vector formed from the registered state. The status becomes
+Data Transfer Error (DNR clear) when ``be_data_err`` or ``dma_data_err`` was
+seen for the tag, including in the cycle it was picked, and the back end's
+DW0 is passed unchanged.
 
 Completions from the decoder, from hal_admin, from the walker and from the
 join are merged round robin into a 2-entry output FIFO, which sustains one
