@@ -183,7 +183,7 @@ id unit    file                  kind    operator              status caught by
 25 arb     hal_arb.sv:477        data    minus-one-to-plus-one killed arb_fn_weights
 26 arb     hal_arb.sv:574        data    minus-one-to-plus-one killed arb_stress
 27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
-28 decode  hal_tag_join.sv:135   control or-to-and             killed tags_traffic
+28 decode  hal_tag_join.sv:156   control or-to-and             killed tags_traffic
 32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed ctrl_rst_mid_traffic
 33 cq      hal_cq_post.sv:133    data    plus-to-minus         killed cq_stress
 34 decode  hal_decode.sv:116     data    zero-to-one           killed decode_reset_handshake
