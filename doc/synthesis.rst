@@ -124,18 +124,20 @@ of the unit (42 cells).
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree, except that the
+completion join picked through a staged arbiter in that run. The join now
+registers its ready vector instead (see Results), which was not run through
+``make synth``. The cell count and area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            962,332
-area                             241,732.8 um2
+cells                            944,851
+area                             239,873.3 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -145.0 ps
-total negative setup slack       -3,379.5 ps
+worst setup slack                -112.8 ps
+total negative setup slack       -28,683.1 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -145,14 +147,28 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -145.0       35
-``u_cq.u_post.s3_cq_q`` to                          -69.6        8
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -64.1        40
+``u_qstate.u_pointer.commit_base_q`` to             -112.8       387
+``u_arb.class_credit_q``
+``u_qstate.u_pointer.commit_base_q`` to             -81.8        96
+``u_arb.fn_credit_q``
+``u_arb.sel_limit_q`` to ``onehot_q``               -70.5        10
+``u_dma.u_wr.b_id_q`` to the error FIFO of          -64.9        12
+``u_msix`` (``u_errors``)
+``u_sq_fetch.state_q`` into the first headroom      -57.0        22
 stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_prp_sgl.u_admin.first_length_q`` to             -34.5        1
-``plan_length_q``
+``u_ctrl.g_fn[13].u_fn.state_q`` to                 -32.3        9
+``u_tag_ctx.u_join.write_count_q``
 =================================================== ============ ==========
+
+The run before, on the RTL before the staged drain pick, failed by
+-145.0 ps (total -3,379.5 ps, 84 endpoints, 962,332 cells) in the arbiter's
+queue range (-145.0 ps), the drain pick of ``hal_cq_post`` from ``s3_cq_q``
+to ``u_drain_arb.mask_q`` (-69.6 ps, 8 endpoints), the path from
+``hal_sq_fetch`` into the quota (-64.1 ps) and one admin mover path,
+``u_prp_sgl.u_admin.first_length_q`` to ``plan_length_q`` (-34.5 ps). No
+endpoint of ``hal_cq`` fails in this run. The join's endpoints are its write
+counters, reached from the function state of ``hal_ctrl``, and not its pick.
+The path between the two units was not traced.
 
 The worst paths move between runs of ``make synth``, also where the RTL on
 a path has not changed. Earlier runs on the RTL of earlier merges had worst
@@ -163,8 +179,9 @@ shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
 rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
 fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
 count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps) and the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps).
+quota headroom of ``hal_tag_ctx`` (-9.1 ps), the staging of the admin
+mover (``moved_q`` to its stage rows, -52.9 ps) and the drain pick of
+``hal_cq_post`` again (-69.6 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
@@ -181,14 +198,15 @@ every arbiter path from the failing list (its last run failed by -77.1 ps
 in other units), but it committed a pick every 7 cycles rather than every 4 and
 ``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
 range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The drain
-pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into the quota
-fail again without a change to their RTL. Paths of earlier runs that do not
-fail in this one are the completion join of ``hal_tag_ctx`` from the
-device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
-write ready input into the write data stage of the DMA (-107.1 ps) and the
-back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
+``hal_qstate`` into the arbiter credits (-247.6 ps in one run, -112.8 ps in
+this one) and the summary into ``sel_start_q`` remain open. The path from
+``hal_sq_fetch`` into the quota fails again without a change to its RTL.
+The completion join failed in earlier runs from the device-to-host chunker
+(-82.1 ps) and in its own pick (-17.8 ps), and fails in this one from the
+function state of ``hal_ctrl`` into its write counters (-32.3 ps). Paths of
+earlier runs that do not fail in this one are the host write ready input
+into the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
+pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
