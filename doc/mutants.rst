@@ -172,16 +172,16 @@ id unit    file                  kind    operator              status caught by
 12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
 13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
 15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
-16 dma     hal_dma_wr.sv:193     control and-to-or             killed dma_wr_bulk_order
+16 dma     hal_dma_wr.sv:199     control and-to-or             killed dma_wr_bulk_order
 17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
 18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed dma_write_rate
 19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
 20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
 22 cq      hal_msix.sv:337       data    zero-to-one           waived none
-23 arb     hal_arb.sv:458        control or-to-and             killed arb_pick_hold
+23 arb     hal_arb.sv:574        control or-to-and             killed arb_pick_hold
 24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
-25 arb     hal_arb.sv:477        data    minus-one-to-plus-one killed arb_fn_weights
-26 arb     hal_arb.sv:574        data    minus-one-to-plus-one killed arb_stress
+25 arb     hal_arb.sv:590        data    minus-one-to-plus-one killed arb_fn_weights
+26 arb     hal_arb.sv:755        data    minus-one-to-plus-one killed arb_stress
 27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
 28 decode  hal_tag_join.sv:156   control or-to-and             killed tags_traffic
 32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed ctrl_rst_mid_traffic

@@ -53,7 +53,10 @@ Constraint             Value               Reason
 ====================== =================== ===========================================
 clock ``clk_i``        2778 ps (360 MHz)   one clock for every port and unit
 input delay, maximum   833.4 ps            30% of the period for logic outside
-input delay, minimum   0 ps                hold met with no delay outside
+input delay, minimum   0 ps from the       the sending register sits on the same
+                       virtual clock       clock tree (see Layout)
+                       ``clk_sender``,
+                       400 ps late
 output delay, maximum  833.4 ps            30% of the period for logic outside
 output delay, minimum  0 ps                hold met with no delay outside
 false path             from ``rst_ni``     asynchronous, synchronized in ``hal_rst_sync``
@@ -73,9 +76,9 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
-hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
+hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
+hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
+hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
@@ -83,20 +86,50 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    205,262  137          ``u_admin.first_length_q`` to ``u_admin.list_left_q``
-hal_dma        79,644   77           write request to ``wr_req_ready_o``
+hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
+hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The rows of ``hal_qstate`` and
-``hal_prp_sgl`` are from one run of ``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
-its present RTL. The worst path of ``hal_qstate`` starts at a unit input
-port, which a unit run times against 40% of the period.
+``hal_prp_sgl`` meets the clock.
+
+The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
+the RTL with the arbiter changes described under Whole design. The arbiter
+has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
+port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
+``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
+times against 70% of the period, and misses the clock by 14.9 ps at one
+endpoint, although the RTL of the queue operations did not change. The run
+before met the clock with 73 ps, and the path does not fail in the whole
+design. It is listed in ``known_issues.list``.
+
+The row of ``hal_prp_sgl`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
+from ``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma"``, both on the RTL
+of the DMA and admin mover changes below, before the arbiter changes were
+merged. The admin mover keeps the position of the next byte relative to the
+end of the PRP1 part and registers the list entry count and the PRP2 choice
+once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
+and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
+(``first_length_q`` to ``list_left_q``) and 255.9 ps. In ``hal_dma`` the host
+write data leave a two-entry port stage, so ``m_host_wready_i`` reaches only
+that stage's valid and send registers (1,810.7 ps, 453.9 ps before into the
+W buffer's output stage). The ready inputs of AW and AR reach only the count
+and pointer of their two-entry buffers (1,714.2 ps and 1,746.0 ps), and
+``m_host_rvalid_i`` and the R fields only the landing registers (1,345.2 ps).
+Every host output comes from a register, a compare of a count register
+(AWVALID, ARVALID) or a two-way select of registers by a register (1,199.4 ps
+for WVALID, 1,449.1 ps for AW), and BREADY from a register of its own. The
+room check and retirement of each write client run beside the arbiters, and
+the busy counts select the raised count after the answers are taken off
+(456.9 ps for reads, 392.9 ps for writes). The worst path of both units
+starts at a unit input port. That of ``hal_dma`` runs from the length of a
+write request through the room check and the accept to the AW buffer, and
+four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
@@ -121,23 +154,32 @@ ready vector to the pick mask (44 cells). The pick now starts at the ready
 register, and the round-robin search over the 1,024 tags is the worst path
 of the unit (42 cells).
 
+The row of ``hal_sq_fetch`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready
+(tns -682.8 ps, 38 failing endpoints). Its failing paths start at the
+``fn_quiesce_i`` input port, which a unit run drives 30% of the period late,
+and end in the issue stage and the block states. Their RTL did not change
+since the run before, which met the clock on them with 157 ps. Inside
+``hal_top`` the port is decoded from the state register of the function reset
+in ``hal_ctrl``.
+
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree, except that the
-completion join picked through a staged arbiter in that run. The join now
-registers its ready vector instead (see Results), which was not run through
-``make synth``. The cell count and area include the RAM macros.
+Measured by ``make synth`` on the RTL with the arbiter changes described
+below, before the DMA and admin mover changes were merged. The cell count and
+area include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            944,851
-area                             239,873.3 um2
+cells                            953,149
+area                             241,226.5 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -112.8 ps
-total negative setup slack       -28,683.1 ps
+worst setup slack                -84.3 ps
+total negative setup slack       -20,343.6 ps
+failing endpoints                474
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -147,41 +189,35 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_qstate.u_pointer.commit_base_q`` to             -112.8       387
-``u_arb.class_credit_q``
-``u_qstate.u_pointer.commit_base_q`` to             -81.8        96
-``u_arb.fn_credit_q``
-``u_arb.sel_limit_q`` to ``onehot_q``               -70.5        10
-``u_dma.u_wr.b_id_q`` to the error FIFO of          -64.9        12
-``u_msix`` (``u_errors``)
-``u_sq_fetch.state_q`` into the first headroom      -57.0        22
-stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_ctrl.g_fn[13].u_fn.state_q`` to                 -32.3        9
-``u_tag_ctx.u_join.write_count_q``
+``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q``         -84.3        35
+``u_prp_sgl.u_admin.beat_q`` to                     -72.8        434
+``u_features.u_apst.staging_q``
+``u_cq.u_post.s3_cq_q`` to                          -8.4         1
+``u_cq.u_post.u_drain_arb.mask_q``
+``pcie_bme_i`` to                                   -1.3         4
+``u_cq.u_store.u_retired.nonempty_q``
 =================================================== ============ ==========
 
-The run before, on the RTL before the staged drain pick, failed by
--145.0 ps (total -3,379.5 ps, 84 endpoints, 962,332 cells) in the arbiter's
-queue range (-145.0 ps), the drain pick of ``hal_cq_post`` from ``s3_cq_q``
-to ``u_drain_arb.mask_q`` (-69.6 ps, 8 endpoints), the path from
-``hal_sq_fetch`` into the quota (-64.1 ps) and one admin mover path,
-``u_prp_sgl.u_admin.first_length_q`` to ``plan_length_q`` (-34.5 ps). No
-endpoint of ``hal_cq`` fails in this run. The join's endpoints are its write
-counters, reached from the function state of ``hal_ctrl``, and not its pick.
-The path between the two units was not traced.
+Another ``make synth``, on the RTL with the staged drain pick of
+``hal_cq_post`` (and a staged join pick that was then replaced by the
+registered ready vector, which was not run through ``make synth``) had no
+failing endpoint in ``hal_cq``. It failed by -112.8 ps overall (total
+-28,683.1 ps, 536 endpoints, 944,851 cells), mostly from
+``u_qstate.u_pointer.commit_base_q`` into the arbiter credits, and from the
+function state of ``hal_ctrl`` into the join's write counters (-32.3 ps,
+9 endpoints).
 
-The worst paths move between runs of ``make synth``, also where the RTL on
-a path has not changed. Earlier runs on the RTL of earlier merges had worst
-setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and
--232.1 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
--324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
-shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
-rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
-fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
-count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps), the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps) and the drain pick of
-``hal_cq_post`` again (-69.6 ps).
+The worst paths move between runs of ``make synth``, also where the RTL on a
+path has not changed. Earlier runs on the RTL of earlier merges had worst
+setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
+-232.1 ps, -145.0 ps and -55.7 ps, and runs on intermediate RTL of the
+changes below gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps,
+-67.4 ps and -150.8 ps. Paths of those runs that were shortened in the RTL are the drain pick of
+``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
+bus master enable in front of the fetch retry select of ``hal_sq_fetch``
+(-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
+-63.5 ps and -232.1 ps), the quota headroom of ``hal_tag_ctx`` (-9.1 ps) and
+the staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
@@ -192,21 +228,83 @@ registered per function before the first stage. The admin mover registers
 its staging shift, lane range, last row and beat count in the cycle before
 their use.
 
-A longer arbiter pipeline, which decoded the pool slice, class and rotation
-start per slot a stage ahead and searched the slots in two stages, removed
-every arbiter path from the failing list (its last run failed by -77.1 ps
-in other units), but it committed a pick every 7 cycles rather than every 4 and
-``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
-range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, -112.8 ps in
-this one) and the summary into ``sel_start_q`` remain open. The path from
-``hal_sq_fetch`` into the quota fails again without a change to its RTL.
-The completion join failed in earlier runs from the device-to-host chunker
-(-82.1 ps) and in its own pick (-17.8 ps), and fails in this one from the
-function state of ``hal_ctrl`` into its write counters (-32.3 ps). Paths of
-earlier runs that do not fail in this one are the host write ready input
-into the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
+The arbiter keeps its four selection stages and one pick in 4 cycles. It
+searches the queues of the selected function inside groups of 16 slots and
+then over the groups, and decodes the function's pool slice per group from
+the registered bounds. The class, rotation start, credits and slice bounds of
+every function are formed before the function pick, and those of the
+selected function are taken through its one-hot grant. The credits are
+written in the cycle after a pick is formed, from the registered count, and
+the next selection reads them through a bypass. The queue state leaves the
+commit of the read cycle out of the fetch pointer that it returns to the
+arbiter, which forwards the pointer of its own last pick. No arbiter path
+fails in this run, nor in the run before it on the RTL without the delayed
+credit write (-67.4 ps, in the drain pick of ``hal_cq_post`` and the path
+from ``hal_sq_fetch`` into the quota). The paths that these changes removed
+are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
+the committed pick count of ``hal_qstate`` into the arbiter credits
+(-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
+which searched the slots in two stages, also removed them, but it committed
+a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
+kept.
+
+The path from ``hal_sq_fetch`` into the first headroom stage of the quota
+(-55.7 ps in the run before this one) no longer fails, because the fetch
+registers its pick ready and a commit reaches the stage from registers. A run
+with that register but without the arbiter changes above missed the clock by
+150.8 ps (total -60,328.6 ps, 692 endpoints) in paths that the arbiter
+changes remove (``hal_qstate`` into the arbiter credits, -150.8 ps, and the
+queue range into ``onehot_q``, -148.2 ps) and in the host-to-device mover
+from ``stage_q`` to ``cursor_q`` (-132.7 ps), the chunk read pointer and the
+walker's entry lane into the read busy flags of the DMA (-43.5 ps and
+-26.2 ps), the function reset state of ``hal_ctrl`` into the write counts of
+the completion join (-29.1 ps) and the walker from ``entry_lane_q`` to
+``current_q`` (-8.2 ps). Paths of earlier runs that do not fail in this one
+are the admin mover from ``first_length_q`` to ``plan_length_q`` (-34.5 ps),
+the completion join of ``hal_tag_ctx`` from the device-to-host chunker
+(-82.1 ps) and in its own pick (-17.8 ps), the host write ready input into
+the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
 pointer into the device-to-host chunker (-360.2 ps).
+
+A run of ``make synth`` on the RTL with the W port stage of the DMA and the
+relative position of the admin mover, before the arbiter changes, missed the
+clock by 141.1 ps (956,933 cells, total -1,430.7 ps, 71 endpoints): the
+arbiter's queue range (-141.1 ps, 20 endpoints), the walker from
+``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q`` (-47.3 ps, 1), the
+host-to-device chunk FIFO (``u_prp_sgl.u_h2d.u_chunks.read_pointer_q``) into
+the read busy count ``u_dma.u_rd.busy_q`` (-39.9 ps, 32) and the path from
+``hal_sq_fetch`` into the quota (-19.3 ps, 18). In it ``m_host_wready_i``
+reaches the W port stage with 1,807.9 ps of slack and the admin mover's
+``plan_length_q`` has 1,724.0 ps, and the worst admin mover endpoint is its
+staging rotation (``stage_lane0_q`` to the chunk buffer rows, 158.5 ps). The
+read busy count added one to the count of the granted client's function ahead
+of four chained subtractions. It now takes the answers off first and selects
+the count one higher at the end (456.9 ps in ``make synth-units``).
+
+A second run, with the per-client write request checks, the separate set-up
+add of the admin mover and the busy count select but still without the
+arbiter changes and without the W buffer bypass into the port stage, missed
+the clock by 193.5 ps (932,132 cells, total -28,354.6 ps, 554 endpoints).
+Its failing paths are the arbiter's queue range (-160.4 ps, 438 endpoints),
+the path from ``hal_sq_fetch`` into the quota (-109.8 ps, 63), the drain pick
+of ``hal_cq_post`` (-83.3 ps, 16), the walker into ``current_q`` (-75.2 ps,
+32), ``pcie_bme_i`` through the retirement of the read request stage into the
+order FIFO count of one read client (``u_dma.u_rd.g_order[3].u_order.count_q``,
+-193.5 ps, 4) and ``pcie_bme_i`` into ``u_cq.u_store.u_retired.pending_q``
+(-8.0 ps, 1). In it the read busy count has 193.2 ps, the write ready input
+1,806.4 ps, ``plan_length_q`` 1,783.0 ps and the worst admin mover endpoint
+211.2 ps. The read order path starts at the bus master enable input, which
+the request stage must read in the cycle it accepts a request, and ends in
+the count of the shared FIFO, so it is not yet shortened. The whole design
+has not been synthesized with the W buffer bypass or with the merged RTL.
+
+The path from ``hal_sq_fetch`` into the quota fails again without a change
+to its RTL. Paths of earlier runs that do not fail in this one are the drain
+pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
+device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
+write ready input into the write data stage of the DMA (-107.1 ps) and the
+back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
 
 Layout
 ------
@@ -242,8 +340,22 @@ these steps under ``build/pnr/<unit>/``:
 
 A unit passes when every signal net is routed, the router and the final
 check report no design rule violation, setup and hold slack are not negative
-at either corner, and the equivalence check ends with a proof. Flow settings
-that differ from the platform's defaults are listed below.
+at either corner, and the equivalence check ends with a proof.
+
+Inside ``hal_top`` every input of a unit is driven by a register of another
+unit on the same clock tree, so the minimum input delays count from the
+virtual clock ``clk_sender``, whose source latency of 400 ps is an estimated
+tree insertion delay of 600 ps less 200 ps for skew between units. The trees
+of the first ``hal_dma`` and ``hal_tag_ctx`` runs reached their registers 272
+to 820 ps after the clock port at WC, and the estimate is for the larger tree
+of ``hal_top``. The latency is one value for both corners, although the tree
+at BC takes about 0.6 of its WC delay, so input hold at BC is timed against a
+later launch than the chip has. Before this constraint the minimum input delay
+was 0 from ``clk_i``. The new one only moves the launch of hold paths from the
+inputs 400 ps later and leaves every other path as it was, so by this
+reasoning the earlier layouts of the results table still meet it.
+
+Flow settings that differ from the platform's defaults are listed below.
 
 =========================== ================= =========================================
 Variable                    Value             Reason
@@ -272,41 +384,46 @@ Variable                    Value             Reason
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port`` and
-``hal_qstate``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
-``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured before
-``hal_power`` dropped host requests of the current power state, before
+``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
+``hal_qstate``, ``hal_tag_ctx`` and ``hal_prp_sgl``. Cells are the placed
+standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
+Every row but those of ``hal_tag_ctx`` and ``hal_prp_sgl`` was measured with
+the earlier minimum input delay of 0 from ``clk_i``. The rows of
+``hal_power``, ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured
+before ``hal_power`` dropped host requests of the current power state, before
 ``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
 were changed and before the back-end dispatch registered its context and
 completions, and have not been run again. The row of ``hal_features`` is
 from a run on its present RTL.
 
-============== ======= =========== ============ =========== ========= ========= ======== ========
-Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
+============== ======= =========== ============= =========== ========= ========= ======== ========
+Unit           Cells   Cell area   Macros        Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
                        (um2)       (um2)
-============== ======= =========== ============ =========== ========= ========= ======== ========
-hal_power      4,407   515.5       none         47.3x47.3   701.7     922.0     41.0     14.6
-hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
-hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
-hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
-hal_msix       55,586  7,102.4     9, 2,528.1   149.9x149.9 144.2     707.2     79.0     34.3
-hal_features   73,595  10,605.8    none         155.3x155.3 750.3     1,389.6   76.5     30.8
-hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
-hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
-hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
-hal_qstate     277,223 36,056.3    6, 1,685.4   283.4x283.4 85.9      1,089.4   68.5     21.2
-============== ======= =========== ============ =========== ========= ========= ======== ========
+============== ======= =========== ============= =========== ========= ========= ======== ========
+hal_power      4,407   515.5       none          47.3x47.3   701.7     922.0     41.0     14.6
+hal_decode     13,477  1,547.4     none          62.8x62.8   808.8     1,073.1   42.8     11.2
+hal_ctrl       20,805  2,783.4     none          83.0x83.0   856.0     1,429.6   74.5     24.8
+hal_arb        22,700  2,704.7     none          79.6x79.6   486.1     1,061.6   61.8     18.9
+hal_admin      73,142  9,177.0     22, 3,449.5   161.1x161.1 445.9     795.4     28.9     21.9
+hal_msix       55,586  7,102.4     9, 2,528.1    149.9x149.9 144.2     707.2     79.0     34.3
+hal_features   73,595  10,605.8    none          155.3x155.3 750.3     1,389.6   76.5     30.8
+hal_sq_fetch   48,835  6,131.1     16, 4,494.3   155.1x155.1 316.1     738.0     32.6     16.7
+hal_cq         81,804  10,744.4    40, 11,235.8  228.8x228.8 144.6     640.6     0.0      0.0
+hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7     75.2     17.9
+hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
+hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
+hal_prp_sgl    248,107 33,465.3    44, 19,203.1  353.6x353.6 171.3     661.2     37.3     30.6
+============== ======= =========== ============= =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
-RTL. Before the macro abstracts were read with full obstructions,
+RTL, for ``hal_tag_ctx`` by a second run of its equivalence step (below).
+Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with no delay outside the unit. Only ``hal_be_port`` and ``hal_msix``
-were laid out with the second hold repair. Without it, ``hal_be_port``
+timed with the earlier minimum input delay of 0. Only ``hal_be_port`` and
+``hal_msix`` were laid out with the second hold repair. Without it, ``hal_be_port``
 missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
 ``be_cpl_i`` to the read address of a register-file macro and from the input
 ``ctx_i`` to the registers of the dispatch command FIFO.
@@ -324,15 +441,47 @@ own RTL.
 port bits) was tried twice with ``make pnr-units PNR_UNITS=hal_dma`` at 40%
 core utilization and is listed in ``known_issues.list``. Its clock tree
 reaches the registers 270 to 530 ps after the clock port, and because the
-inputs have no minimum delay, tens of thousands of hold buffers are needed.
+inputs had no minimum delay, tens of thousands of hold buffers were needed.
 With them the second run failed global routing at the write-beat inputs.
-``hal_tag_ctx`` (132,200 cells after synthesis and 128 register-file macros)
-was tried once the same way at 35% on a 407 um die. Its clock tree reaches
-the registers 413 to 820 ps after the clock port, and hold repair stopped at
-100,720 buffers with hold at -812 ps, so it is listed too. Both runs were
-made with the flow's own hold repair allowed up to 60% of the cells, a
-setting that is not kept in the configuration. ``hal_prp_sgl`` has not
-been laid out.
+Both runs were made with the flow's own hold repair allowed up to 60% of the
+cells, a setting that is not kept in the configuration.
+
+``hal_tag_ctx`` (133,257 cells after synthesis, 128 register-file macros and
+2,817 port bits) was first tried at 35% core utilization with a minimum input
+delay of 0 from ``clk_i``. Its clock tree reached the registers 413 to 820 ps
+after the clock port, and hold repair stopped at 100,720 buffers with hold at
+-812 ps. The row of the table is from the second run, at the same
+utilization with the sender clock, on the RTL of this tree. The clock tree
+step reports the tree at 428 to 607 ps, the flow's own hold repair adds
+12,444 buffers after the clock tree and after global routing, and the second
+hold repair finds no end left to repair, so the cap of 60% is not reached.
+The equivalence check of that run gave no answer within its budget of
+1,800 s while the build machine was loaded far beyond its cores, so it was
+run again by hand on the same inputs with the budget of 3,600 s that ``make
+pnr-units`` now gives it, and it ended with a proof after 2,270 s.
+
+A separate timing of the routed ``hal_tag_ctx``, outside the make target,
+gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
+at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
+hold at BC is then met with 12.6 ps, and it is met for any BC latency from
+228 ps.
+
+``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
+bits) was laid out at 40% core utilization with the minimum input delays
+counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_prp_sgl
+PNR_JOBS=1 PNR_CORES=3`` with ``PNR_TIMEOUT=14400``. The flow steps took
+59 minutes, the detailed router peaked at 4.0 GB, and the equivalence
+check took 16 minutes of the budget of 1,800 s it then had, on a busy
+machine. The clock tree reaches the registers 370 to 630 ps after the clock
+port at WC, so 3,608 ends missed hold after the tree (worst -209.4 ps) and
+were repaired with 17,086 buffers, and 3,680 more were added after global
+routing. Its BC hold was timed with the single latency of 400 ps and not
+with a BC latency as for ``hal_tag_ctx``. A first run, with the minimum
+input delay of 0 from ``clk_i``, was stopped at the clock tree step. Its
+tree reached the registers 273 to 601 ps after the clock port, 20,417 ends
+missed hold, and after 28,729 buffers hold was still at -599.4 ps at
+``u_d2h.u_drain.wr_done_valid_o``, which is loaded straight from the input
+``d2h_wr_rsp_valid_i``.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
