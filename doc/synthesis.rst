@@ -80,8 +80,8 @@ hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
 hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
-hal_cq         53,645   118          ``pcie_bme_i`` to ``ctx_rd_tag_o``
+hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
+hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
@@ -131,17 +131,28 @@ starts at a unit input port. That of ``hal_dma`` runs from the length of a
 write request through the room check and the accept to the AW buffer, and
 four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
-The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
-with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
-dispatch and quota changes described under Whole design. The worst path of
-``hal_be_port`` runs from a unit input port to a unit output port, which a
-unit run times against 40% of the period. The quota paths of ``hal_tag_ctx``
-are no longer among its worst, but the round-robin pick of the completion
-join misses the clock by 104.9 ps (18 endpoints, from the join's write
-counters through the ready vector to the pick mask), although the join's RTL
-did not change. The run before, on the RTL without the unreserve register,
-met the clock with 336.9 ps, and the path does not fail in the whole design.
-It is listed in ``known_issues.list``.
+The row of ``hal_be_port`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
+dispatch and quota changes described under Whole design. Its worst path runs
+from a unit input port to a unit output port, which a unit run times against
+40% of the period.
+
+The row of ``hal_cq`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
+drain pick. The drain pick uses ``hal_rr_arb_staged``, which registers one
+candidate per group of 16 CQs and grants among the candidates in the next
+cycle. On the RTL before, the drain pick was the worst path of ``hal_cq`` at
+131.9 ps (from ``s2_cq_q`` through the drain block and the arbiter to its
+mask, 36 cells), and it is not among the three worst paths now. The worst
+path of ``hal_cq`` runs from a unit input port to a unit output port.
+
+The row of ``hal_tag_ctx`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_tag_ctx=decode"`` on the RTL with the registered ready
+vector of the completion join. On the RTL before, the pick of the join
+missed the clock by 104.9 ps, from the join's write counters through the
+ready vector to the pick mask (44 cells). The pick now starts at the ready
+register, and the round-robin search over the 1,024 tags is the worst path
+of the unit (42 cells).
 
 The row of ``hal_sq_fetch`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready
@@ -186,6 +197,15 @@ Path                                                Slack (ps)   Endpoints
 ``pcie_bme_i`` to                                   -1.3         4
 ``u_cq.u_store.u_retired.nonempty_q``
 =================================================== ============ ==========
+
+Another ``make synth``, on the RTL with the staged drain pick of
+``hal_cq_post`` (and a staged join pick that was then replaced by the
+registered ready vector, which was not run through ``make synth``) had no
+failing endpoint in ``hal_cq``. It failed by -112.8 ps overall (total
+-28,683.1 ps, 536 endpoints, 944,851 cells), mostly from
+``u_qstate.u_pointer.commit_base_q`` into the arbiter credits, and from the
+function state of ``hal_ctrl`` into the join's write counters (-32.3 ps,
+9 endpoints).
 
 The worst paths move between runs of ``make synth``, also where the RTL on a
 path has not changed. Earlier runs on the RTL of earlier merges had worst
