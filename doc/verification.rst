@@ -198,6 +198,9 @@ back-end streams                       tag offsets in order, TUSER.offset and
                                        a packet only with a credit, no tag
                                        reused while busy, no write packet after
                                        the function's abort
+FLR done                               ``flr_done_o`` of a function rises only
+                                       when every tag of the function sent to
+                                       the back end has completed
 reset                                  every ready and valid output low in reset
                                        and for two cycles after it
 handshakes                             valid outputs hold their payload until
@@ -321,7 +324,9 @@ test                             stimulus and expected result                   
                                  and PRP, host back-pressure and a slow back end
 ``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
                                  an FLR, then a CC.EN clear, of function 2 with 64
-                                 commands in flight and a 12,000-cycle back-end abort
+                                 commands in flight and a 12,000-cycle back-end abort;
+                                 each reset begins as the back end accepts a command
+                                 of function 2 and must outlast the abort
 ``thermal_throttle_rate``        entries fetched in 100 us at stage 1 and 2 with 6 and 2 interface spec
                                  picks per us and one entry per pick
 ``thermal_smart_counters``       stays in stage 1 and 2 at one cycle per us, then quick  interface spec

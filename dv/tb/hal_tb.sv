@@ -353,7 +353,8 @@ module hal_tb;
     .rd_tuser_o    (be_rd_tuser),
     .rd_tlast_o    (be_rd_tlast),
     .credit_valid_o(be_credit_valid),
-    .credit_count_o(be_credit_count)
+    .credit_count_o(be_credit_count),
+    .flr_done_i    (pcie_flr_done)
   );
 
   hal_tb_cover port_cover (

@@ -25,7 +25,8 @@ module hal_tb_backend
   output hal_be_rd_user_t        rd_tuser_o,
   output logic                   rd_tlast_o,
   output logic                   credit_valid_o,
-  output logic [BE_CREDIT_W-1:0] credit_count_o
+  output logic [BE_CREDIT_W-1:0] credit_count_o,
+  input  logic [     NUM_FN-1:0] flr_done_i
 );
 
   typedef enum int {
@@ -259,6 +260,15 @@ module hal_tb_backend
     end
   endfunction
 
+  // tags of a function that have not completed, and those among them that
+  // were accepted at or after a cycle
+  function automatic int fn_tags(int fn, longint unsigned since = 0);
+    int count = 0;
+    foreach (busy[i])
+      if (tags[busy[i]].cmd.fn == fn && tags[busy[i]].accept_cycle >= since) count++;
+    return count;
+  endfunction
+
   function automatic void finish_tag(int tag);
     if (tags[tag].cmd.opcode == OPC_IO_WRITE_ZEROES && tags[tag].status == STATUS_SUCCESS)
       media.zero(tags[tag].ns, tags[tag].byte_base, (u64'(tags[tag].cmd.nlb) + 1) << tags[tag].lbads);
@@ -283,6 +293,7 @@ module hal_tb_backend
   end
 
   int reset_cycles;
+  logic [NUM_FN-1:0] flr_done_q;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -300,8 +311,16 @@ module hal_tb_backend
       busy.delete();
       reset_cycles = 0;
       foreach (rd_outstanding[f]) rd_outstanding[f] = 0;
+      flr_done_q = '0;
     end else begin
       reset_cycles++;
+
+      // an FLR is done only when every tag of its function is back
+      for (int f = 0; f < NUM_FN; f++)
+        if (flr_done_i[f] && !flr_done_q[f] && fn_tags(f) > 0)
+          tb_error($sformatf("back end: FLR of fn %0d done with %0d of its tags not completed", f,
+                             fn_tags(f)));
+      flr_done_q = flr_done_i;
 
       // commands
       if (cmd_valid_i && cmd_ready_o) start_command(cmd_i);

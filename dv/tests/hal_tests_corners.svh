@@ -206,6 +206,8 @@
       longint unsigned before_start;
       longint unsigned reset_start;
       longint unsigned reset_end;
+      longint unsigned stopped;
+      int at_back_end;
       start_load(2, 4, 64, 1);
       for (int i = 0; i < 20000 && loaded[2].size() < 64; i++) @(posedge clk);
       tb_check(loaded[2].size() == 64, $sformatf("fn 2 has %0d commands in flight", loaded[2].size()));
@@ -217,9 +219,17 @@
       start_qd1(1);
       repeat (20000) @(posedge clk);
 
-      // during: from the reset's start to its end
+      // during: from the reset's start to its end. The reset begins as the
+      // back end accepts a command of fn 2, because the read data limit lets
+      // fn 2 hold tags there only part of the time, and a reset that begins
+      // in a gap has no back-end abort to wait for.
       stop_loading(2);
-      $display("measure: %s of fn 2 with %0d commands in flight", what, host.outstanding_count(2));
+      stopped = cycle;
+      for (int i = 0; i < 5000 && be.fn_tags(2, stopped) == 0; i++) @(posedge clk);
+      at_back_end = be.fn_tags(2);
+      tb_check(be.fn_tags(2, stopped) > 0, $sformatf("%s: no command of fn 2 reached the back end", what));
+      $display("measure: %s of fn 2 with %0d commands in flight, %0d at the back end", what,
+               host.outstanding_count(2), at_back_end);
       reset_start = cycle;
       if (use_flr) host.flr(2);
       else begin
@@ -227,6 +237,11 @@
         host.forget_function(2);
       end
       reset_end = cycle;
+      tb_check(be.fn_tags(2) == 0, $sformatf("%s: reset of fn 2 ended with %0d of its tags at the back end",
+                                              what, be.fn_tags(2)));
+      tb_check(reset_end - reset_start >= be.abort_latency,
+               $sformatf("%s: reset of fn 2 took %0d cycles, less than the back end's abort latency", what,
+                         reset_end - reset_start));
       stop_qd1();
       forget_dropped(2);
       report(what, before_start, reset_start, reset_end);
