@@ -159,7 +159,10 @@ messages per vector (``random_mixed``) the model fires a vector on each entry,
                                        blocked, a message within 4,000 cycles
                                        of a fire of an unblocked vector, and
                                        PBA bits of blocked vectors as the model
-                                       has them
+                                       has them, except inside the timer window
+                                       of an open aggregation or while the
+                                       design may run one the model does not
+                                       track
 timer fire window (``random_mixed``)   an entry inside the window counts in the
                                        open aggregation, and a message inside
                                        it is taken as the timer fire; the

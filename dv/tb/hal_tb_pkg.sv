@@ -919,11 +919,15 @@ package hal_tb_pkg;
       end
     endfunction
 
+    // an open aggregation whose timer is due may already have fired in the
+    // design, up to 2 us before the model fires it, so the bit is not known
+    // inside that window or while the design may run an aggregation of its own
     function bit pending_known(int fn, int vector, output bit pending);
       hal_tb_vector state = get(fn, vector);
       pending = state.pending;
       return judged(fn) && state.blocked && cycle > state.blocked_since + block_grace &&
-          cycle > state.last_fire + block_grace && !state.optional;
+          cycle > state.last_fire + block_grace && !state.optional && !in_window(state) &&
+          cycle >= state.doubt_until;
     endfunction
 
     // the last cycle at which an open aggregation or a doubtful one can
