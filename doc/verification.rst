@@ -561,6 +561,22 @@ RTL cover points and 88 of 88 cover-group bins reached (the other nine
 points are listed), ``make formal`` passed 11 of 11 proofs, and ``make
 mutants`` killed 29 rows and waived one. The run as a whole passed.
 
+The short FLR of ``vf_reset_latency`` in Verilator came from the test, not
+from the design. With a read data limit of 16 units, function 2 holds two
+reads and two writes at the back end for about 500 cycles of every 650, and
+its FLR began 150 cycles before the abort reached the back end. In the
+Verilator run the last four back-end commands of function 2 (tags 185 to 190)
+had been accepted 550 cycles before the FLR, so they completed normally
+before the abort and the FLR had nothing left to wait for. The simulator
+began its FLR with four commands at the back end. Each reset of the test
+now begins in the cycle after the back end accepts a command of function 2,
+and the test checks that the reset outlasts the back end's 12,000-cycle
+abort. The back-end model also fails any FLR whose ``flr_done_o`` rises
+while a tag of the function has not completed. After the change the test
+passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
+12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
+-3.7%.
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
