@@ -566,9 +566,12 @@ from the design. With a read data limit of 16 units, function 2 holds two
 reads and two writes at the back end for about 500 cycles of every 650, and
 its FLR began 150 cycles before the abort reached the back end. In the
 Verilator run the last four back-end commands of function 2 (tags 185 to 190)
-had been accepted 550 cycles before the FLR, so they completed normally
-before the abort and the FLR had nothing left to wait for. The simulator
-began its FLR with four commands at the back end. Each reset of the test
+had been accepted 550 cycles before the FLR, so their 500-cycle latency had
+run out, and the FLR ended 44 cycles after the abort. The back-end
+completions of that run were not traced. A Verilator build of the same tree
+with a port monitor added began its FLR with four commands at the back end,
+two of which were still there at the abort, and its FLR took 12,205 cycles,
+as in the simulator. Each reset of the test
 now begins in the cycle after the back end accepts a command of function 2,
 and the test checks that the reset outlasts the back end's 12,000-cycle
 abort. The back-end model also fails any FLR whose ``flr_done_o`` rises
