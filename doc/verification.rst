@@ -580,6 +580,23 @@ passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
 12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
 -3.7%.
 
+A probe of ``random_mixed`` in the simulator, with the 301-block error of the
+random commands turned into a bad namespace for every opcode but Read and
+Write, was run again on the tree it was first run on, with a monitor of the
+host address channels and of the interrupt model. With seed 101 the bus
+master enable of function 7 was seen low at cycle 215,706, and the one AW of
+function 7 raised while it stayed low (address 100000B0000h) was raised at
+215,707 and accepted at 215,709. That is within the two writes that the
+interface specification allows after the enable falls, and the host memory
+check of that tree, which allowed requests only up to two cycles after the
+clear, was wrong. With seed 2, vector 2 of function 7 (Interrupt Coalescing
+0107h, so TIME 1 is 36,000 cycles) opened an aggregation at cycle 76,252, was
+masked at 110,719 and read with its pending bit set at 112,685. Its timer was
+due at 112,252, so the design had fired it inside the 2 us window while the
+model, which fires at the late end of that window, had not. The interrupt
+model now leaves the pending bit unknown inside that window. The same probe
+with seed 2 passed on the present tree.
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
