@@ -594,8 +594,11 @@ clear, was wrong. With seed 2, vector 2 of function 7 (Interrupt Coalescing
 masked at 110,719 and read with its pending bit set at 112,685. Its timer was
 due at 112,252, so the design had fired it inside the 2 us window while the
 model, which fires at the late end of that window, had not. The interrupt
-model now leaves the pending bit unknown inside that window. The same probe
-with seed 2 passed on the present tree.
+model now leaves the pending bit unknown inside that window. On the present
+tree the same probe passed with seed 2 before that change and with seed 101
+after it, where the one request of a function raised while its enable was
+low was an AW of function 11 raised in the cycle of the clear. The probe
+judged 0 to 2 PBA bits per run.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
