@@ -220,9 +220,9 @@
       repeat (20000) @(posedge clk);
 
       // during: from the reset's start to its end. The reset begins as the
-      // back end accepts a command of fn 2, because the read data limit lets
-      // fn 2 hold tags there only part of the time, and a reset that begins
-      // in a gap has no back-end abort to wait for.
+      // back end accepts a command of fn 2, because under the read data limit
+      // fn 2's tags reach the back end in groups, and a reset that begins late
+      // in a group's latency finds none of them left when the abort arrives.
       stop_loading(2);
       stopped = cycle;
       for (int i = 0; i < 5000 && be.fn_tags(2, stopped) == 0; i++) @(posedge clk);
