@@ -594,7 +594,8 @@ clear, was wrong. With seed 2, vector 2 of function 7 (Interrupt Coalescing
 masked at 110,719 and read with its pending bit set at 112,685. Its timer was
 due at 112,252, so the design had fired it inside the 2 us window while the
 model, which fires at the late end of that window, had not. The interrupt
-model now leaves the pending bit unknown inside that window. On the present
+model now leaves the pending bit unknown inside that window, and the probe
+with seed 2 passed on the first tree with that change. On the present
 tree the same probe passed with seed 2 before that change and with seed 101
 after it, where the one request of a function raised while its enable was
 low was an AW of function 11 raised in the cycle of the clear. The probe
