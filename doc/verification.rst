@@ -578,7 +578,9 @@ abort. The back-end model also fails any FLR whose ``flr_done_o`` rises
 while a tag of the function has not completed. After the change the test
 passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
 12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
--3.7%.
+-3.7%. The other tests that run FLRs (``reset_alone_flr``,
+``reset_with_aer``, ``msix_across_reset``, ``flr_slow_writes`` and
+``vf_reset_mid_traffic``) passed in the simulator with the new check.
 
 A probe of ``random_mixed`` in the simulator, with the 301-block error of the
 random commands turned into a bad namespace for every opcode but Read and
