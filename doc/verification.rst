@@ -580,7 +580,8 @@ passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
 12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
 -3.7%. The other tests that run FLRs (``reset_alone_flr``,
 ``reset_with_aer``, ``msix_across_reset``, ``flr_slow_writes`` and
-``vf_reset_mid_traffic``) passed in the simulator with the new check.
+``vf_reset_mid_traffic``) passed in both with the new check, and so did
+``vf_reset_latency`` again on the final testbench.
 
 A probe of ``random_mixed`` in the simulator, with the 301-block error of the
 random commands turned into a bad namespace for every opcode but Read and
@@ -601,7 +602,9 @@ with seed 2 passed on the first tree with that change. On the present
 tree the same probe passed with seed 2 before that change and with seed 101
 after it, where the one request of a function raised while its enable was
 low was an AW of function 11 raised in the cycle of the clear. The probe
-judged 0 to 2 PBA bits per run.
+judged 0 to 2 PBA bits per run. With the model change, ``random_mixed``
+passed in the simulator with seeds 1 to 4. It was not run with seeds 5 to 12,
+and not in Verilator, before these notes were written.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
