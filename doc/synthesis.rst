@@ -53,7 +53,10 @@ Constraint             Value               Reason
 ====================== =================== ===========================================
 clock ``clk_i``        2778 ps (360 MHz)   one clock for every port and unit
 input delay, maximum   833.4 ps            30% of the period for logic outside
-input delay, minimum   0 ps                hold met with no delay outside
+input delay, minimum   0 ps from the       the sending register sits on the same
+                       virtual clock       clock tree (see Layout)
+                       ``clk_sender``,
+                       400 ps late
 output delay, maximum  833.4 ps            30% of the period for logic outside
 output delay, minimum  0 ps                hold met with no delay outside
 false path             from ``rst_ni``     asynchronous, synchronized in ``hal_rst_sync``
@@ -73,8 +76,8 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     192,699  73           ``qop_i`` to ``cq_attach_q``
-hal_arb        17,388   105          ``sel_limit_q`` to ``onehot_q``
+hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
+hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,648   157          ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    127,076  -104.9       ``u_join.write_count_q`` to ``u_join.u_pick``
@@ -91,12 +94,21 @@ hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock. The rows of ``hal_qstate`` and
-``hal_prp_sgl`` are from one run of ``make synth-units`` with
+``hal_prp_sgl`` meets the clock. The row of ``hal_prp_sgl`` is from a run of
+``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb hal_qstate=ctrl hal_prp_sgl=prp_sgl"`` on the RTL
-with the admin mover stages. The row of ``hal_arb`` is from an earlier run on
-its present RTL. The worst path of ``hal_qstate`` starts at a unit input
-port, which a unit run times against 40% of the period.
+with the admin mover stages.
+
+The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
+the RTL with the arbiter changes described under Whole design. The arbiter
+has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
+port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
+``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
+times against 70% of the period, and misses the clock by 14.9 ps at one
+endpoint, although the RTL of the queue operations did not change. The run
+before met the clock with 73 ps, and the path does not fail in the whole
+design. It is listed in ``known_issues.list``.
 
 The rows of ``hal_tag_ctx`` and ``hal_be_port`` are from ``make synth-units``
 with ``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
@@ -119,12 +131,12 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            962,332
-area                             241,732.8 um2
+cells                            953,520
+area                             241,417.4 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -145.0 ps
-total negative setup slack       -3,379.5 ps
+worst setup slack                -55.7 ps
+total negative setup slack       -630.2 ps
 ================================ ==============
 
 The failing endpoints fall into the paths below, as listed by
@@ -134,26 +146,21 @@ are listed in ``known_issues.list``.
 =================================================== ============ ==========
 Path                                                Slack (ps)   Endpoints
 =================================================== ============ ==========
-``u_arb.sel_limit_q`` to ``onehot_q``               -145.0       35
-``u_cq.u_post.s3_cq_q`` to                          -69.6        8
-``u_cq.u_post.u_drain_arb.mask_q``
-``u_sq_fetch.state_q`` into the first headroom      -64.1        40
+``u_sq_fetch.state_q`` into the first headroom      -55.7        21
 stage (``u_tag_ctx.u_quota.below_q``, ``room_q``)
-``u_prp_sgl.u_admin.first_length_q`` to             -34.5        1
-``plan_length_q``
 =================================================== ============ ==========
 
-The worst paths move between runs of ``make synth``, also where the RTL on
-a path has not changed. Earlier runs on the RTL of earlier merges had worst
-setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps and
--232.1 ps, and runs on intermediate RTL of the changes below gave -169.2 ps,
--324.2 ps, -189.3 ps, -247.6 ps and -144.0 ps. Paths of those runs that were
-shortened in the RTL are the drain pick of ``hal_cq_post`` (-132.2 ps), the
-rotation start of ``hal_arb`` (-42.5 ps), bus master enable in front of the
-fetch retry select of ``hal_sq_fetch`` (-41.9 ps), the read-outstanding
-count of the back-end dispatch (-525.7 ps, -63.5 ps and -232.1 ps), the
-quota headroom of ``hal_tag_ctx`` (-9.1 ps) and the staging of the admin
-mover (``moved_q`` to its stage rows, -52.9 ps).
+The worst paths move between runs of ``make synth``, also where the RTL on a
+path has not changed. Earlier runs on the RTL of earlier merges had worst
+setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
+-232.1 ps and -145.0 ps, and runs on intermediate RTL of the changes below
+gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps and -67.4 ps.
+Paths of those runs that were shortened in the RTL are the drain pick of
+``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
+bus master enable in front of the fetch retry select of ``hal_sq_fetch``
+(-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
+-63.5 ps and -232.1 ps), the quota headroom of ``hal_tag_ctx`` (-9.1 ps) and
+the staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
 
 The dispatch registers the back-end context with its read units and the
 result of the read limit check before the send, and a completion's function
@@ -164,17 +171,30 @@ registered per function before the first stage. The admin mover registers
 its staging shift, lane range, last row and beat count in the cycle before
 their use.
 
-A longer arbiter pipeline, which decoded the pool slice, class and rotation
-start per slot a stage ahead and searched the slots in two stages, removed
-every arbiter path from the failing list (its last run failed by -77.1 ps
-in other units), but it committed a pick every 7 cycles rather than every 4 and
-``vf_reset_latency`` failed with it, so it was not kept. The arbiter's queue
-range (``sel_limit_q`` to ``onehot_q``), the committed pick count of
-``hal_qstate`` into the arbiter credits (-247.6 ps in one run, not failing
-in this one) and the summary into ``sel_start_q`` remain open. The drain
-pick of ``hal_cq_post`` and the path from ``hal_sq_fetch`` into the quota
-fail again without a change to their RTL. Paths of earlier runs that do not
-fail in this one are the completion join of ``hal_tag_ctx`` from the
+The arbiter keeps its four selection stages and one pick in 4 cycles. It
+searches the queues of the selected function inside groups of 16 slots and
+then over the groups, and decodes the function's pool slice per group from
+the registered bounds. The class, rotation start, credits and slice bounds of
+every function are formed before the function pick, and those of the
+selected function are taken through its one-hot grant. The credits are
+written in the cycle after a pick is formed, from the registered count, and
+the next selection reads them through a bypass. The queue state leaves the
+commit of the read cycle out of the fetch pointer that it returns to the
+arbiter, which forwards the pointer of its own last pick. No arbiter path
+fails in this run, nor in the run before it on the RTL without the delayed
+credit write (-67.4 ps, in the drain pick of ``hal_cq_post`` and the path
+from ``hal_sq_fetch`` into the quota). The paths that these changes removed
+are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
+the committed pick count of ``hal_qstate`` into the arbiter credits
+(-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
+which searched the slots in two stages, also removed them, but it committed
+a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
+kept.
+
+The path from ``hal_sq_fetch`` into the quota fails again without a change
+to its RTL. Paths of earlier runs that do not fail in this one are the drain
+pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
+``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
 device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
 write ready input into the write data stage of the DMA (-107.1 ps) and the
 back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
@@ -213,8 +233,22 @@ these steps under ``build/pnr/<unit>/``:
 
 A unit passes when every signal net is routed, the router and the final
 check report no design rule violation, setup and hold slack are not negative
-at either corner, and the equivalence check ends with a proof. Flow settings
-that differ from the platform's defaults are listed below.
+at either corner, and the equivalence check ends with a proof.
+
+Inside ``hal_top`` every input of a unit is driven by a register of another
+unit on the same clock tree, so the minimum input delays count from the
+virtual clock ``clk_sender``, whose source latency of 400 ps is an estimated
+tree insertion delay of 600 ps less 200 ps for skew between units. The trees
+of the first ``hal_dma`` and ``hal_tag_ctx`` runs reached their registers 272
+to 820 ps after the clock port at WC, and the estimate is for the larger tree
+of ``hal_top``. The latency is one value for both corners, although the tree
+at BC takes about 0.6 of its WC delay, so input hold at BC is timed against a
+later launch than the chip has. Before this constraint the minimum input delay
+was 0 from ``clk_i``. The new one only moves the launch of hold paths from the
+inputs 400 ps later and leaves every other path as it was, so by this
+reasoning the earlier layouts of the results table still meet it.
+
+Flow settings that differ from the platform's defaults are listed below.
 
 =========================== ================= =========================================
 Variable                    Value             Reason
@@ -243,41 +277,46 @@ Variable                    Value             Reason
 
 Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
 with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port`` and
-``hal_qstate``. Cells are the placed standard cells without taps and
-fillers, and slacks are in ps at 2,778 ps. The rows of ``hal_power``,
-``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured before
-``hal_power`` dropped host requests of the current power state, before
+``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
+``hal_qstate``, ``hal_tag_ctx`` and ``hal_prp_sgl``. Cells are the placed
+standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
+Every row but those of ``hal_tag_ctx`` and ``hal_prp_sgl`` was measured with
+the earlier minimum input delay of 0 from ``clk_i``. The rows of
+``hal_power``, ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured
+before ``hal_power`` dropped host requests of the current power state, before
 ``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
 were changed and before the back-end dispatch registered its context and
 completions, and have not been run again. The row of ``hal_features`` is
 from a run on its present RTL.
 
-============== ======= =========== ============ =========== ========= ========= ======== ========
-Unit           Cells   Cell area   Macros       Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
+============== ======= =========== ============= =========== ========= ========= ======== ========
+Unit           Cells   Cell area   Macros        Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
                        (um2)       (um2)
-============== ======= =========== ============ =========== ========= ========= ======== ========
-hal_power      4,407   515.5       none         47.3x47.3   701.7     922.0     41.0     14.6
-hal_decode     13,477  1,547.4     none         62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,805  2,783.4     none         83.0x83.0   856.0     1,429.6   74.5     24.8
-hal_arb        22,700  2,704.7     none         79.6x79.6   486.1     1,061.6   61.8     18.9
-hal_admin      73,142  9,177.0     22, 3,449.5  161.1x161.1 445.9     795.4     28.9     21.9
-hal_msix       55,586  7,102.4     9, 2,528.1   149.9x149.9 144.2     707.2     79.0     34.3
-hal_features   73,595  10,605.8    none         155.3x155.3 750.3     1,389.6   76.5     30.8
-hal_sq_fetch   48,835  6,131.1     16, 4,494.3  155.1x155.1 316.1     738.0     32.6     16.7
-hal_cq         81,804  10,744.4    40, 11,235.8 228.8x228.8 144.6     640.6     0.0      0.0
-hal_be_port    88,199  10,587.8    16, 4,494.3  174.7x174.7 178.8     666.7     75.2     17.9
-hal_qstate     277,223 36,056.3    6, 1,685.4   283.4x283.4 85.9      1,089.4   68.5     21.2
-============== ======= =========== ============ =========== ========= ========= ======== ========
+============== ======= =========== ============= =========== ========= ========= ======== ========
+hal_power      4,407   515.5       none          47.3x47.3   701.7     922.0     41.0     14.6
+hal_decode     13,477  1,547.4     none          62.8x62.8   808.8     1,073.1   42.8     11.2
+hal_ctrl       20,805  2,783.4     none          83.0x83.0   856.0     1,429.6   74.5     24.8
+hal_arb        22,700  2,704.7     none          79.6x79.6   486.1     1,061.6   61.8     18.9
+hal_admin      73,142  9,177.0     22, 3,449.5   161.1x161.1 445.9     795.4     28.9     21.9
+hal_msix       55,586  7,102.4     9, 2,528.1    149.9x149.9 144.2     707.2     79.0     34.3
+hal_features   73,595  10,605.8    none          155.3x155.3 750.3     1,389.6   76.5     30.8
+hal_sq_fetch   48,835  6,131.1     16, 4,494.3   155.1x155.1 316.1     738.0     32.6     16.7
+hal_cq         81,804  10,744.4    40, 11,235.8  228.8x228.8 144.6     640.6     0.0      0.0
+hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7     75.2     17.9
+hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
+hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
+hal_prp_sgl    248,107 33,465.3    44, 19,203.1  353.6x353.6 171.3     661.2     37.3     30.6
+============== ======= =========== ============= =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
 final check find no violation, and the routed netlist is proved equal to the
-RTL. Before the macro abstracts were read with full obstructions,
+RTL, for ``hal_tag_ctx`` by a second run of its equivalence step (below).
+Before the macro abstracts were read with full obstructions,
 ``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
 and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
 ``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with no delay outside the unit. Only ``hal_be_port`` and ``hal_msix``
-were laid out with the second hold repair. Without it, ``hal_be_port``
+timed with the earlier minimum input delay of 0. Only ``hal_be_port`` and
+``hal_msix`` were laid out with the second hold repair. Without it, ``hal_be_port``
 missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
 ``be_cpl_i`` to the read address of a register-file macro and from the input
 ``ctx_i`` to the registers of the dispatch command FIFO.
@@ -295,15 +334,47 @@ own RTL.
 port bits) was tried twice with ``make pnr-units PNR_UNITS=hal_dma`` at 40%
 core utilization and is listed in ``known_issues.list``. Its clock tree
 reaches the registers 270 to 530 ps after the clock port, and because the
-inputs have no minimum delay, tens of thousands of hold buffers are needed.
+inputs had no minimum delay, tens of thousands of hold buffers were needed.
 With them the second run failed global routing at the write-beat inputs.
-``hal_tag_ctx`` (132,200 cells after synthesis and 128 register-file macros)
-was tried once the same way at 35% on a 407 um die. Its clock tree reaches
-the registers 413 to 820 ps after the clock port, and hold repair stopped at
-100,720 buffers with hold at -812 ps, so it is listed too. Both runs were
-made with the flow's own hold repair allowed up to 60% of the cells, a
-setting that is not kept in the configuration. ``hal_prp_sgl`` has not
-been laid out.
+Both runs were made with the flow's own hold repair allowed up to 60% of the
+cells, a setting that is not kept in the configuration.
+
+``hal_tag_ctx`` (133,257 cells after synthesis, 128 register-file macros and
+2,817 port bits) was first tried at 35% core utilization with a minimum input
+delay of 0 from ``clk_i``. Its clock tree reached the registers 413 to 820 ps
+after the clock port, and hold repair stopped at 100,720 buffers with hold at
+-812 ps. The row of the table is from the second run, at the same
+utilization with the sender clock, on the RTL of this tree. The clock tree
+step reports the tree at 428 to 607 ps, the flow's own hold repair adds
+12,444 buffers after the clock tree and after global routing, and the second
+hold repair finds no end left to repair, so the cap of 60% is not reached.
+The equivalence check of that run gave no answer within its budget of
+1,800 s while the build machine was loaded far beyond its cores, so it was
+run again by hand on the same inputs with the budget of 3,600 s that ``make
+pnr-units`` now gives it, and it ended with a proof after 2,270 s.
+
+A separate timing of the routed ``hal_tag_ctx``, outside the make target,
+gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
+at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
+hold at BC is then met with 12.6 ps, and it is met for any BC latency from
+228 ps.
+
+``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
+bits) was laid out at 40% core utilization with the minimum input delays
+counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_prp_sgl
+PNR_JOBS=1 PNR_CORES=3`` with ``PNR_TIMEOUT=14400``. The flow steps took
+59 minutes, the detailed router peaked at 4.0 GB, and the equivalence
+check took 16 minutes of the budget of 1,800 s it then had, on a busy
+machine. The clock tree reaches the registers 370 to 630 ps after the clock
+port at WC, so 3,608 ends missed hold after the tree (worst -209.4 ps) and
+were repaired with 17,086 buffers, and 3,680 more were added after global
+routing. Its BC hold was timed with the single latency of 400 ps and not
+with a BC latency as for ``hal_tag_ctx``. A first run, with the minimum
+input delay of 0 from ``clk_i``, was stopped at the clock tree step. Its
+tree reached the registers 273 to 601 ps after the clock port, 20,417 ends
+missed hold, and after 28,729 buffers hold was still at -599.4 ps at
+``u_d2h.u_drain.wr_done_valid_o``, which is loaded straight from the input
+``d2h_wr_rsp_valid_i``.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
