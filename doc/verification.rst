@@ -603,7 +603,7 @@ tree the same probe passed with seed 2 before that change and with seed 101
 after it, where the one request of a function raised while its enable was
 low was an AW of function 11 raised in the cycle of the clear. The probe
 judged 0 to 2 PBA bits per run. With the model change, ``random_mixed``
-passed in the simulator with seeds 1 to 4. It was not run with seeds 5 to 12,
+passed in the simulator with seeds 1 to 5. It was not run with seeds 6 to 12,
 and not in Verilator, before these notes were written.
 
 Verilator differs from the simulator in two ways that the testbench allows
