@@ -580,8 +580,9 @@ passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
 12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
 -3.7%. The other tests that run FLRs (``reset_alone_flr``,
 ``reset_with_aer``, ``msix_across_reset``, ``flr_slow_writes`` and
-``vf_reset_mid_traffic``) passed in both with the new check, and so did
-``vf_reset_latency`` again on the final testbench.
+``vf_reset_mid_traffic``) passed in both with the new check, and
+``vf_reset_latency`` passed in both again after the arbiter change, with the
+same figures.
 
 A probe of ``random_mixed`` in the simulator, with the 301-block error of the
 random commands turned into a bad namespace for every opcode but Read and
