@@ -183,7 +183,10 @@ messages per vector (``random_mixed``) the model fires a vector on each entry,
                                        blocked, a message within 4,000 cycles
                                        of a fire of an unblocked vector, and
                                        PBA bits of blocked vectors as the model
-                                       has them
+                                       has them, except inside the timer window
+                                       of an open aggregation or while the
+                                       design may run one the model does not
+                                       track
 timer fire window (``random_mixed``)   an entry inside the window counts in the
                                        open aggregation, and a message inside
                                        it is taken as the timer fire; the
@@ -222,6 +225,9 @@ back-end streams                       tag offsets in order, TUSER.offset and
                                        a packet only with a credit, no tag
                                        reused while busy, no write packet after
                                        the function's abort
+FLR done                               ``flr_done_o`` of a function rises only
+                                       when every tag of the function sent to
+                                       the back end has completed
 reset                                  every ready and valid output low in reset
                                        and for two cycles after it
 handshakes                             valid outputs hold their payload until
@@ -345,7 +351,9 @@ test                             stimulus and expected result                   
                                  and PRP, host back-pressure and a slow back end
 ``vf_reset_latency``             QD1 4 KiB reads of functions 0 and 1 before and during  requirements
                                  an FLR, then a CC.EN clear, of function 2 with 64
-                                 commands in flight and a 12,000-cycle back-end abort
+                                 commands in flight and a 12,000-cycle back-end abort;
+                                 each reset begins as the back end accepts a command
+                                 of function 2 and must outlast the abort
 ``thermal_throttle_rate``        entries fetched in 100 us at stage 1 and 2 with 6 and 2 interface spec
                                  picks per us and one entry per pick
 ``thermal_smart_counters``       stays in stage 1 and 2 at one cycle per us, then quick  interface spec
@@ -577,6 +585,52 @@ the test asks for 100), which passed in Verilator. The figures of this run are g
 RTL cover points and 88 of 88 cover-group bins reached (the other nine
 points are listed), ``make formal`` passed 11 of 11 proofs, and ``make
 mutants`` killed 29 rows and waived one. The run as a whole passed.
+
+The short FLR of ``vf_reset_latency`` in Verilator came from the test, not
+from the design. With a read data limit of 16 units, function 2 holds two
+reads and two writes at the back end for about 500 cycles of every 650, and
+its FLR began 150 cycles before the abort reached the back end. In the
+Verilator run the last four back-end commands of function 2 (tags 185 to 190)
+had been accepted 550 cycles before the FLR, so their 500-cycle latency had
+run out, and the FLR ended 44 cycles after the abort. The back-end
+completions of that run were not traced. A Verilator build of the same tree
+with a port monitor added began its FLR with four commands at the back end,
+two of which were still there at the abort, and its FLR took 12,205 cycles,
+as in the simulator. Each reset of the test
+now begins in the cycle after the back end accepts a command of function 2,
+and the test checks that the reset outlasts the back end's 12,000-cycle
+abort. The back-end model also fails any FLR whose ``flr_done_o`` rises
+while a tag of the function has not completed. After the change the test
+passed in both (seed 1), with FLRs of 12,201 cycles in the simulator and
+12,202 in Verilator, and latency changes of -2.7% to -4.7% and -0.9% to
+-3.7%. The other tests that run FLRs (``reset_alone_flr``,
+``reset_with_aer``, ``msix_across_reset``, ``flr_slow_writes`` and
+``vf_reset_mid_traffic``) passed in both with the new check, and
+``vf_reset_latency`` passed in both again after the arbiter change, with the
+same figures.
+
+A probe of ``random_mixed`` in the simulator, with the 301-block error of the
+random commands turned into a bad namespace for every opcode but Read and
+Write, was run again on the tree it was first run on, with a monitor of the
+host address channels and of the interrupt model. With seed 101 the bus
+master enable of function 7 was seen low at cycle 215,706, and the one AW of
+function 7 raised while it stayed low (address 100000B0000h) was raised at
+215,707 and accepted at 215,709. That is within the two writes that the
+interface specification allows after the enable falls, and the host memory
+check of that tree, which allowed requests only up to two cycles after the
+clear, was wrong. With seed 2, vector 2 of function 7 (Interrupt Coalescing
+0107h, so TIME 1 is 36,000 cycles) opened an aggregation at cycle 76,252, was
+masked at 110,719 and read with its pending bit set at 112,685. Its timer was
+due at 112,252, so the design had fired it inside the 2 us window while the
+model, which fires at the late end of that window, had not. The interrupt
+model now leaves the pending bit unknown inside that window, and the probe
+with seed 2 passed on the first tree with that change. On the present
+tree the same probe passed with seed 2 before that change and with seed 101
+after it, where the one request of a function raised while its enable was
+low was an AW of function 11 raised in the cycle of the clear. The probe
+judged 0 to 2 PBA bits per run. With the model change, ``random_mixed``
+passed in the simulator with seeds 1 to 5. It was not run with seeds 6 to 12,
+and not in Verilator, before these notes were written.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
