@@ -442,8 +442,9 @@ own RTL.
 ``hal_dma`` (86,809 cells after synthesis, 77 register-file macros and 6,266
 port bits) was laid out at 35% core utilization with the minimum input delays
 counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_dma PNR_JOBS=1
-PNR_CORES=4``, on the RTL of this tree with the W port stage of
-``hal_dma_wr``. The whole run took 11 minutes. The clock tree step reports
+PNR_CORES=4``, on the RTL with the W port stage of ``hal_dma_wr`` but
+before ``hal_rr_arb`` formed its prefix OR and grant index a word at a time,
+and has not been run again since. The whole run took 11 minutes. The clock tree step reports
 the tree at 317 to 417 ps, no end misses hold after it, and 2,333 buffers are
 added for 173 ends after global routing. A run on
 the RTL before the W port stage (80,127 cells after synthesis) also passed,
