@@ -414,7 +414,7 @@ hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7    
 hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
 hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
 hal_prp_sgl    248,107 33,465.3    44, 19,203.1  353.6x353.6 171.3     661.2     37.3     30.6
-hal_dma        105,193 13,748.6    77, 19,305.2  305.0x305.0 338.6     738.7     73.7     16.3
+hal_dma        105,623 13,754.8    77, 19,305.2  305.0x305.0 358.3     744.8     59.2     1.8
 ============== ======= =========== ============= =========== ========= ========= ======== ========
 
 In every run of the table all signal nets are routed, the router and the
@@ -439,21 +439,22 @@ of its six register-file macros. ``hal_qstate`` was laid out on the RTL
 before the admin mover and back-end dispatch stages, which do not change its
 own RTL.
 
-``hal_dma`` (86,809 cells after synthesis, 77 register-file macros and 6,266
+``hal_dma`` (86,574 cells after synthesis, 77 register-file macros and 6,266
 port bits) was laid out at 35% core utilization with the minimum input delays
 counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_dma PNR_JOBS=1
-PNR_CORES=4``, on the RTL with the W port stage of ``hal_dma_wr`` but
-before ``hal_rr_arb`` formed its prefix OR and grant index a word at a time,
-and has not been run again since. The whole run took 11 minutes. The clock tree step reports
-the tree at 317 to 417 ps, no end misses hold after it, and 2,333 buffers are
-added for 173 ends after global routing. A run on
-the RTL before the W port stage (80,127 cells after synthesis) also passed,
-with 2,255 hold buffers, and is not in the table.
+PNR_CORES=4``, on the RTL of this tree. The whole run took 23 minutes on a
+busy machine. The clock tree step reports the tree at 384 to 412 ps, 22 hold
+buffers are added for two ends after it, and 2,385 after global routing. Two
+runs on earlier RTL also passed and are not in the table, one before the W
+port stage of ``hal_dma_wr`` (80,127 cells after synthesis, 2,255 hold
+buffers) and one before ``hal_rr_arb`` formed its prefix OR and grant index a
+word at a time (86,809 cells after synthesis, 2,333 hold buffers, 16.3 ps of
+hold slack at BC).
 
 Two earlier ``hal_dma`` runs, at 40% core utilization with the minimum input
-delay of 0 from ``clk_i``, failed. The first run's tree reached the registers 272
-to 560 ps after the clock port, so tens of thousands of hold buffers were
-needed. The first run was stopped in detailed routing at 5,083 violations
+delay of 0 from ``clk_i``, failed. The first run's tree reached the
+registers 272 to 560 ps after the clock port, so tens of thousands of hold
+buffers were needed. The first run was stopped in detailed routing at 5,083 violations
 with hold still at -367 ps, and the second, with 46,923 hold buffers, failed
 global routing with 9,049 tracks of overflow at the write-beat inputs beside
 eight macros. Both were made with the flow's own hold repair allowed up to
@@ -480,9 +481,9 @@ gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
 at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
 hold at BC is then met with 12.6 ps, and it is met for any BC latency from
 228 ps. The same timing of the routed ``hal_dma``, whose worst input end at
-BC is a register of ``u_rd.u_ar`` (219.3 to 373.5 ps, so 235 ps), meets
-input hold at BC with 53.6 ps at a BC latency of 240 ps, and it is met for
-any BC latency from 187 ps.
+BC is the write data of a W buffer macro of ``u_wr.u_w`` (213.2 to 362.4 ps,
+so 235 ps), meets input hold at BC with 25.1 ps at a BC latency of 240 ps,
+and it is met for any BC latency from 215 ps.
 
 ``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
 bits) was laid out at 40% core utilization with the minimum input delays
