@@ -166,145 +166,67 @@ in ``hal_ctrl``.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL with the arbiter changes described
-below, before the DMA and admin mover changes were merged. The cell count and
-area include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree. The cell count and area
+include the RAM macros.
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            953,149
-area                             241,226.5 um2
+cells                            964,474
+area                             242,652.2 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                -84.3 ps
-total negative setup slack       -20,343.6 ps
-failing endpoints                474
+worst setup slack                32.4 ps
+total negative setup slack       0 ps
+failing endpoints                0
 ================================ ==============
 
-The failing endpoints fall into the paths below, as listed by
-``build/synth/top/summary.txt`` and the failing section of the log. They
-are listed in ``known_issues.list``.
+The worst path runs from ``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q`` of the
+host-to-device mover, through 42 cells. The margin is small. The worst paths
+of ``make synth`` move between runs by 100 ps or more, also where the RTL on a
+path has not changed, and the runs on intermediate RTL of the changes below
+missed the clock by 55.7 to 193.5 ps. The path that is now the worst failed
+in two of them (-84.3 ps and -132.7 ps), and the path from ``pcie_bme_i``
+into the order FIFO count of one DMA read client failed in one
+(-193.5 ps, on RTL before the W buffer bypass). Both are listed in
+``known_issues.list``.
 
-=================================================== ============ ==========
-Path                                                Slack (ps)   Endpoints
-=================================================== ============ ==========
-``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q``         -84.3        35
-``u_prp_sgl.u_admin.beat_q`` to                     -72.8        434
-``u_features.u_apst.staging_q``
-``u_cq.u_post.s3_cq_q`` to                          -8.4         1
-``u_cq.u_post.u_drain_arb.mask_q``
-``pcie_bme_i`` to                                   -1.3         4
-``u_cq.u_store.u_retired.nonempty_q``
-=================================================== ============ ==========
+The register stages below were added for the clock, each with the
+forwarding that keeps the behaviour at the ports of ``hal_top`` unchanged
+unless stated.
 
-Another ``make synth``, on the RTL with the staged drain pick of
-``hal_cq_post`` (and a staged join pick that was then replaced by the
-registered ready vector, which was not run through ``make synth``) had no
-failing endpoint in ``hal_cq``. It failed by -112.8 ps overall (total
--28,683.1 ps, 536 endpoints, 944,851 cells), mostly from
-``u_qstate.u_pointer.commit_base_q`` into the arbiter credits, and from the
-function state of ``hal_ctrl`` into the join's write counters (-32.3 ps,
-9 endpoints).
-
-The worst paths move between runs of ``make synth``, also where the RTL on a
-path has not changed. Earlier runs on the RTL of earlier merges had worst
-setup slacks of -258.2 ps, -525.7 ps, -193.6 ps, -360.2 ps, -157.5 ps,
--232.1 ps, -145.0 ps and -55.7 ps, and runs on intermediate RTL of the
-changes below gave -169.2 ps, -324.2 ps, -189.3 ps, -247.6 ps, -144.0 ps,
--67.4 ps and -150.8 ps. Paths of those runs that were shortened in the RTL are the drain pick of
-``hal_cq_post`` (-132.2 ps), the rotation start of ``hal_arb`` (-42.5 ps),
-bus master enable in front of the fetch retry select of ``hal_sq_fetch``
-(-41.9 ps), the read-outstanding count of the back-end dispatch (-525.7 ps,
--63.5 ps and -232.1 ps), the quota headroom of ``hal_tag_ctx`` (-9.1 ps) and
-the staging of the admin mover (``moved_q`` to its stage rows, -52.9 ps).
-
-The dispatch registers the back-end context with its read units and the
-result of the read limit check before the send, and a completion's function
-and units from the record RAM before the count. No dispatch path has failed
-in the last five runs. The headroom has a third register stage between the
-sum of the claims and the comparison with the room, and an unreserve is
-registered per function before the first stage. The admin mover registers
-its staging shift, lane range, last row and beat count in the cycle before
-their use.
-
-The arbiter keeps its four selection stages and one pick in 4 cycles. It
-searches the queues of the selected function inside groups of 16 slots and
-then over the groups, and decodes the function's pool slice per group from
-the registered bounds. The class, rotation start, credits and slice bounds of
-every function are formed before the function pick, and those of the
-selected function are taken through its one-hot grant. The credits are
-written in the cycle after a pick is formed, from the registered count, and
-the next selection reads them through a bypass. The queue state leaves the
-commit of the read cycle out of the fetch pointer that it returns to the
-arbiter, which forwards the pointer of its own last pick. No arbiter path
-fails in this run, nor in the run before it on the RTL without the delayed
-credit write (-67.4 ps, in the drain pick of ``hal_cq_post`` and the path
-from ``hal_sq_fetch`` into the quota). The paths that these changes removed
-are the arbiter's queue range (``sel_limit_q`` to ``onehot_q``, -145.0 ps),
-the committed pick count of ``hal_qstate`` into the arbiter credits
-(-247.6 ps) and the summary into ``sel_start_q``. A longer arbiter pipeline,
-which searched the slots in two stages, also removed them, but it committed
-a pick every 7 cycles and ``vf_reset_latency`` failed with it, so it was not
-kept.
-
-The path from ``hal_sq_fetch`` into the first headroom stage of the quota
-(-55.7 ps in the run before this one) no longer fails, because the fetch
-registers its pick ready and a commit reaches the stage from registers. A run
-with that register but without the arbiter changes above missed the clock by
-150.8 ps (total -60,328.6 ps, 692 endpoints) in paths that the arbiter
-changes remove (``hal_qstate`` into the arbiter credits, -150.8 ps, and the
-queue range into ``onehot_q``, -148.2 ps) and in the host-to-device mover
-from ``stage_q`` to ``cursor_q`` (-132.7 ps), the chunk read pointer and the
-walker's entry lane into the read busy flags of the DMA (-43.5 ps and
--26.2 ps), the function reset state of ``hal_ctrl`` into the write counts of
-the completion join (-29.1 ps) and the walker from ``entry_lane_q`` to
-``current_q`` (-8.2 ps). Paths of earlier runs that do not fail in this one
-are the admin mover from ``first_length_q`` to ``plan_length_q`` (-34.5 ps),
-the completion join of ``hal_tag_ctx`` from the device-to-host chunker
-(-82.1 ps) and in its own pick (-17.8 ps), the host write ready input into
-the write data stage of the DMA (-107.1 ps) and the back-end read FIFO
-pointer into the device-to-host chunker (-360.2 ps).
-
-A run of ``make synth`` on the RTL with the W port stage of the DMA and the
-relative position of the admin mover, before the arbiter changes, missed the
-clock by 141.1 ps (956,933 cells, total -1,430.7 ps, 71 endpoints): the
-arbiter's queue range (-141.1 ps, 20 endpoints), the walker from
-``u_prp_sgl.u_walk.entry_lane_q`` to ``current_q`` (-47.3 ps, 1), the
-host-to-device chunk FIFO (``u_prp_sgl.u_h2d.u_chunks.read_pointer_q``) into
-the read busy count ``u_dma.u_rd.busy_q`` (-39.9 ps, 32) and the path from
-``hal_sq_fetch`` into the quota (-19.3 ps, 18). In it ``m_host_wready_i``
-reaches the W port stage with 1,807.9 ps of slack and the admin mover's
-``plan_length_q`` has 1,724.0 ps, and the worst admin mover endpoint is its
-staging rotation (``stage_lane0_q`` to the chunk buffer rows, 158.5 ps). The
-read busy count added one to the count of the granted client's function ahead
-of four chained subtractions. It now takes the answers off first and selects
-the count one higher at the end (456.9 ps in ``make synth-units``).
-
-A second run, with the per-client write request checks, the separate set-up
-add of the admin mover and the busy count select but still without the
-arbiter changes and without the W buffer bypass into the port stage, missed
-the clock by 193.5 ps (932,132 cells, total -28,354.6 ps, 554 endpoints).
-Its failing paths are the arbiter's queue range (-160.4 ps, 438 endpoints),
-the path from ``hal_sq_fetch`` into the quota (-109.8 ps, 63), the drain pick
-of ``hal_cq_post`` (-83.3 ps, 16), the walker into ``current_q`` (-75.2 ps,
-32), ``pcie_bme_i`` through the retirement of the read request stage into the
-order FIFO count of one read client (``u_dma.u_rd.g_order[3].u_order.count_q``,
--193.5 ps, 4) and ``pcie_bme_i`` into ``u_cq.u_store.u_retired.pending_q``
-(-8.0 ps, 1). In it the read busy count has 193.2 ps, the write ready input
-1,806.4 ps, ``plan_length_q`` 1,783.0 ps and the worst admin mover endpoint
-211.2 ps. The read order path starts at the bus master enable input, which
-the request stage must read in the cycle it accepts a request, and ends in
-the count of the shared FIFO, so it is not yet shortened. The whole design
-has not been synthesized with the W buffer bypass or with the merged RTL.
-
-The path from ``hal_sq_fetch`` into the quota fails again without a change
-to its RTL. Paths of earlier runs that do not fail in this one are the drain
-pick of ``hal_cq_post`` (-69.6 ps), the admin mover from ``first_length_q`` to
-``plan_length_q`` (-34.5 ps), the completion join of ``hal_tag_ctx`` from the
-device-to-host chunker (-82.1 ps) and in its own pick (-17.8 ps), the host
-write ready input into the write data stage of the DMA (-107.1 ps) and the
-back-end read FIFO pointer into the device-to-host chunker (-360.2 ps).
+- The arbiter keeps its four selection stages and one pick in 4 cycles. It
+  searches the queues of the selected function inside groups of 16 slots and
+  then over the groups, and decodes the function's pool slice per group from
+  the registered bounds. The class, rotation start, credits and slice bounds
+  of every function are formed before the function pick and taken through
+  its one-hot grant. The credits are written in the cycle after a pick from
+  the registered count, and the next selection reads them through a bypass.
+  The queue state leaves the commit of the read cycle out of the fetch
+  pointer that it returns, because the arbiter forwards its own last pick. A
+  longer arbiter pipeline, which committed a pick every 7 cycles, broke
+  ``vf_reset_latency`` and was not kept.
+- The fetch registers its pick ready, so a block freed in one cycle is
+  offered in the next, which matters only when all 32 blocks are busy.
+- The drain pick of ``hal_cq_post`` registers one candidate per group of 16
+  CQs and grants among the candidates in the next cycle
+  (``hal_rr_arb_staged``). The completion join registers its ready vector
+  from the next state of its flags and counters, so its pick reads registers
+  with no added cycle.
+- The back-end dispatch registers the context with its read units and the
+  result of the read limit check before the send, and a completion's
+  function and units from the record RAM before the count. The quota
+  headroom has a third register stage between the sum of the claims and the
+  comparison with the room, and an unreserve is registered per function
+  before the first stage.
+- The DMA sends host write data from a two-entry port stage, which a beat
+  enters directly when it is empty, and drives BREADY from a register. The
+  read and write busy counts take the answers off first and select the count
+  one higher at the end.
+- The admin mover keeps its byte position relative to the end of the PRP1
+  part and registers the list entry count and the PRP2 choice once per move,
+  and it registers its staging shift, lane range, last row and beat count in
+  the cycle before their use.
 
 Layout
 ------
