@@ -310,13 +310,20 @@ with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
 ``hal_qstate``, ``hal_tag_ctx`` and ``hal_prp_sgl``. Cells are the placed
 standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
 Every row but those of ``hal_tag_ctx`` and ``hal_prp_sgl`` was measured with
-the earlier minimum input delay of 0 from ``clk_i``. The rows of
-``hal_power``, ``hal_msix``, ``hal_cq`` and ``hal_be_port`` were measured
-before ``hal_power`` dropped host requests of the current power state, before
-``hal_msix_send`` was split off, before the CQ entry writes of ``hal_cq``
-were changed and before the back-end dispatch registered its context and
-completions, and have not been run again. The row of ``hal_features`` is
-from a run on its present RTL.
+the earlier minimum input delay of 0 from ``clk_i``. Only the rows of
+``hal_decode``, ``hal_ctrl``, ``hal_admin`` and ``hal_features`` are from
+runs on their present RTL. The other units have changed since their run and
+have not been laid out again: ``hal_power`` (host requests of the current
+power state dropped), ``hal_msix`` (``hal_msix_send`` split off),
+``hal_cq`` (CQ entry writes in post order and the staged drain pick),
+``hal_be_port`` (registered dispatch context and completions), ``hal_arb``
+and ``hal_qstate`` (grouped queue search, delayed credit write and the read
+port without the commit of the read cycle), ``hal_sq_fetch`` (registered
+pick ready), ``hal_tag_ctx`` (registered ready vector of the completion join)
+and ``hal_prp_sgl`` (admin mover position and plan registers).
+The prefix OR and grant index of ``hal_rr_arb``, which most units
+contain, were rewritten after every run of the table with the same logic,
+and no routed netlist has been proved equal to the rewritten RTL.
 
 ============== ======= =========== ============= =========== ========= ========= ======== ========
 Unit           Cells   Cell area   Macros        Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
@@ -373,7 +380,7 @@ cells, a setting that is not kept in the configuration.
 delay of 0 from ``clk_i``. Its clock tree reached the registers 413 to 820 ps
 after the clock port, and hold repair stopped at 100,720 buffers with hold at
 -812 ps. The row of the table is from the second run, at the same
-utilization with the sender clock, on the RTL of this tree. The clock tree
+utilization with the sender clock. The clock tree
 step reports the tree at 428 to 607 ps, the flow's own hold repair adds
 12,444 buffers after the clock tree and after global routing, and the second
 hold repair finds no end left to repair, so the cap of 60% is not reached.
