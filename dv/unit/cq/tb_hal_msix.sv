@@ -581,6 +581,30 @@ module tb_hal_msix;
     expect_messages(1, 5, 1, 100, "vector after the reset");
   endtask
 
+  // a reset that starts one cycle later on each pass, so that one start
+  // meets the message at its mask check on the way out
+  task automatic test_quiesce_sweep();
+    int sent;
+    set_entry(1, 4, 1'b0);
+    sent = 0;
+    for (int delay = 0; delay < 24; delay++) begin
+      event_on(1, 4, 1'b1);
+      wait_cycles(delay);
+      fn_quiesce[1] = 1'b1;
+      wait_cycles(50);
+      end_reset(1, "reset in the sweep");
+      check_pending(1, 4, 1'b0, "pending after a reset in the sweep");
+      wait_cycles(100);
+      if (messages.size() > 1)
+        fail($sformatf("%0d messages for one event, reset %0d cycles after it", messages.size(), delay));
+      sent += messages.size();
+      messages.delete();
+    end
+    if (sent == 0 || sent == 24) fail($sformatf("the sweep sent %0d of 24 messages", sent));
+    event_on(1, 4, 1'b1);
+    expect_messages(1, 4, 1, 100, "vector after the sweep");
+  endtask
+
   // the first events of vectors never used before, while function 0 is in reset
   task automatic test_first_event();
     set_entry(1, 9, 1'b0);
@@ -723,6 +747,7 @@ module tb_hal_msix;
           "flr": test_flr();
           "flr_pair": test_flr_pair();
           "quiesce": test_quiesce();
+          "quiesce_sweep": test_quiesce_sweep();
           "reset_wait": test_reset_wait();
           "first_event": test_first_event();
           default: $fatal(1, "unknown test %s", test_name);
