@@ -82,8 +82,8 @@ median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 
-In Verilator, ``hal_tb`` runs at about 1,200 cycles per second whether the
-design is busy or idle, because every cycle evaluates the whole of
+In Verilator, ``hal_tb`` ran at about 1,200 cycles per second whether the
+design was busy or idle, because every cycle evaluates the whole of
 ``hal_top``. The simulator is event-driven and runs an idle test such as
 ``thermal_smart_counters`` about 20 times faster. The first 15,000 cycles of
 that test were profiled by source line with perf, outside make, on a build
@@ -112,6 +112,14 @@ seconds in the ``make test`` build and 15.9 and 19.4 without coverage, on the
 shared machine at a load average of 36 to 54. The coverage stays in the
 ``make test`` build, because a separate build would run every Verilator test
 a second time for ``make coverage``.
+
+After the profile, ``hal_rr_arb`` was rewritten to form its prefix OR and
+grant index a word at a time, with the same logic. Without coverage,
+``hal_tb`` then ran 3,226 to 4,040 cycles per CPU second on the same 20,000
+cycles in a copy that also updated only the addressed counters of the
+completion join, a change that was not taken. In the ``make test`` build,
+``thermal_smart_counters`` still exceeds the runner's limit of 900 s per
+test.
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
