@@ -85,26 +85,27 @@ Results
 
 The table below was measured by ``make coverage`` over the data of the
 ``make test`` run of ``.ci/run`` on a clean clone of the final design, with
-every test of ``dv/tests.list`` in Verilator. Every test wrote its data file
-except ``thermal_smart_counters``, which exceeded the runner's time limit in
-Verilator and is listed in ``known_issues.list``. Failing tests count. The
-exclusions remove 26 lines of the RAM wrappers.
+every test of ``dv/tests.list`` in Verilator, and with the MSI-X unit tests
+run again after ``msix_quiesce_sweep`` was added. Every test wrote its data
+file except ``thermal_smart_counters``, which exceeded the runner's time
+limit in Verilator and is listed in ``known_issues.list``. Failing tests
+count. The exclusions remove 26 lines of the RAM wrappers.
 
 ========== ===================== =====================
 Unit       Lines                 Branches
 ========== ===================== =====================
 admin      1371 of 1444 (94.9%)  653 of 735 (88.8%)
-arb        511 of 518 (98.6%)    238 of 243 (97.9%)
-common     134 of 134 (100%)     50 of 50 (100%)
-cq         564 of 564 (100%)     265 of 265 (100%)
-ctrl       679 of 689 (98.5%)    299 of 306 (97.7%)
-decode     378 of 378 (100%)     154 of 154 (100%)
-dma        450 of 454 (99.1%)    222 of 224 (99.1%)
-prp_sgl    1108 of 1142 (97.0%)  462 of 478 (96.7%)
-total      5195 of 5323 (97.6%)  2343 of 2455 (95.4%)
+arb        651 of 658 (98.9%)    268 of 273 (98.2%)
+common     170 of 176 (96.6%)    66 of 66 (100%)
+cq         570 of 570 (100%)     261 of 261 (100%)
+ctrl       676 of 684 (98.8%)    296 of 302 (98.0%)
+decode     387 of 387 (100%)     156 of 156 (100%)
+dma        496 of 500 (99.2%)    240 of 242 (99.2%)
+prp_sgl    1114 of 1147 (97.1%)  462 of 478 (96.7%)
+total      5435 of 5566 (97.6%)  2402 of 2513 (95.6%)
 ========== ===================== =====================
 
-Every one of the 88 cover group bins was hit. Of the 73 cover points, 64
+Every one of the 88 cover group bins was hit. Of the 75 cover points, 66
 were reached. The other nine are listed in ``dv/coverage/unreached.txt``,
 each with the condition that no test produces, and ``make coverage`` fails on
 any unreached point or bin that is not listed there.

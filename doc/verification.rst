@@ -582,17 +582,19 @@ test                             result
 ``bme_clear_reads``
 ================================ =============================================
 
-On the final design, ``.ci/run`` was started on a clean clone. Lint passed,
-and every run of ``make test`` in both simulators passed except the listed
-ones: ``vf_reset_latency`` in Verilator (the FLR of fn 2 ended after 205
-cycles, before any QD1 read could complete inside it),
-``thermal_smart_counters`` in Verilator (time limit) and
-``cq_full_stopped_host`` in the simulator (fn 2 completed 90 commands where
-the test asks for 100), which passed in Verilator. The figures of this run are given in the README. Synthesis lint passed,
-``make coverage`` gave 97.6% of lines and 95.4% of branches with 64 of 73
-RTL cover points and 88 of 88 cover-group bins reached (the other nine
-points are listed), ``make formal`` passed 11 of 11 proofs, and ``make
-mutants`` killed 29 rows and waived one. The run as a whole passed.
+On the final RTL, ``.ci/run`` was started on a clean clone. Lint and
+synthesis lint passed, all 379 runs of ``make test`` in both simulators
+passed except the listed ``thermal_smart_counters`` in Verilator (time
+limit), ``make formal`` passed 13 of 13 proofs and ``make mutants`` killed 29
+rows and waived one. ``make coverage`` failed, because the cover point
+``quiesce_drop_check_c`` of ``hal_msix`` was reached only by the earlier
+form of ``vf_reset_latency``. The unit test ``msix_quiesce_sweep`` was then
+added, which starts a function reset one cycle later on each of 24 passes
+and so meets a message at its final mask check. In the same clone, on that
+commit, the MSI-X unit tests were run again in Verilator and ``make
+coverage`` passed with 97.6% of lines and 95.6% of branches, 66 of 75 RTL
+cover points (the other nine listed) and 88 of 88 cover-group bins. The
+whole of ``.ci/run`` was not run again on that commit.
 
 The short FLR of ``vf_reset_latency`` in Verilator came from the test, not
 from the design. With a read data limit of 16 units, function 2 holds two
