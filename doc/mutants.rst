@@ -178,10 +178,10 @@ id unit    file                  kind    operator              status caught by
 19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
 20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
 22 cq      hal_msix.sv:337       data    zero-to-one           waived none
-23 arb     hal_arb.sv:574        control or-to-and             killed arb_pick_hold
+23 arb     hal_arb.sv:348        control or-to-and             killed arb_pick_hold
 24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
-25 arb     hal_arb.sv:590        data    minus-one-to-plus-one killed arb_fn_weights
-26 arb     hal_arb.sv:755        data    minus-one-to-plus-one killed arb_stress
+25 arb     hal_arb_fn.sv:302     data    minus-one-to-plus-one killed arb_fn_weights
+26 arb     hal_arb.sv:455        data    minus-one-to-plus-one killed arb_stress
 27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
 28 decode  hal_tag_join.sv:156   control or-to-and             killed tags_traffic
 32 ctrl    hal_qstate.sv:133     data    one-to-zero           killed ctrl_rst_mid_traffic
