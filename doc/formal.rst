@@ -135,11 +135,11 @@ The concurrent forms in the units are these assertions:
 * ``hal_sq_fetch``: ``issue_owned_a``, ``land_owned_a`` and
   ``deliver_owned_a``, with the existing ``alloc_free_a`` and
   ``sq_order_a``.
-* ``hal_arb``: ``round_within_weight_a``, which bounds the entries of each
-  class between two class reloads of a function by the credit the reload
-  gave. The round's end, when every class has had its weight, is checked only
-  by the proof, because the unit cannot tell a backlogged class from an idle
-  one.
+* ``hal_arb_credit``, inside ``hal_arb``: ``round_within_weight_a``, which
+  bounds the entries of each class between two class reloads of a function
+  by the credit the reload gave. The round's end, when every class has had
+  its weight, is checked only by the proof, because the unit cannot tell a
+  backlogged class from an idle one.
 
 The posting environment models the queue state block's read timing and
 forwarding, the context table, the DMA writes and responses (in order, each

@@ -6,6 +6,24 @@ fetch from it. ``hal_sq_fetch`` turns each committed pick into host reads,
 lands the entries in the prefetch memory and delivers them to ``hal_decode``
 in submission order per SQ.
 
+``hal_arb`` is built from the package and modules below, all in ``rtl/arb``.
+It keeps the ready vectors, the headroom caps and stages 2 to 5 itself.
+
+=============== ==========================================================
+module          contents
+=============== ==========================================================
+hal_arb_pkg     slot, count and credit types, weight functions
+hal_arb_fn      stage 1 with its registered inputs, the class, lane,
+                credit and slice bounds of every function, the function
+                pick and the selection registers, and the turn and lane
+                state
+hal_arb_credit  function and class credits, the credits after each possible
+                count, the bypass that stage 1 reads
+hal_arb_summary per-function ready summaries per class
+hal_arb_search  SQ search in groups of 16 slots, then over the groups
+hal_arb_rotate  rotating pick over the functions (also in ``hal_sq_fetch``)
+=============== ==========================================================
+
 Arbiter pipeline
 ----------------
 
