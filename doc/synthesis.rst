@@ -77,7 +77,7 @@ Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
-hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
+hal_arb        20,469   338.3        ``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
@@ -96,12 +96,20 @@ the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that used them, so
 ``hal_prp_sgl`` meets the clock.
 
-The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
-the RTL with the arbiter changes described under Whole design. The arbiter
-has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
-port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
-``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
+The row of ``hal_arb`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_arb=arb"`` on the arbiter split into ``hal_arb_fn``,
+``hal_arb_credit`` and ``hal_arb`` with the same registers, and the arbiter
+has 2,678.0 um2. An equivalence check of that netlist against the RTL
+before the split, run outside the make targets, found the two equal, with
+registers matched freely rather than one to one and the netlist started from
+any state. The same target on the RTL before the split gave 20,412
+cells, 2,670.5 um2 and 337.6 ps, from ``sel_fn_q`` to ``lane_burst_q``. An
+earlier run on that RTL gave 20,403 cells, 2,673.2 um2 and 364 ps, against
+2,290.8 um2 before the arbiter changes described under Whole design, and its
+worst path from an input port, ``sq_prio_i`` to ``onehot_q``, had 463.8 ps.
+The row of ``hal_qstate`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_qstate=ctrl"`` on the RTL with those arbiter changes. Its
+worst path starts at the unit input port ``qop_i``, which a unit run
 times against 70% of the period, and misses the clock by 14.9 ps at one
 endpoint, although the RTL of the queue operations did not change. The run
 before met the clock with 73 ps, and the path does not fail in the whole
