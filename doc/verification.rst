@@ -642,6 +642,15 @@ judged 0 to 2 PBA bits per run. With the model change, ``random_mixed``
 passed in the simulator with seeds 1 to 5. It was not run with seeds 6 to 12,
 and not in Verilator, before these notes were written.
 
+When ``hal_arb`` was split into ``hal_arb_fn``, ``hal_arb_credit`` and
+``hal_arb`` with the same registers, only the arbiter's checks were run
+again. ``make lint`` passed. ``dv/run_tests.py`` with seed 1 ran the unit
+tests of ``dv/unit/arb``, ``arb_pick_hold``, ``arb_shares_wrr``,
+``top_arb_fn_weights``, ``common_rr_arb`` and ``common_rr_arb_seed7``, and
+all 16 passed in both simulators. The proofs ``arb_wrr`` and ``sq_fetch``
+passed, and mutant rows 23, 25 and 26 were killed by the same tests as
+before. The other tests of ``make test`` were not run on the split.
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
