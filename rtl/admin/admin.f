@@ -8,6 +8,7 @@ rtl/admin/hal_admin.sv
 rtl/admin/hal_features_apst.sv
 rtl/admin/hal_features_ivc.sv
 rtl/admin/hal_features_device.sv
+rtl/admin/hal_features_store.sv
 rtl/admin/hal_features.sv
 rtl/admin/hal_power_thermal.sv
 rtl/admin/hal_power.sv

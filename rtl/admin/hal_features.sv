@@ -36,14 +36,6 @@ module hal_features
 
   `include "hal_assert.svh"
 
-  // saved-valid bits of the per-function features
-  typedef struct packed {
-    logic ivc;
-    logic ic;
-    logic vwc;
-    logic arb;
-  } saved_valid_t;
-
   // the current volatile write cache enable, read only, in the spare word of each block
   localparam logic [5:0] FeatVwcCurrent = 6'h38;
 
@@ -64,13 +56,6 @@ module hal_features
     return {value.hpw, value.mpw, value.lpw, 5'b0, value.ab};
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // reserved bits 7:3 are dropped
-  function automatic hal_arb_feat_t arb_from_dword(logic [31:0] value);
-    return '{hpw: value[31:24], mpw: value[23:16], lpw: value[15:8], ab: value[2:0]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // one less than the smaller of request and grant, zero for an empty grant
   function automatic logic [15:0] queues_granted(logic [15:0] request,
                                                  logic [POOL_CNT_W-1:0] count);
@@ -86,19 +71,22 @@ module hal_features
   endfunction
 
   // per-function values
-  hal_arb_feat_t [NUM_FN-1:0] arb_current_q;
-  hal_arb_feat_t [NUM_FN-1:0] arb_default_q;
-  hal_arb_feat_t [NUM_FN-1:0] arb_saved_q;
-  hal_coalesce_t [NUM_FN-1:0] ic_current_q;
-  hal_coalesce_t [NUM_FN-1:0] ic_default_q;
-  hal_coalesce_t [NUM_FN-1:0] ic_saved_q;
-  logic [NUM_FN-1:0] vwc_current_q;
-  logic [NUM_FN-1:0] vwc_default_q;
-  logic [NUM_FN-1:0] vwc_saved_q;
-  logic [NUM_FN-1:0] ivc_default_q;
-  logic [NUM_FN-1:0] queues_set_q;
-  logic [NUM_FN-1:0][31:0] queues_q;
-  saved_valid_t [NUM_FN-1:0] saved_valid_q;
+  hal_arb_feat_t [NUM_FN-1:0] arb_current;
+  hal_arb_feat_t [NUM_FN-1:0] arb_default;
+  hal_arb_feat_t [NUM_FN-1:0] arb_saved;
+  hal_coalesce_t [NUM_FN-1:0] ic_current;
+  hal_coalesce_t [NUM_FN-1:0] ic_default;
+  hal_coalesce_t [NUM_FN-1:0] ic_saved;
+  logic [NUM_FN-1:0] vwc_current;
+  logic [NUM_FN-1:0] vwc_default;
+  logic [NUM_FN-1:0] vwc_saved;
+  logic [NUM_FN-1:0] ivc_default;
+  logic [NUM_FN-1:0] queues_set;
+  logic [NUM_FN-1:0][31:0] queues_value;
+  logic [NUM_FN-1:0] arb_saved_valid;
+  logic [NUM_FN-1:0] vwc_saved_valid;
+  logic [NUM_FN-1:0] ic_saved_valid;
+  logic [NUM_FN-1:0] ivc_saved_valid;
 
   // device-wide values, owned by function 0
   logic [31:0] device_current;
@@ -209,10 +197,10 @@ module hal_features
     sequence_error = 1'b0;
     unique case (req_q.fid)
       FID_ARBITRATION: begin
-        value_current = arb_to_dword(arb_current_q[fn]);
-        value_default = arb_to_dword(arb_default_q[fn]);
-        value_saved = arb_to_dword(arb_saved_q[fn]);
-        saved_any = saved_valid_q[fn].arb;
+        value_current = arb_to_dword(arb_current[fn]);
+        value_default = arb_to_dword(arb_default[fn]);
+        value_saved = arb_to_dword(arb_saved[fn]);
+        saved_any = arb_saved_valid[fn];
       end
       FID_POWER_MGMT: begin
         value_current = device_current;
@@ -223,15 +211,15 @@ module hal_features
         value_invalid = req_q.cdw11[PS_W-1:0] > npss_i;
       end
       FID_VWC: begin
-        value_current = 32'(vwc_current_q[fn]);
-        value_default = 32'(vwc_default_q[fn]);
-        value_saved = 32'(vwc_saved_q[fn]);
-        saved_any = saved_valid_q[fn].vwc;
+        value_current = 32'(vwc_current[fn]);
+        value_default = 32'(vwc_default[fn]);
+        value_saved = 32'(vwc_saved[fn]);
+        saved_any = vwc_saved_valid[fn];
         changeable = vwc_present_i;
         value_invalid = !vwc_present_i;
       end
       FID_NUM_QUEUES: begin
-        value_current = queues_set_q[fn] ? queues_q[fn] : queues_default_q;
+        value_current = queues_set[fn] ? queues_value[fn] : queues_default_q;
         value_default = queues_default_q;
         value_saved = queues_default_q;
         saveable = 1'b0;
@@ -239,16 +227,16 @@ module hal_features
         sequence_error = fn_has_ioq_i[fn];
       end
       FID_INT_COALESCING: begin
-        value_current = 32'(ic_current_q[fn]);
-        value_default = 32'(ic_default_q[fn]);
-        value_saved = 32'(ic_saved_q[fn]);
-        saved_any = saved_valid_q[fn].ic;
+        value_current = 32'(ic_current[fn]);
+        value_default = 32'(ic_default[fn]);
+        value_saved = 32'(ic_saved[fn]);
+        saved_any = ic_saved_valid[fn];
       end
       FID_INT_VECTOR_CFG: begin
         value_current = {15'b0, ivc_current_cd, req_q.cdw11[15:0]};
-        value_default = {15'b0, ivc_default_q[fn], req_q.cdw11[15:0]};
+        value_default = {15'b0, ivc_default[fn], req_q.cdw11[15:0]};
         value_saved = {15'b0, ivc_saved_cd, req_q.cdw11[15:0]};
-        saved_any = saved_valid_q[fn].ivc;
+        saved_any = ivc_saved_valid[fn];
         value_invalid = !iv_valid_q;
       end
       FID_APST: begin
@@ -384,91 +372,44 @@ module hal_features
   assign fw_write_block = reg_valid && reg_write && fn_block;
   assign fw_write_ivc = reg_valid && reg_write && ivc_block;
 
-  // value updates: firmware writes first, then a set, then a reset of the function
+  // set and save strobes
   logic set_now;
   logic save_now;
   assign set_now  = execute && set_ok;
   assign save_now = set_now && req_q.sv;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arb_current_q <= '0;
-      arb_default_q <= '0;
-      arb_saved_q <= '0;
-      ic_current_q <= '0;
-      ic_default_q <= '0;
-      ic_saved_q <= '0;
-      vwc_current_q <= '0;
-      vwc_default_q <= '0;
-      vwc_saved_q <= '0;
-      ivc_default_q <= '0;
-      queues_set_q <= '0;
-      queues_q <= '0;
-      saved_valid_q <= '0;
-    end else begin
-      // firmware
-      if (fw_write_block) begin
-        unique case (reg_offset)
-          FW_FEAT_ARB_DEFAULT: arb_default_q[reg_fn] <= arb_from_dword(reg_wdata);
-          FW_FEAT_ARB_SAVED: arb_saved_q[reg_fn] <= arb_from_dword(reg_wdata);
-          FW_FEAT_VWC_DEFAULT: vwc_default_q[reg_fn] <= reg_wdata[0];
-          FW_FEAT_VWC_SAVED: vwc_saved_q[reg_fn] <= reg_wdata[0];
-          FW_FEAT_IC_DEFAULT: ic_default_q[reg_fn] <= reg_wdata[15:0];
-          FW_FEAT_IC_SAVED: ic_saved_q[reg_fn] <= reg_wdata[15:0];
-          FW_FEAT_IVC_DEFAULT: ivc_default_q[reg_fn] <= reg_wdata[16];
-          FW_FEAT_SAVED_VALID: begin
-            saved_valid_q[reg_fn].arb <= reg_wdata[FID_ARBITRATION[4:0]];
-            saved_valid_q[reg_fn].vwc <= reg_wdata[FID_VWC[4:0]];
-            saved_valid_q[reg_fn].ic  <= reg_wdata[FID_INT_COALESCING[4:0]];
-            saved_valid_q[reg_fn].ivc <= reg_wdata[FID_INT_VECTOR_CFG[4:0]];
-          end
-          default: ;
-        endcase
-      end
-
-      // set features
-      if (set_now) begin
-        unique case (req_q.fid)
-          FID_ARBITRATION: arb_current_q[fn] <= arb_from_dword(req_q.cdw11);
-          FID_VWC: vwc_current_q[fn] <= req_q.cdw11[0];
-          FID_NUM_QUEUES: begin
-            queues_q[fn] <= queues_request_q;
-            queues_set_q[fn] <= 1'b1;
-          end
-          FID_INT_COALESCING: ic_current_q[fn] <= req_q.cdw11[15:0];
-          default: ;
-        endcase
-      end
-      if (save_now) begin
-        unique case (req_q.fid)
-          FID_ARBITRATION: begin
-            arb_saved_q[fn] <= arb_from_dword(req_q.cdw11);
-            saved_valid_q[fn].arb <= 1'b1;
-          end
-          FID_VWC: begin
-            vwc_saved_q[fn] <= req_q.cdw11[0];
-            saved_valid_q[fn].vwc <= 1'b1;
-          end
-          FID_INT_COALESCING: begin
-            ic_saved_q[fn] <= req_q.cdw11[15:0];
-            saved_valid_q[fn].ic <= 1'b1;
-          end
-          FID_INT_VECTOR_CFG: saved_valid_q[fn].ivc <= 1'b1;
-          default: ;
-        endcase
-      end
-
-      // controller reset or flr
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        if (fn_clear_i[f]) begin
-          arb_current_q[f] <= saved_valid_q[f].arb ? arb_saved_q[f] : arb_default_q[f];
-          ic_current_q[f]  <= saved_valid_q[f].ic ? ic_saved_q[f] : ic_default_q[f];
-          vwc_current_q[f] <= saved_valid_q[f].vwc ? vwc_saved_q[f] : vwc_default_q[f];
-          queues_set_q[f]  <= 1'b0;
-        end
-      end
-    end
-  end
+  // per-function value store
+  hal_features_store u_store (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fw_write_i       (fw_write_block),
+      .fw_fn_i          (reg_fn),
+      .fw_offset_i      (reg_offset),
+      .fw_wdata_i       (reg_wdata),
+      .set_i            (set_now),
+      .save_i           (save_now),
+      .fn_i             (fn),
+      .fid_i            (req_q.fid),
+      .cdw11_i          (req_q.cdw11),
+      .queues_i         (queues_request_q),
+      .fn_clear_i       (fn_clear_i),
+      .arb_current_o    (arb_current),
+      .arb_default_o    (arb_default),
+      .arb_saved_o      (arb_saved),
+      .ic_current_o     (ic_current),
+      .ic_default_o     (ic_default),
+      .ic_saved_o       (ic_saved),
+      .vwc_current_o    (vwc_current),
+      .vwc_default_o    (vwc_default),
+      .vwc_saved_o      (vwc_saved),
+      .ivc_default_o    (ivc_default),
+      .queues_set_o     (queues_set),
+      .queues_o         (queues_value),
+      .arb_saved_valid_o(arb_saved_valid),
+      .vwc_saved_valid_o(vwc_saved_valid),
+      .ic_saved_valid_o (ic_saved_valid),
+      .ivc_saved_valid_o(ivc_saved_valid)
+  );
 
   // power management, apst enable and hctm
   hal_features_device u_device (
@@ -496,12 +437,7 @@ module hal_features
   );
 
   // interrupt vector configuration, per vector
-  logic [NUM_FN-1:0] ivc_saved_valid;
   logic [31:0] ivc_rdata;
-
-  for (genvar f = 0; f < NUM_FN; f++) begin : g_ivc_saved_valid
-    assign ivc_saved_valid[f] = saved_valid_q[f].ivc;
-  end
 
   hal_features_ivc u_ivc (
       .clk_i        (clk_i),
@@ -509,7 +445,7 @@ module hal_features
       .fn_clear_i   (fn_clear_i),
       .grant_i      (grant_i),
       .saved_valid_i(ivc_saved_valid),
-      .default_i    (ivc_default_q),
+      .default_i    (ivc_default),
       .fw_write_i   (fw_write_ivc),
       .fw_word_i    (ivc_word),
       .fw_wdata_i   (reg_wdata),
@@ -579,27 +515,27 @@ module hal_features
       apst_read_q   <= apst_reg_valid;
       if (fn_block) begin
         unique case (reg_offset)
-          FW_FEAT_ARB_DEFAULT: block_rdata_q <= arb_to_dword(arb_default_q[reg_fn]);
-          FW_FEAT_ARB_SAVED: block_rdata_q <= arb_to_dword(arb_saved_q[reg_fn]);
+          FW_FEAT_ARB_DEFAULT: block_rdata_q <= arb_to_dword(arb_default[reg_fn]);
+          FW_FEAT_ARB_SAVED: block_rdata_q <= arb_to_dword(arb_saved[reg_fn]);
           FW_FEAT_PM_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_PM_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
-          FW_FEAT_VWC_DEFAULT: block_rdata_q <= 32'(vwc_default_q[reg_fn]);
-          FW_FEAT_VWC_SAVED: block_rdata_q <= 32'(vwc_saved_q[reg_fn]);
-          FW_FEAT_IC_DEFAULT: block_rdata_q <= 32'(ic_default_q[reg_fn]);
-          FW_FEAT_IC_SAVED: block_rdata_q <= 32'(ic_saved_q[reg_fn]);
-          FW_FEAT_IVC_DEFAULT: block_rdata_q <= {15'b0, ivc_default_q[reg_fn], 16'b0};
+          FW_FEAT_VWC_DEFAULT: block_rdata_q <= 32'(vwc_default[reg_fn]);
+          FW_FEAT_VWC_SAVED: block_rdata_q <= 32'(vwc_saved[reg_fn]);
+          FW_FEAT_IC_DEFAULT: block_rdata_q <= 32'(ic_default[reg_fn]);
+          FW_FEAT_IC_SAVED: block_rdata_q <= 32'(ic_saved[reg_fn]);
+          FW_FEAT_IVC_DEFAULT: block_rdata_q <= {15'b0, ivc_default[reg_fn], 16'b0};
           FW_FEAT_APST_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_APST_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_HCTM_DEFAULT: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_HCTM_SAVED: block_rdata_q <= reg_device ? device_rdata : '0;
           FW_FEAT_SAVED_VALID: begin
             block_rdata_q <= reg_device ? device_rdata : '0;
-            block_rdata_q[FID_ARBITRATION[4:0]] <= saved_valid_q[reg_fn].arb;
-            block_rdata_q[FID_VWC[4:0]] <= saved_valid_q[reg_fn].vwc;
-            block_rdata_q[FID_INT_COALESCING[4:0]] <= saved_valid_q[reg_fn].ic;
-            block_rdata_q[FID_INT_VECTOR_CFG[4:0]] <= saved_valid_q[reg_fn].ivc;
+            block_rdata_q[FID_ARBITRATION[4:0]] <= arb_saved_valid[reg_fn];
+            block_rdata_q[FID_VWC[4:0]] <= vwc_saved_valid[reg_fn];
+            block_rdata_q[FID_INT_COALESCING[4:0]] <= ic_saved_valid[reg_fn];
+            block_rdata_q[FID_INT_VECTOR_CFG[4:0]] <= ivc_saved_valid[reg_fn];
           end
-          FeatVwcCurrent: block_rdata_q <= 32'(vwc_current_q[reg_fn]);
+          FeatVwcCurrent: block_rdata_q <= 32'(vwc_current[reg_fn]);
           default: block_rdata_q <= '0;
         endcase
       end else if (ivc_block) begin
@@ -610,8 +546,8 @@ module hal_features
 
   assign reg_rdata_o = apst_read_q ? apst_reg_rdata : block_rdata_q;
 
-  assign arb_feat_o  = arb_current_q;
-  assign coalesce_o  = ic_current_q;
+  assign arb_feat_o  = arb_current;
+  assign coalesce_o  = ic_current;
 
   `HAL_ASSERT(req_stable_a, state_q != StIdle |-> !req_ready_o)
   `HAL_ASSERT(one_response_a, rsp_valid_o |=> !rsp_valid_o)
