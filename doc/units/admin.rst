@@ -3,9 +3,10 @@ Admin, features and power
 
 ``hal_admin`` executes the queue management commands, dispatches Get and Set
 Features, and holds the firmware slave with its register file, mailbox and
-event FIFO. ``hal_features`` keeps the feature values and ``hal_power`` runs
-the ticks, power states and thermal stages. The admin unit is split into the
-modules below, all in ``rtl/admin``.
+event FIFO. ``hal_features`` executes Get and Set Features against the
+feature values and ``hal_power`` runs the ticks, power states and thermal
+stages. The admin unit is split into the modules below, all in
+``rtl/admin``.
 
 =================== ===========================================================
 module              contents
@@ -21,6 +22,10 @@ hal_features_ivc    per-vector CD bits of Interrupt Vector Configuration and
                     their reload after a function reset
 hal_features_device Power Management, APST enable and HCTM values of function
                     0, and the power state requests of a set or a reset
+hal_features_store  current, default and saved values of Arbitration,
+                    Volatile Write Cache and Interrupt Coalescing, the IVC
+                    default, the Number of Queues value and the saved-valid
+                    bits of each function
 hal_power_thermal   thermal stage, pick budget, SMART counters
 =================== ===========================================================
 
