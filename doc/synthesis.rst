@@ -84,7 +84,7 @@ hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
-hal_features   56,281   284          ``npss_i`` to ``ic_saved_q``
+hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
@@ -106,6 +106,11 @@ times against 70% of the period, and misses the clock by 14.9 ps at one
 endpoint, although the RTL of the queue operations did not change. The run
 before met the clock with 73 ps, and the path does not fail in the whole
 design. It is listed in ``known_issues.list``.
+
+The row of ``hal_features`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_features=admin"`` after the per-function values moved into
+``hal_features_store``. The same run on the RTL before that move gave 53,963
+cells and 488.1 ps, from ``npss_i`` to ``arb_saved_q``.
 
 The row of ``hal_prp_sgl`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
@@ -311,13 +316,14 @@ with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
 the placed standard cells without taps and fillers, and slacks are in ps at
 2,778 ps. Every row but those of ``hal_tag_ctx``, ``hal_prp_sgl`` and
 ``hal_dma`` was measured with the earlier minimum input delay of 0 from
-``clk_i``. Only the rows of ``hal_decode``, ``hal_ctrl``, ``hal_admin``,
-``hal_features`` and ``hal_dma`` are from runs on their present RTL. The
-other units have changed since their run and have not been laid out again:
-``hal_power`` (host requests of the current
-power state dropped), ``hal_msix`` (``hal_msix_send`` split off),
-``hal_cq`` (CQ entry writes in post order and the staged drain pick),
-``hal_be_port`` (registered dispatch context and completions), ``hal_arb``
+``clk_i``. Only the rows of ``hal_decode``, ``hal_ctrl``, ``hal_admin`` and
+``hal_dma`` are from runs on their present RTL. The other units have changed
+since their run and have not been laid out again: ``hal_features``
+(per-function values moved into ``hal_features_store``), ``hal_power``
+(host requests of the current power state dropped), ``hal_msix``
+(``hal_msix_send`` split off), ``hal_cq`` (CQ entry writes in post order and
+the staged drain pick), ``hal_be_port`` (registered dispatch context and
+completions), ``hal_arb``
 and ``hal_qstate`` (grouped queue search, delayed credit write and the read
 port without the commit of the read cycle), ``hal_sq_fetch`` (registered
 pick ready), ``hal_tag_ctx`` (registered ready vector of the completion join)
