@@ -14,6 +14,13 @@ UNIT_AREAS := hal_power=admin hal_decode=decode hal_arb=arb hal_ctrl=ctrl \
 UNIT_AREA  := $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_AREAS))))
 UNIT_LISTS := $(PROJECT_DIR)/rtl/common.f $(PROJECT_DIR)/rtl/$(UNIT_AREA)/$(UNIT_AREA).f
 
+# unit=NAME:VALUE, one pair per parameter of a unit top laid out at another
+# size than the package gives; the same values reach synthesis and the
+# reference of the equivalence check
+UNIT_PARAMETERS :=
+UNIT_PAIRS      := $(patsubst $(DESIGN_NAME)=%,%,$(filter $(DESIGN_NAME)=%,$(UNIT_PARAMETERS)))
+export VERILOG_TOP_PARAMS = $(subst :, ,$(UNIT_PAIRS))
+
 export VERILOG_FILES = $(PROJECT_DIR)/rtl/pkg/hal_pkg.sv \
     $(addprefix $(PROJECT_DIR)/,$(shell grep -h -v -e '^[-+#]' -e '^$$' $(UNIT_LISTS)))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/common
