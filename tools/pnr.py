@@ -2,12 +2,17 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import json
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 TOOLS = os.path.dirname(os.path.abspath(__file__))
+PROJECT = os.path.dirname(TOOLS)
 FLOW_HOME = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
 
 
@@ -35,11 +40,73 @@ def flow_make(unit, work, args):
 def flow_variable(unit, work, args, name):
     result = subprocess.run(flow_make(unit, work, args) + ["-s", f"print-{name}"],
                             capture_output=True, text=True)
-    prefix = f"{name}: "
-    lines = [line for line in result.stdout.splitlines() if line.startswith(prefix)]
+    lines = [line for line in result.stdout.splitlines()
+             if line == f"{name}:" or line.startswith(f"{name}: ")]
     if result.returncode != 0 or len(lines) != 1:
         raise RunError(f"could not read {name} from the flow's configuration")
-    return lines[0][len(prefix):].split()
+    return lines[0][len(name) + 1:].split()
+
+
+def unit_parameters(unit, work, args):
+    words = flow_variable(unit, work, args, "VERILOG_TOP_PARAMS")
+    if len(words) % 2 != 0:
+        raise RunError(f"the parameters of {unit} are not name and value pairs: {' '.join(words)}")
+    return list(zip(words[0::2], words[1::2]))
+
+
+def source_text(path):
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    return re.sub(r"//[^\n]*|/\*.*?\*/", " ", text, flags=re.S)
+
+
+def rtl_files(unit):
+    """The unit's file, the hal_* modules and packages it names, recursively, and its includes."""
+    sources = {}
+    for folder, _, names in os.walk(os.path.join(PROJECT, "rtl")):
+        for name in names:
+            stem, extension = os.path.splitext(name)
+            if extension in (".sv", ".svh"):
+                sources.setdefault(stem, []).append(os.path.join(folder, name))
+                sources.setdefault(name, []).append(os.path.join(folder, name))
+    if len(sources.get(unit, [])) != 1:
+        raise RunError(f"no single RTL file for {unit}")
+    found = set()
+    waiting = [sources[unit][0]]
+    while waiting:
+        path = waiting.pop()
+        if path in found:
+            continue
+        found.add(path)
+        text = source_text(path)
+        names = set(re.findall(r"\bhal_\w+", text))
+        names |= set(re.findall(r'`include\s+"([^"]+)"', text))
+        for name in names:
+            paths = sources.get(name, [])
+            if len(paths) > 1:
+                raise RunError(f"{name} is in more than one file: {' '.join(paths)}")
+            waiting += paths
+    return sorted(os.path.relpath(path, PROJECT) for path in found)
+
+
+def fingerprint(unit, parameters):
+    """A hash of the unit's RTL files and its parameters."""
+    digest = hashlib.sha256()
+    files = rtl_files(unit)
+    for name in files:
+        with open(os.path.join(PROJECT, name), "rb") as handle:
+            content = handle.read()
+        digest.update(f"{name} {len(content)}\n".encode())
+        digest.update(content)
+    for name, value in parameters:
+        digest.update(f"parameter {name}={value}\n".encode())
+    return digest.hexdigest(), files
+
+
+def write_record(work, record):
+    with open(os.path.join(work, "run.json"), "w") as handle:
+        json.dump(record, handle, indent=1)
+        handle.write("\n")
 
 
 def write_job(unit, path, libs, budget):
@@ -68,6 +135,24 @@ def lay_out(unit, args):
         shutil.rmtree(work)
     equivalence = os.path.join(work, "eq")
     os.makedirs(os.path.join(equivalence, "in"))
+    parameters = unit_parameters(unit, work, args)
+    rtl, files = fingerprint(unit, parameters)
+    record = {"unit": unit, "target": args.target, "parameters": parameters, "rtl": rtl,
+              "files": files, "started": time.strftime("%Y-%m-%d %H:%M:%S")}
+    write_record(work, record)
+    start = time.monotonic()
+    try:
+        line = run_steps(unit, work, equivalence, parameters, args)
+    except (RunError, OSError) as error:
+        record.update(result="fail", reason=str(error), seconds=round(time.monotonic() - start))
+        write_record(work, record)
+        raise
+    record.update(result="pass", seconds=round(time.monotonic() - start))
+    write_record(work, record)
+    return line
+
+
+def run_steps(unit, work, equivalence, parameters, args):
     # the flow takes gatesyn's netlist in place of its own synthesis
     make = flow_make(unit, work, args) + [f"SYNTH_NETLIST_FILES={work}/netlist.v"]
 
@@ -100,6 +185,8 @@ def lay_out(unit, args):
         command += ["-I", folder]
     for macro in macros:
         command += ["--blackbox", macro]
+    for name, value in parameters:
+        command += ["-G", f"{name}={value}"]
     for lib in flow_variable(unit, work, args, "ADDITIONAL_LIBS"):
         command += ["--lib", lib]
     status = run(command + sources, os.path.join(work, "ref.log"), args.timeout, cwd=equivalence)
@@ -128,6 +215,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=7200)
     parser.add_argument("--eq-budget", type=int, default=3600)
+    parser.add_argument("--target", default="pnr-units")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     for tool in ("gatesyn", "laypnr", "eqcheck"):

@@ -12,9 +12,12 @@ ZERO = ("unrouted_nets", "wiring_faults", "drc_violations")
 SLACKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
 
 
+class CheckError(Exception):
+    pass
+
+
 def fail(message):
-    print(f"pnr_check: FAIL, {message}")
-    sys.exit(1)
+    raise CheckError(message)
 
 
 def read_report(path):
@@ -53,7 +56,7 @@ def route_violations(work):
         return sum(1 for line in handle if line.startswith("violation type"))
 
 
-def equivalence(work):
+def read_equivalence(work):
     path = os.path.join(work, "eq", "report.json")
     try:
         with open(path) as handle:
@@ -63,13 +66,17 @@ def equivalence(work):
     for key in ("verdict", "exit_code", "end"):
         if key not in report:
             fail(f"{path}: no {key}")
+    return report
+
+
+def equivalence(work):
+    report = read_equivalence(work)
     if report["exit_code"] != 0 or report["end"] != "pass" or report["verdict"] != "EQUIVALENT":
         fail(f"equivalence: {report['verdict']}, exit {report['exit_code']}, {report.get('why', '')}")
     return report["comparison"]["compare_points_compared"]
 
 
-def main():
-    work = sys.argv[1]
+def check(work):
     unit = os.path.basename(os.path.normpath(work))
     values = read_report(os.path.join(work, "report.log"))
     values["route_violations"] = route_violations(work)
@@ -86,7 +93,15 @@ def main():
     problems += [key for key in SLACKS if values[key] < 0]
     if problems:
         fail(f"{line}; failed: {' '.join(problems)}")
-    print(line)
+    return line
+
+
+def main():
+    try:
+        print(check(sys.argv[1]))
+    except CheckError as error:
+        print(f"pnr_check: FAIL, {error}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
