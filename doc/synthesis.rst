@@ -56,7 +56,7 @@ input delay, maximum   833.4 ps            30% of the period for logic outside
 input delay, minimum   0 ps from the       the sending register sits on the same
                        virtual clock       clock tree (see Layout)
                        ``clk_sender``,
-                       400 ps late
+                       240 ps late
 output delay, maximum  833.4 ps            30% of the period for logic outside
 output delay, minimum  0 ps                hold met with no delay outside
 false path             from ``rst_ni``     asynchronous, synchronized in ``hal_rst_sync``
@@ -242,11 +242,15 @@ out. The target is not part of CI, and it reads the netlist that
 Every unit is run from the same two files: ``syn/config.mk``, which holds the
 flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
 constraint file. The unit is named by ``DESIGN_NAME``, which selects its
-area's file list and its core utilization, and ``make pnr`` runs the units
-of ``PNR_UNITS`` (by default every unit of the results table but
-``hal_admin``), two at a time with three threads each. Each run goes through
-these steps under ``build/pnr/<unit>/``:
+area's file list, its core utilization and its parameters. ``make pnr`` runs
+the units of ``PNR_UNITS`` (by default every unit, longest run first), two at
+a time with three threads each, then ``make pnr-report`` and the gate-level
+test. ``make pnr-units`` runs the layouts alone. Each run goes through these
+steps under ``PNR_DIR/<unit>/`` (``build/pnr`` by default). ``PNR_DIR`` may
+be an absolute path, so runs started from several checkouts can share one
+folder.
 
+#. a record of the run with the unit's parameters and a hash of its RTL
 #. synthesis from the flow's variables, with ``SYNTHESIS`` defined, the RAM
    macros as black boxes and the register polarity of the RTL
 #. the stock flow from floorplan to the merged GDS, with the macros placed
@@ -256,7 +260,8 @@ these steps under ``build/pnr/<unit>/``:
    a count of signal nets without wires, a wiring check and a design rule
    check of the routed design
 #. an equivalence check of the routed netlist against a reference written
-   from the unit's RTL, with the macros compared at their pins
+   from the unit's RTL with the same parameters, with the macros compared at
+   their pins
 #. a check of the reports, which fails when a section is missing or a line
    cannot be parsed
 
@@ -266,16 +271,50 @@ at either corner, and the equivalence check ends with a proof.
 
 Inside ``hal_top`` every input of a unit is driven by a register of another
 unit on the same clock tree, so the minimum input delays count from the
-virtual clock ``clk_sender``, whose source latency of 400 ps is an estimated
-tree insertion delay of 600 ps less 200 ps for skew between units. The trees
-of the first ``hal_dma`` and ``hal_tag_ctx`` runs reached their registers 272
-to 820 ps after the clock port at WC, and the estimate is for the larger tree
-of ``hal_top``. The latency is one value for both corners, although the tree
-at BC takes about 0.6 of its WC delay, so input hold at BC is timed against a
-later launch than the chip has. Before this constraint the minimum input delay
-was 0 from ``clk_i``. The new one only moves the launch of hold paths from the
-inputs 400 ps later and leaves every other path as it was, so by this
-reasoning the earlier layouts of the results table still meet it.
+virtual clock ``clk_sender``. Its source latency is estimated as a tree
+insertion delay of 600 ps less 200 ps for skew between units, which is
+400 ps at WC, and 0.6 of that at BC (240 ps), because the tree at BC takes
+about 0.6 of its WC delay. The trees of the ``hal_dma`` and ``hal_tag_ctx``
+runs reached their registers 272 to 820 ps after the clock port at WC, and
+the ratio of their BC and WC arrival at the worst input ends was 0.59 to 0.60.
+The flow reads one constraint set for both corners, and a clock latency in
+the timer has no value per corner, so the BC value of 240 ps is used at both
+corners. Input hold at BC is then timed against the launch that the estimate
+gives, and input hold at WC against an earlier one than the chip has, which
+is pessimistic and can cost hold buffers at the inputs. Synthesis does not
+time hold, so the latency does not change its results.
+
+Layouts made before this constraint used a latency of 400 ps at both
+corners, which is optimistic for input hold at BC, and the earliest ones a
+minimum input delay of 0 from ``clk_i``.
+
+Parameters
+~~~~~~~~~~
+
+A unit past 40,000 cells may be laid out at a reduced size. Its top
+parameters are set in ``UNIT_PARAMETERS`` of ``syn/config.mk`` as
+``unit=NAME:VALUE`` words, one per parameter (for example
+``hal_sq_fetch=BLOCKS:16``). The flow passes them to synthesis as
+``VERILOG_TOP_PARAMS``, and the reference of the equivalence check is
+written from the RTL with the same values, so both sides are elaborated
+alike. No unit has parameters in this release's configuration, so every
+unit is laid out at the size of ``hal_pkg``.
+
+Results table
+~~~~~~~~~~~~~
+
+``make pnr-report`` reads the run folder of every unit of ``PNR_UNITS`` under
+``PNR_DIR`` and writes one table to ``PNR_DIR/table.rst`` and to its output,
+in the form of the table below. It fails when a unit has no run folder, when
+a run did not finish or failed, when a report section is missing or cannot
+be parsed, when a figure misses the pass condition above, or when the RTL
+differs. The RTL of a unit is the file of its top, the files of every
+``hal_*`` module and package that it names, recursively, and the files that
+they include (one module or package per file, named after it), together with
+the unit's parameters. Each run records a hash of them when it starts, and
+the report computes it again from the tree in which it runs, so a row laid
+out on other RTL is marked as failing. The target column names the make
+target that ran the layout.
 
 Flow settings that differ from the platform's defaults are listed below.
 
