@@ -298,7 +298,12 @@ parameters are set in ``UNIT_PARAMETERS`` of ``syn/config.mk`` as
 ``VERILOG_TOP_PARAMS``, and the reference of the equivalence check is
 written from the RTL with the same values, so both sides are elaborated
 alike. No unit has parameters in this release's configuration, so every
-unit is laid out at the size of ``hal_pkg``.
+unit is laid out at the size of ``hal_pkg``. The mechanism was tried on
+``hal_sq_fetch`` with ``BLOCKS`` set to 16, through the flow's synthesis step
+and the reference alone, outside ``make pnr``. The synthesized netlist had 8
+register-file macros where the full size has 16, and the equivalence check
+proved it equal to the reference written with the same value. No layout has
+been made with parameters.
 
 Results table
 ~~~~~~~~~~~~~
