@@ -288,39 +288,6 @@ Layouts made before this constraint used a latency of 400 ps at both
 corners, which is optimistic for input hold at BC, and the earliest ones a
 minimum input delay of 0 from ``clk_i``.
 
-Parameters
-~~~~~~~~~~
-
-A unit past 40,000 cells may be laid out at a reduced size. Its top
-parameters are set in ``UNIT_PARAMETERS`` of ``syn/config.mk`` as
-``unit=NAME:VALUE`` words, one per parameter (for example
-``hal_sq_fetch=BLOCKS:16``). The flow passes them to synthesis as
-``VERILOG_TOP_PARAMS``, and the reference of the equivalence check is
-written from the RTL with the same values, so both sides are elaborated
-alike. No unit has parameters in this release's configuration, so every
-unit is laid out at the size of ``hal_pkg``. The mechanism was tried on
-``hal_sq_fetch`` with ``BLOCKS`` set to 16, through the flow's synthesis step
-and the reference alone, outside ``make pnr``. The synthesized netlist had 8
-register-file macros where the full size has 16, and the equivalence check
-proved it equal to the reference written with the same value. No layout has
-been made with parameters.
-
-Results table
-~~~~~~~~~~~~~
-
-``make pnr-report`` reads the run folder of every unit of ``PNR_UNITS`` under
-``PNR_DIR`` and writes one table to ``PNR_DIR/table.rst`` and to its output,
-in the form of the table below. It fails when a unit has no run folder, when
-a run did not finish or failed, when a report section is missing or cannot
-be parsed, when a figure misses the pass condition above, or when the RTL
-differs. The RTL of a unit is the file of its top, the files of every
-``hal_*`` module and package that it names, recursively, and the files that
-they include (one module or package per file, named after it), together with
-the unit's parameters. Each run records a hash of them when it starts, and
-the report computes it again from the tree in which it runs, so a row laid
-out on other RTL is marked as failing. The target column names the make
-target that ran the layout.
-
 Flow settings that differ from the platform's defaults are listed below.
 
 =========================== ================= =========================================
@@ -489,3 +456,39 @@ every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
 run recorded under Whole design (worst slack 32.4 ps).
+
+Parameters
+~~~~~~~~~~
+
+A unit past 40,000 cells may be laid out at a reduced size. Its top
+parameters are set in ``UNIT_PARAMETERS`` of ``syn/config.mk`` as
+``unit=NAME:VALUE`` words, one per parameter (for example
+``hal_sq_fetch=BLOCKS:16``). The flow passes them to synthesis as
+``VERILOG_TOP_PARAMS``, and the reference of the equivalence check is
+written from the RTL with the same values, so both sides are elaborated
+alike. No unit has parameters in this release's configuration, so every
+unit is laid out at the size of ``hal_pkg``. The mechanism was tried on
+``hal_sq_fetch`` with ``BLOCKS`` set to 16, through the flow's synthesis step
+and the reference alone, outside ``make pnr``. The synthesized netlist had 8
+register-file macros where the full size has 16, and the equivalence check
+proved it equal to the reference written with the same value. No layout has
+been made with parameters.
+
+Results table
+~~~~~~~~~~~~~
+
+``make pnr-report`` reads the run folder of every unit of ``PNR_UNITS`` under
+``PNR_DIR`` and writes one table to ``PNR_DIR/table.rst`` and to its output.
+It gives for each unit the parameters, the placed cells and macros, setup
+and hold slack at WC and BC, the design rule violations of the router and
+the final check, the equivalence result, whether the RTL is that of the
+tree, the make target of the run and the result. It fails when a unit has no run folder, when
+a run did not finish or failed, when a report section is missing or cannot
+be parsed, when a figure misses the pass condition above, or when the RTL
+differs. The RTL of a unit is the file of its top, the files of every
+``hal_*`` module and package that it names, recursively, and the files that
+they include (one module or package per file, named after it), together with
+the unit's parameters. Each run records a hash of them when it starts, and
+the report computes it again from the tree in which it runs, so a row laid
+out on other RTL is marked as failing. The target column names the make
+target that ran the layout.
