@@ -4,8 +4,8 @@ PNR_CONFIG ?= syn/config.mk
 PNR_DIR    ?= build/pnr
 PNR_CORES  ?= 3
 PNR_JOBS   ?= 2
-PNR_TIMEOUT ?= 7200
-PNR_EQ_BUDGET ?= 3600
+PNR_TIMEOUT ?= 14400
+PNR_EQ_BUDGET ?= 7200
 PNR_TARGET ?= pnr-units
 # longest runs first
 PNR_UNITS  ?= hal_prp_sgl hal_tag_ctx hal_qstate hal_dma hal_be_port hal_cq hal_features \
