@@ -414,8 +414,10 @@ step reports the tree at 428 to 607 ps, the flow's own hold repair adds
 hold repair finds no end left to repair, so the cap of 60% is not reached.
 The equivalence check of that run gave no answer within its budget of
 1,800 s while the build machine was loaded far beyond its cores, so it was
-run again by hand on the same inputs with the budget of 3,600 s that ``make
-pnr-units`` now gives it, and it ended with a proof after 2,270 s.
+run again by hand on the same inputs with a budget of 3,600 s, and it ended
+with a proof after 2,270 s. ``make pnr-units`` now gives the equivalence check
+a budget of 7,200 s and every step 14,400 s, because the build machine is
+shared and runs slower when loaded.
 
 A separate timing of the routed ``hal_tag_ctx``, outside the make target,
 gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
