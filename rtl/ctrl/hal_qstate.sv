@@ -1,7 +1,10 @@
 module hal_qstate
   import hal_pkg::*;
   import hal_qstate_pkg::*;
-(
+#(
+    parameter int unsigned POOL_QUEUES = NUM_POOL_QUEUES,
+    parameter int unsigned QUEUES = POOL_QUEUES + NUM_FN
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           db_valid_i,
@@ -14,13 +17,13 @@ module hal_qstate
     input  logic                           qop_valid_i,
     output logic                           qop_ready_o,
     input  hal_qop_t                       qop_i,
-    output logic          [NUM_QUEUES-1:0] sq_valid_o,
-    output logic          [NUM_QUEUES-1:0] cq_valid_o,
-    output logic          [NUM_QUEUES-1:0] cq_attached_o,
+    output logic          [    QUEUES-1:0] sq_valid_o,
+    output logic          [    QUEUES-1:0] cq_valid_o,
+    output logic          [    QUEUES-1:0] cq_attached_o,
     output logic          [    NUM_FN-1:0] fn_has_ioq_o,
-    output logic          [NUM_QUEUES-1:0] sq_ready_o,
-    output logic          [NUM_QUEUES-1:0] sq_stopped_o,
-    output hal_prio_e     [NUM_QUEUES-1:0] sq_prio_o,
+    output logic          [    QUEUES-1:0] sq_ready_o,
+    output logic          [    QUEUES-1:0] sq_stopped_o,
+    output hal_prio_e     [    QUEUES-1:0] sq_prio_o,
     input  logic                           arb_rd_valid_i,
     input  qidx_t                          arb_rd_sq_i,
     output hal_sq_state_t                  arb_rd_state_o,
@@ -40,7 +43,7 @@ module hal_qstate
     input  logic                           cq_wr_phase_i,
     output logic                           cq_head_db_valid_o,
     output qidx_t                          cq_head_db_idx_o,
-    output logic          [NUM_QUEUES-1:0] cq_space_o,
+    output logic          [    QUEUES-1:0] cq_space_o,
     output logic                           evt_valid_o,
     input  logic                           evt_ready_i,
     output hal_event_t                     evt_o
@@ -50,9 +53,31 @@ module hal_qstate
 
   localparam int unsigned AttachWidth = QIDX_W;
   localparam int unsigned PoolCountWidth = QIDX_W + 1;
+  localparam int unsigned IndexWidth = $clog2(QUEUES);
 
   typedef logic [AttachWidth-1:0] attach_t;
   typedef logic [PoolCountWidth-1:0] pool_count_t;
+
+  // per-queue array reads, an index past the last queue reads zero
+  function automatic logic read_bit(logic [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : 1'b0;
+  endfunction
+
+  function automatic qptr_t read_pointer(qptr_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
+
+  function automatic fn_t read_fn(fn_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
+
+  function automatic qidx_t read_index(qidx_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
+
+  function automatic hal_prio_e read_prio(hal_prio_e [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : PRIO_URGENT;
+  endfunction
 
   logic active_q;
 
@@ -65,29 +90,29 @@ module hal_qstate
   end
 
   // per-queue state
-  logic [NUM_QUEUES-1:0] sq_valid_q;
-  logic [NUM_QUEUES-1:0] sq_stopped_q;
-  logic [NUM_QUEUES-1:0] sq_ready_q;
-  hal_prio_e [NUM_QUEUES-1:0] sq_prio_q;
-  fn_t [NUM_QUEUES-1:0] sq_fn_q;
-  qidx_t [NUM_QUEUES-1:0] sq_cqidx_q;
-  qptr_t [NUM_QUEUES-1:0] sq_size_q;
-  qptr_t [NUM_QUEUES-1:0] sq_tail_q;
-  qptr_t [NUM_QUEUES-1:0] sq_fptr_q;
-  qptr_t [NUM_QUEUES-1:0] sq_head_q;
+  logic [QUEUES-1:0] sq_valid_q;
+  logic [QUEUES-1:0] sq_stopped_q;
+  logic [QUEUES-1:0] sq_ready_q;
+  hal_prio_e [QUEUES-1:0] sq_prio_q;
+  fn_t [QUEUES-1:0] sq_fn_q;
+  qidx_t [QUEUES-1:0] sq_cqidx_q;
+  qptr_t [QUEUES-1:0] sq_size_q;
+  qptr_t [QUEUES-1:0] sq_tail_q;
+  qptr_t [QUEUES-1:0] sq_fptr_q;
+  qptr_t [QUEUES-1:0] sq_head_q;
 
-  logic [NUM_QUEUES-1:0] cq_valid_q;
-  logic [NUM_QUEUES-1:0] cq_space_q;
-  fn_t [NUM_QUEUES-1:0] cq_fn_q;
-  qptr_t [NUM_QUEUES-1:0] cq_size_q;
-  qptr_t [NUM_QUEUES-1:0] cq_tail_q;
-  qptr_t [NUM_QUEUES-1:0] cq_head_q;
-  logic [NUM_QUEUES-1:0] cq_phase_q;
-  attach_t [NUM_QUEUES-1:0] cq_attach_q;
+  logic [QUEUES-1:0] cq_valid_q;
+  logic [QUEUES-1:0] cq_space_q;
+  fn_t [QUEUES-1:0] cq_fn_q;
+  qptr_t [QUEUES-1:0] cq_size_q;
+  qptr_t [QUEUES-1:0] cq_tail_q;
+  qptr_t [QUEUES-1:0] cq_head_q;
+  logic [QUEUES-1:0] cq_phase_q;
+  attach_t [QUEUES-1:0] cq_attach_q;
 
   pool_count_t [NUM_FN-1:0] pool_count_q;
 
-  // admin queue setup, held one cycle so it never meets a queue operation
+  // admin queue setup, held one cycle and applied ahead of a waiting queue operation
   logic aq_pending_q;
   hal_aq_cfg_t aq_q;
 
@@ -105,10 +130,34 @@ module hal_qstate
     end
   end
 
+  // queue operation stage
+  // An operation is decoded against the queue arrays in the cycle after it is accepted, or later
+  // while an admin queue setup goes first, so qop_i reaches no more than this register. A clear
+  // of its function while it waits cancels it.
   logic qop_fire;
+  logic op_valid_q;
+  hal_qop_t op_q;
+  logic op_apply;
 
   assign qop_ready_o = active_q && !aq_pending_q;
   assign qop_fire = qop_valid_i && qop_ready_o;
+  assign op_apply = op_valid_q && !aq_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else if (qop_fire) begin
+      op_valid_q <= !fn_clear_i[qop_i.fn];
+    end else if (op_apply || fn_clear_i[op_q.fn]) begin
+      op_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (qop_fire) begin
+      op_q <= qop_i;
+    end
+  end
 
   // creates, stops and deletes
   logic sq_create;
@@ -131,37 +180,37 @@ module hal_qstate
   always_comb begin
     if (aq_pending_q) begin
       sq_create = 1'b1;
-      sq_create_idx = qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(aq_q.fn);
+      sq_create_idx = qidx_t'(POOL_QUEUES) + qidx_t'(aq_q.fn);
       sq_create_fn = aq_q.fn;
       sq_create_size = aq_q.asqs;
-      sq_create_cqidx = qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(aq_q.fn);
+      sq_create_cqidx = qidx_t'(POOL_QUEUES) + qidx_t'(aq_q.fn);
       sq_create_prio = PRIO_URGENT;
       sq_create_config = '{base: aq_q.asq_base, host_qid: '0};
       cq_create = 1'b1;
-      cq_create_idx = qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(aq_q.fn);
+      cq_create_idx = qidx_t'(POOL_QUEUES) + qidx_t'(aq_q.fn);
       cq_create_fn = aq_q.fn;
       cq_create_size = aq_q.acqs;
       cq_create_config = '{base: aq_q.acq_base, vector: grant_i[aq_q.fn].vec_base, ien: 1'b1};
     end else begin
-      sq_create = qop_fire && qop_i.op == QOP_CREATE_SQ;
-      sq_create_idx = qop_i.qidx;
-      sq_create_fn = qop_i.fn;
-      sq_create_size = qop_i.size;
-      sq_create_cqidx = qop_i.cqidx;
-      sq_create_prio = qop_i.prio;
-      sq_create_config = '{base: qop_i.base, host_qid: qop_i.host_qid};
-      cq_create = qop_fire && qop_i.op == QOP_CREATE_CQ;
-      cq_create_idx = qop_i.qidx;
-      cq_create_fn = qop_i.fn;
-      cq_create_size = qop_i.size;
-      cq_create_config = '{base: qop_i.base, vector: qop_i.vector, ien: qop_i.ien};
+      sq_create = op_apply && op_q.op == QOP_CREATE_SQ;
+      sq_create_idx = op_q.qidx;
+      sq_create_fn = op_q.fn;
+      sq_create_size = op_q.size;
+      sq_create_cqidx = op_q.cqidx;
+      sq_create_prio = op_q.prio;
+      sq_create_config = '{base: op_q.base, host_qid: op_q.host_qid};
+      cq_create = op_apply && op_q.op == QOP_CREATE_CQ;
+      cq_create_idx = op_q.qidx;
+      cq_create_fn = op_q.fn;
+      cq_create_size = op_q.size;
+      cq_create_config = '{base: op_q.base, vector: op_q.vector, ien: op_q.ien};
     end
   end
 
-  assign sq_stop = qop_fire && qop_i.op == QOP_STOP_SQ;
-  assign sq_delete = qop_fire && qop_i.op == QOP_DELETE_SQ && read_bit(sq_valid_q, qop_i.qidx);
-  assign cq_delete = qop_fire && qop_i.op == QOP_DELETE_CQ && read_bit(cq_valid_q, qop_i.qidx);
-  assign sq_delete_cqidx = read_index(sq_cqidx_q, qop_i.qidx);
+  assign sq_stop = op_apply && op_q.op == QOP_STOP_SQ;
+  assign sq_delete = op_apply && op_q.op == QOP_DELETE_SQ && read_bit(sq_valid_q, op_q.qidx);
+  assign cq_delete = op_apply && op_q.op == QOP_DELETE_CQ && read_bit(cq_valid_q, op_q.qidx);
+  assign sq_delete_cqidx = read_index(sq_cqidx_q, op_q.qidx);
 
   // commit and land registers of u_pointer, and their sums
   logic  commit_valid_q;
@@ -171,7 +220,9 @@ module hal_qstate
   qidx_t land_sq_q;
   qptr_t land_head;
 
-  hal_qstate_pointer u_pointer (
+  hal_qstate_pointer #(
+      .QUEUES(QUEUES)
+  ) u_pointer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .commit_valid_i(commit_valid_i),
@@ -198,7 +249,10 @@ module hal_qstate
   qidx_t check_qidx_q;
   qptr_t check_value;
 
-  hal_qstate_doorbell u_doorbell (
+  hal_qstate_doorbell #(
+      .POOL_QUEUES(POOL_QUEUES),
+      .QUEUES     (QUEUES)
+  ) u_doorbell (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .active_i          (active_q),
@@ -231,7 +285,7 @@ module hal_qstate
   );
 
   // submission queues
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_sq
+  for (genvar q = 0; q < QUEUES; q++) begin : g_sq
     logic  create;
     logic  clear;
     logic  drop;
@@ -246,7 +300,7 @@ module hal_qstate
 
     assign create = sq_create && sq_create_idx == qidx_t'(q) && !fn_clear_i[sq_create_fn];
     assign clear = fn_clear_i[sq_fn_q[q]];
-    assign drop = clear || (sq_delete && qop_i.qidx == qidx_t'(q));
+    assign drop = clear || (sq_delete && op_q.qidx == qidx_t'(q));
 
     always_comb begin
       valid_d = sq_valid_q[q];
@@ -261,7 +315,7 @@ module hal_qstate
       if (land_valid_q && land_sq_q == qidx_t'(q)) begin
         head_d = land_head;
       end
-      if (sq_stop && qop_i.qidx == qidx_t'(q)) begin
+      if (sq_stop && op_q.qidx == qidx_t'(q)) begin
         stopped_d = 1'b1;
       end
 
@@ -319,7 +373,7 @@ module hal_qstate
     if (!rst_ni) begin
       detach_valid_q <= 1'b0;
     end else begin
-      detach_valid_q <= sq_delete && !fn_clear_i[qop_i.fn];
+      detach_valid_q <= sq_delete && !fn_clear_i[op_q.fn];
     end
   end
 
@@ -335,7 +389,16 @@ module hal_qstate
   // a new ring has tail and head 0, so it has room unless it holds a single entry
   assign cq_create_space = cq_create_size != '0;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_cq
+  // attach step of an sq create
+  // The step is chosen from registers, and a clear of the creating function in the same cycle only
+  // selects the count without it at the end, so fn_clear_i stays off the attach adders.
+  logic attach_request;
+  logic attach_cancel;
+
+  assign attach_request = op_apply && op_q.op == QOP_CREATE_SQ;
+  assign attach_cancel  = fn_clear_i[op_q.fn];
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_cq
     logic create;
     logic clear;
     logic drop;
@@ -344,8 +407,12 @@ module hal_qstate
     qptr_t head_d;
     logic phase_d;
     attach_t attach_d;
-    logic attach_add;
+    logic attach_hit;
     logic attach_remove;
+    attach_t attach_up;
+    attach_t attach_down;
+    attach_t attach_stepped;
+    attach_t attach_kept;
     logic tail_hit;
     logic head_hit;
     qptr_t tail_kept;
@@ -355,11 +422,24 @@ module hal_qstate
 
     assign create = cq_create && cq_create_idx == qidx_t'(q) && !fn_clear_i[cq_create_fn];
     assign clear = fn_clear_i[cq_fn_q[q]];
-    assign drop = clear || (cq_delete && qop_i.qidx == qidx_t'(q));
+    assign drop = clear || (cq_delete && op_q.qidx == qidx_t'(q));
 
-    assign attach_add = sq_create && !aq_pending_q && sq_create_cqidx == qidx_t'(q) &&
-        !fn_clear_i[sq_create_fn];
+    assign attach_hit = attach_request && op_q.cqidx == qidx_t'(q);
     assign attach_remove = detach_valid_q && detach_cq_q == qidx_t'(q);
+    assign attach_up = cq_attach_q[q] + attach_t'(1);
+    assign attach_down = cq_attach_q[q] - attach_t'(1);
+
+    always_comb begin
+      attach_stepped = cq_attach_q[q];
+      if (attach_hit && !attach_remove) begin
+        attach_stepped = attach_up;
+      end
+      if (attach_remove && !attach_hit) begin
+        attach_stepped = attach_down;
+      end
+    end
+
+    assign attach_kept = attach_remove ? attach_down : cq_attach_q[q];
 
     assign tail_hit = cq_wr_valid_i && cq_wr_idx_i == qidx_t'(q);
     assign head_hit = cq_head_write && check_qidx_q == qidx_t'(q);
@@ -371,14 +451,7 @@ module hal_qstate
       tail_d   = tail_kept;
       head_d   = head_kept;
       phase_d  = tail_hit ? cq_wr_phase_i : cq_phase_q[q];
-      attach_d = cq_attach_q[q];
-
-      if (attach_add && !attach_remove) begin
-        attach_d = attach_d + attach_t'(1);
-      end
-      if (attach_remove && !attach_add) begin
-        attach_d = attach_d - attach_t'(1);
-      end
+      attach_d = (attach_hit && attach_cancel) ? attach_kept : attach_stepped;
 
       if (drop) begin
         valid_d = 1'b0;
@@ -430,15 +503,14 @@ module hal_qstate
   logic pool_delete;
   fn_t  pool_delete_fn;
 
-  assign pool_create = !aq_pending_q && qop_fire && 32'(qop_i.qidx) < NUM_POOL_QUEUES &&
-      ((qop_i.op == QOP_CREATE_SQ && !read_bit(
-      sq_valid_q, qop_i.qidx
-  )) || (qop_i.op == QOP_CREATE_CQ && !read_bit(
-      cq_valid_q, qop_i.qidx
+  assign pool_create = !aq_pending_q && op_apply && 32'(op_q.qidx) < POOL_QUEUES &&
+      ((op_q.op == QOP_CREATE_SQ && !read_bit(
+      sq_valid_q, op_q.qidx
+  )) || (op_q.op == QOP_CREATE_CQ && !read_bit(
+      cq_valid_q, op_q.qidx
   )));
-  assign pool_delete = !aq_pending_q && 32'(qop_i.qidx) < NUM_POOL_QUEUES &&
-      (sq_delete || cq_delete);
-  assign pool_delete_fn = sq_delete ? read_fn(sq_fn_q, qop_i.qidx) : read_fn(cq_fn_q, qop_i.qidx);
+  assign pool_delete = !aq_pending_q && 32'(op_q.qidx) < POOL_QUEUES && (sq_delete || cq_delete);
+  assign pool_delete_fn = sq_delete ? read_fn(sq_fn_q, op_q.qidx) : read_fn(cq_fn_q, op_q.qidx);
 
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pool_count
     logic increment;
@@ -446,7 +518,7 @@ module hal_qstate
     pool_count_t pool_up;
     pool_count_t pool_down;
 
-    assign increment = pool_create && qop_i.fn == fn_t'(f);
+    assign increment = pool_create && op_q.fn == fn_t'(f);
     assign decrement = pool_delete && pool_delete_fn == fn_t'(f);
     assign pool_up   = pool_count_q[f] + pool_count_t'(1);
     assign pool_down = pool_count_q[f] - pool_count_t'(1);
@@ -473,7 +545,7 @@ module hal_qstate
   assign cq_valid_o = cq_valid_q;
   assign cq_space_o = cq_space_q;
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_attached
+  for (genvar q = 0; q < QUEUES; q++) begin : g_attached
     assign cq_attached_o[q] = cq_attach_q[q] != '0;
   end
 
@@ -481,19 +553,21 @@ module hal_qstate
   sq_config_t sq_config_read;
   cq_config_t cq_config_read;
 
-  hal_qstate_config u_config (
+  hal_qstate_config #(
+      .QUEUES(QUEUES)
+  ) u_config (
       .clk_i         (clk_i),
       .sq_wr_valid_i (sq_create),
-      .sq_wr_idx_i   (sq_create_idx),
+      .sq_wr_idx_i   (sq_create_idx[IndexWidth-1:0]),
       .sq_wr_config_i(sq_create_config),
       .sq_rd_valid_i (arb_rd_valid_i),
-      .sq_rd_idx_i   (arb_rd_sq_i),
+      .sq_rd_idx_i   (arb_rd_sq_i[IndexWidth-1:0]),
       .sq_rd_config_o(sq_config_read),
       .cq_wr_valid_i (cq_create),
-      .cq_wr_idx_i   (cq_create_idx),
+      .cq_wr_idx_i   (cq_create_idx[IndexWidth-1:0]),
       .cq_wr_config_i(cq_create_config),
       .cq_rd_valid_i (cq_rd_valid_i),
-      .cq_rd_idx_i   (cq_rd_idx_i),
+      .cq_rd_idx_i   (cq_rd_idx_i[IndexWidth-1:0]),
       .cq_rd_config_o(cq_config_read)
   );
 
@@ -509,11 +583,11 @@ module hal_qstate
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arb_land_hit_q   <= 1'b0;
-      sqhd_land_hit_q  <= 1'b0;
+      arb_land_hit_q  <= 1'b0;
+      sqhd_land_hit_q <= 1'b0;
     end else begin
-      arb_land_hit_q   <= arb_rd_valid_i && land_valid_i && land_sq_i == arb_rd_sq_i;
-      sqhd_land_hit_q  <= land_valid_i && land_sq_i == sqhd_rd_sq_i;
+      arb_land_hit_q  <= arb_rd_valid_i && land_valid_i && land_sq_i == arb_rd_sq_i;
+      sqhd_land_hit_q <= land_valid_i && land_sq_i == sqhd_rd_sq_i;
     end
   end
 
@@ -603,30 +677,36 @@ module hal_qstate
   // assertions
 
   `HAL_ASSERT_KNOWN(qop_ready_known_a, qop_ready_o)
-  `HAL_ASSERT(qop_index_a, qop_fire |-> 32'(qop_i.qidx) < NUM_POOL_QUEUES)
-  `HAL_ASSERT(create_sq_cq_valid_a,
-              qop_fire && qop_i.op == QOP_CREATE_SQ |-> cq_valid_q[qop_i.cqidx])
-  `HAL_ASSERT(commit_valid_queue_a, commit_valid_i |-> sq_valid_q[commit_i.sq])
-  `HAL_ASSERT(commit_function_a, commit_valid_i |-> sq_fn_q[commit_i.sq] == commit_i.fn)
-  `HAL_ASSERT(land_valid_queue_a, land_valid_i |-> sq_valid_q[land_sq_i])
-  `HAL_ASSERT(cq_wr_valid_queue_a, cq_wr_valid_i |-> cq_valid_q[cq_wr_idx_i])
+  `HAL_ASSERT(qop_index_a, qop_fire |-> 32'(qop_i.qidx) < POOL_QUEUES)
+  `HAL_ASSERT(create_sq_cq_valid_a, op_apply && op_q.op == QOP_CREATE_SQ |-> read_bit(cq_valid_q,
+                                                                                      op_q.cqidx))
+  `HAL_ASSERT(commit_valid_queue_a, commit_valid_i |-> read_bit(sq_valid_q, commit_i.sq))
+  `HAL_ASSERT(commit_function_a, commit_valid_i |-> read_fn(sq_fn_q, commit_i.sq) == commit_i.fn)
+  `HAL_ASSERT(land_valid_queue_a, land_valid_i |-> read_bit(sq_valid_q, land_sq_i))
+  `HAL_ASSERT(cq_wr_valid_queue_a, cq_wr_valid_i |-> read_bit(cq_valid_q, cq_wr_idx_i))
 
   // a delayed detach never takes an attach count below zero
-  `HAL_ASSERT(detach_attached_a, detach_valid_q |-> cq_attach_q[detach_cq_q] != '0)
+  `HAL_ASSERT(detach_attached_a, detach_valid_q |-> read_bit(cq_attached_o, detach_cq_q))
 
   // a cq write never fills the ring
-  `HAL_ASSERT(cq_never_full_a,
-              cq_wr_valid_i && cq_tail_q[cq_wr_idx_i] != cq_head_q[cq_wr_idx_i] |-> ring_distance(
-              cq_tail_q[cq_wr_idx_i], cq_wr_tail_i, cq_size_q[cq_wr_idx_i]) < ring_distance(
-              cq_tail_q[cq_wr_idx_i], cq_head_q[cq_wr_idx_i], cq_size_q[cq_wr_idx_i]))
-  `HAL_ASSERT(cq_tail_range_a, cq_wr_valid_i |-> cq_wr_tail_i <= cq_size_q[cq_wr_idx_i])
+  `HAL_ASSERT(cq_never_full_a, cq_wr_valid_i && read_pointer(cq_tail_q, cq_wr_idx_i
+                               ) != read_pointer(cq_head_q, cq_wr_idx_i) |-> ring_distance(
+                               read_pointer(cq_tail_q, cq_wr_idx_i), cq_wr_tail_i, read_pointer(
+                               cq_size_q, cq_wr_idx_i)) < ring_distance(
+                               read_pointer(cq_tail_q, cq_wr_idx_i), read_pointer(
+                               cq_head_q, cq_wr_idx_i), read_pointer(cq_size_q, cq_wr_idx_i)))
+  `HAL_ASSERT(cq_tail_range_a, cq_wr_valid_i |-> cq_wr_tail_i <= read_pointer(
+                               cq_size_q, cq_wr_idx_i))
+
+  // the arrays are indexed by the low bits of a queue index
+  `HAL_ASSERT_INIT(queue_count_a, QUEUES == POOL_QUEUES + NUM_FN && QUEUES <= 2 ** QIDX_W)
 
 `ifndef SYNTHESIS
   logic [NUM_FN-1:0] has_ioq_reference;
 
   always_comb begin
     has_ioq_reference = '0;
-    for (int unsigned q = 0; q < NUM_POOL_QUEUES; q++) begin
+    for (int unsigned q = 0; q < POOL_QUEUES; q++) begin
       if (sq_valid_q[q]) begin
         has_ioq_reference[sq_fn_q[q]] = 1'b1;
       end

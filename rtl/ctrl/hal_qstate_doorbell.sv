@@ -1,45 +1,62 @@
 module hal_qstate_doorbell
   import hal_pkg::*;
   import hal_qstate_pkg::*;
-(
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           active_i,
-    input  logic                           db_valid_i,
-    output logic                           db_ready_o,
-    input  hal_doorbell_t                  db_i,
+#(
+    parameter int unsigned POOL_QUEUES = NUM_POOL_QUEUES,
+    parameter int unsigned QUEUES = NUM_QUEUES
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       active_i,
+    input  logic                       db_valid_i,
+    output logic                       db_ready_o,
+    input  hal_doorbell_t              db_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // vector grants are not used here
-    input  hal_grant_t    [    NUM_FN-1:0] grant_i,
+    input  hal_grant_t    [NUM_FN-1:0] grant_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [NUM_QUEUES-1:0] sq_valid_i,
-    input  fn_t           [NUM_QUEUES-1:0] sq_fn_i,
-    input  qptr_t         [NUM_QUEUES-1:0] sq_size_i,
-    input  qptr_t         [NUM_QUEUES-1:0] sq_tail_i,
-    input  qptr_t         [NUM_QUEUES-1:0] sq_head_i,
-    input  logic          [NUM_QUEUES-1:0] cq_valid_i,
-    input  fn_t           [NUM_QUEUES-1:0] cq_fn_i,
-    input  qptr_t         [NUM_QUEUES-1:0] cq_size_i,
-    input  qptr_t         [NUM_QUEUES-1:0] cq_tail_i,
-    input  qptr_t         [NUM_QUEUES-1:0] cq_head_i,
-    input  logic                           land_valid_i,
-    input  qidx_t                          land_sq_i,
-    input  qptr_t                          land_head_i,
-    output logic                           tail_write_o,
-    output logic                           head_write_o,
-    output qidx_t                          write_qidx_o,
-    output qptr_t                          write_value_o,
-    output logic                           cq_head_db_valid_o,
-    output qidx_t                          cq_head_db_idx_o,
-    output logic                           evt_valid_o,
-    input  logic                           evt_ready_i,
-    output hal_event_t                     evt_o
+    input  logic          [QUEUES-1:0] sq_valid_i,
+    input  fn_t           [QUEUES-1:0] sq_fn_i,
+    input  qptr_t         [QUEUES-1:0] sq_size_i,
+    input  qptr_t         [QUEUES-1:0] sq_tail_i,
+    input  qptr_t         [QUEUES-1:0] sq_head_i,
+    input  logic          [QUEUES-1:0] cq_valid_i,
+    input  fn_t           [QUEUES-1:0] cq_fn_i,
+    input  qptr_t         [QUEUES-1:0] cq_size_i,
+    input  qptr_t         [QUEUES-1:0] cq_tail_i,
+    input  qptr_t         [QUEUES-1:0] cq_head_i,
+    input  logic                       land_valid_i,
+    input  qidx_t                      land_sq_i,
+    input  qptr_t                      land_head_i,
+    output logic                       tail_write_o,
+    output logic                       head_write_o,
+    output qidx_t                      write_qidx_o,
+    output qptr_t                      write_value_o,
+    output logic                       cq_head_db_valid_o,
+    output qidx_t                      cq_head_db_idx_o,
+    output logic                       evt_valid_o,
+    input  logic                       evt_ready_i,
+    output hal_event_t                 evt_o
 );
 
   `include "hal_assert.svh"
 
   localparam int unsigned EventDepth = 8;
   localparam int unsigned EventCountWidth = $clog2(EventDepth + 1);
+  localparam int unsigned IndexWidth = $clog2(QUEUES);
+
+  // per-queue array reads, an index past the last queue reads zero
+  function automatic logic read_bit(logic [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : 1'b0;
+  endfunction
+
+  function automatic qptr_t read_pointer(qptr_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
+
+  function automatic fn_t read_fn(fn_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
 
   // doorbell mapping, in the cycle the doorbell is taken
   logic db_fire;
@@ -63,8 +80,8 @@ module hal_qstate_doorbell
     db_qidx   = '0;
     if (db_qid == '0) begin
       db_exists = 1'b1;
-      db_qidx   = qidx_t'(ADMIN_QIDX_BASE) + qidx_t'(db_i.fn);
-    end else if (POOL_CNT_W'(db_qid) <= db_count && db_pool < (QIDX_W + 1)'(NUM_POOL_QUEUES)) begin
+      db_qidx   = qidx_t'(POOL_QUEUES) + qidx_t'(db_i.fn);
+    end else if (POOL_CNT_W'(db_qid) <= db_count && db_pool < (QIDX_W + 1)'(POOL_QUEUES)) begin
       db_exists = 1'b1;
       db_qidx   = qidx_t'(db_pool);
     end

@@ -53,26 +53,4 @@ package hal_qstate_pkg;
     return value >= first || value <= last;
   endfunction
 
-  // reads of the per-queue arrays, an index past the last queue reads zero
-
-  function automatic logic read_bit(logic [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : 1'b0;
-  endfunction
-
-  function automatic qptr_t read_pointer(qptr_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic fn_t read_fn(fn_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic qidx_t read_index(qidx_t [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : '0;
-  endfunction
-
-  function automatic hal_prio_e read_prio(hal_prio_e [NUM_QUEUES-1:0] values, qidx_t index);
-    return (32'(index) < NUM_QUEUES) ? values[index] : PRIO_URGENT;
-  endfunction
-
 endpackage

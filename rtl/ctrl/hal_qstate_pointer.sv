@@ -1,7 +1,9 @@
 module hal_qstate_pointer
   import hal_pkg::*;
   import hal_qstate_pkg::*;
-(
+#(
+    parameter int unsigned QUEUES = NUM_QUEUES
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   commit_valid_i,
@@ -10,10 +12,10 @@ module hal_qstate_pointer
     input  logic                   land_valid_i,
     input  qidx_t                  land_sq_i,
     input  logic  [PICK_CNT_W-1:0] land_count_i,
-    input  qptr_t [NUM_QUEUES-1:0] sq_size_i,
-    input  qptr_t [NUM_QUEUES-1:0] sq_tail_i,
-    input  qptr_t [NUM_QUEUES-1:0] sq_fptr_i,
-    input  qptr_t [NUM_QUEUES-1:0] sq_head_i,
+    input  qptr_t [    QUEUES-1:0] sq_size_i,
+    input  qptr_t [    QUEUES-1:0] sq_tail_i,
+    input  qptr_t [    QUEUES-1:0] sq_fptr_i,
+    input  qptr_t [    QUEUES-1:0] sq_head_i,
     output logic                   commit_valid_o,
     output qidx_t                  commit_sq_o,
     output qptr_t                  commit_fptr_o,
@@ -23,6 +25,13 @@ module hal_qstate_pointer
 );
 
   `include "hal_assert.svh"
+
+  localparam int unsigned IndexWidth = $clog2(QUEUES);
+
+  // per-queue array reads, an index past the last queue reads zero
+  function automatic qptr_t read_pointer(qptr_t [QUEUES-1:0] values, qidx_t index);
+    return (32'(index) < QUEUES) ? values[index[IndexWidth-1:0]] : '0;
+  endfunction
 
   // commits and lands are taken in one cycle and written in the next, so that the sum starts
   // from registers. A second update of the same SQ starts from the one being written.
@@ -79,9 +88,10 @@ module hal_qstate_pointer
   assign land_head_o = land_head;
 
   // fetch pointer never passes the tail, head never passes the fetch pointer
-  `HAL_ASSERT(fptr_within_tail_a, commit_valid_q |-> (QPTR_W + 1)'(commit_count_q) <= ring_distance(
-                                  commit_base_q, sq_tail_i[commit_sq_q], commit_size_q))
+  `HAL_ASSERT(fptr_within_tail_a,
+              commit_valid_q |-> (QPTR_W + 1)'(commit_count_q) <= ring_distance(
+              commit_base_q, read_pointer(sq_tail_i, commit_sq_q), commit_size_q))
   `HAL_ASSERT(head_within_fptr_a, land_valid_q |-> (QPTR_W + 1)'(land_count_q) <= ring_distance(
-                                  land_base_q, sq_fptr_i[land_sq_q], land_size_q))
+                                  land_base_q, read_pointer(sq_fptr_i, land_sq_q), land_size_q))
 
 endmodule
