@@ -478,6 +478,8 @@ module tb_hal_ctrl;
       while (!vif.qop_ready) @(negedge vif.clk);
       @(negedge vif.clk);
       vif.qop_valid = 0;
+      // the operation takes effect in the cycle after it is accepted
+      @(negedge vif.clk);
       unique case (op)
         QOP_CREATE_SQ: begin
           msq[qidx] = '{
