@@ -137,7 +137,8 @@ aq_cfg (ctrl to qstate)         creates admin SQ and CQ 256 + f when CC.EN is
 qop (admin to qstate)           create, stop and delete of pool queues. A stop
                                 makes the SQ not ready and sets its
                                 ``sq_stopped`` bit. Delete of an SQ decrements
-                                its CQ's attach count.
+                                its CQ's attach count. An operation takes
+                                effect in the cycle after it is accepted.
 sq_ready, sq_prio               per SQ, registered. Ready means valid, not
                                 stopped, and fetch pointer different from the
                                 tail.

@@ -76,7 +76,7 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     192,526  -14.9        ``qop_i`` to ``cq_attach_q``
+hal_qstate     203,647  370.2        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
 hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
@@ -100,12 +100,17 @@ The rows of ``hal_arb`` and ``hal_qstate`` are from ``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb"`` and with ``SYNTH_UNITS="hal_qstate=ctrl"`` on
 the RTL with the arbiter changes described under Whole design. The arbiter
 has 2,673.2 um2 against 2,290.8 um2 before them. Its worst path from an input
-port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps. The worst path of
-``hal_qstate`` starts at the unit input port ``qop_i``, which a unit run
-times against 70% of the period, and misses the clock by 14.9 ps at one
-endpoint, although the RTL of the queue operations did not change. The run
-before met the clock with 73 ps, and the path does not fail in the whole
-design. It is listed in ``known_issues.list``.
+port, ``sq_prio_i`` to ``onehot_q``, has 463.8 ps.
+
+The row of ``hal_qstate`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_qstate=ctrl"`` on the RTL that registers a queue
+operation before it is decoded against the per-queue arrays and keeps
+``fn_clear_i`` off the attach count adders. On the RTL before that change the
+same target gave 192,903 cells and 14.0 ps, from the unit input
+``fn_clear_i`` to ``cq_attach_q`` (28 cells), and an earlier run missed the
+clock by 14.9 ps from ``qop_i`` to ``cq_attach_q``. A unit run times an input
+port against 70% of the period. ``make synth`` of the whole design has not
+been run on this change.
 
 The row of ``hal_prp_sgl`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``

@@ -11,7 +11,7 @@ package and modules below, all in ``rtl/ctrl``.
 =================== ========================================================
 module              contents
 =================== ========================================================
-hal_qstate_pkg      ring arithmetic, per-queue array reads, memory row types
+hal_qstate_pkg      ring arithmetic, memory row types
 hal_qstate_config   SQ and CQ configuration memories
 hal_qstate_pointer  commit and land registers and their pointer sums
 hal_qstate_doorbell doorbell mapping and check stage, bad doorbell event
@@ -138,6 +138,14 @@ and read by the ``arb_rd`` and ``cq_rd`` ports. ``aq_cfg`` is registered
 and creates SQ and CQ 256 + f one cycle later. ``qop_ready`` is low in that
 cycle and otherwise high.
 
+A queue operation is registered when it is accepted and takes effect in the
+next cycle, or one cycle later if that cycle applies an ``aq_cfg``. An
+operation accepted in cycle A therefore shows in the valid, stopped and
+attached outputs from cycle A + 2, and the detach of a deleted SQ from cycle
+A + 3. A ``fn_clear`` of the operation's function in the cycle it is accepted
+or while it waits cancels it, which leaves the same state as applying it
+before the clear.
+
 ============= ==============================================================
 operation     effect
 ============= ==============================================================
@@ -175,6 +183,31 @@ commit sum would otherwise lead into the arbiter's count stage. An SQ or CQ
 that is not valid in the request cycle reads base, host queue ID, vector and
 interrupt enable as 0, because the memories are not reset. ``fn_has_ioq``
 comes from a count of valid pool queues per function.
+
+Parameters
+----------
+
+``hal_qstate`` is sized by two parameters, which its submodules take from it.
+``hal_top`` uses the defaults.
+
+=============== ============================ ===================================
+parameter       default                      meaning
+=============== ============================ ===================================
+``POOL_QUEUES`` ``NUM_POOL_QUEUES`` (256)    pool SQs and CQs, indices 0 to
+                                             ``POOL_QUEUES`` - 1
+``QUEUES``      ``POOL_QUEUES`` + ``NUM_FN`` SQs and CQs held, admin queue of
+                (272)                        function f at ``POOL_QUEUES`` + f
+=============== ============================ ===================================
+
+``QUEUES`` must equal ``POOL_QUEUES`` + ``NUM_FN`` and fit in ``QIDX_W``
+bits. At a smaller size the per-queue port vectors have ``QUEUES`` bits,
+queue indices keep ``QIDX_W`` bits, the configuration memories have
+``QUEUES`` rows, and an index of ``QUEUES`` or more reads as a queue that is
+not valid. The layout takes ``hal_qstate`` at a reduced size, with
+``POOL_QUEUES`` = 64 and ``QUEUES`` = 80, because at full size the detailed
+router ran out of memory. The reduced size has been linted and synthesized.
+No test simulates it, because the unit testbench and the top-level tests use
+the queue indices of the full size.
 
 Doorbells
 ---------
