@@ -112,7 +112,7 @@ module hal_qstate
 
   pool_count_t [NUM_FN-1:0] pool_count_q;
 
-  // admin queue setup, held one cycle and applied ahead of a waiting queue operation
+  // admin queue setup, held one cycle so it never meets a queue operation
   logic aq_pending_q;
   hal_aq_cfg_t aq_q;
 
@@ -131,25 +131,25 @@ module hal_qstate
   end
 
   // queue operation stage
-  // An operation is decoded against the queue arrays in the cycle after it is accepted, or later
-  // while an admin queue setup goes first, so qop_i reaches no more than this register. A clear
-  // of its function while it waits cancels it.
+  // An operation is decoded against the queue arrays in the cycle after it is accepted, so qop_i
+  // reaches no more than this register. Ready is also low while aq_cfg_valid_i is high, because
+  // the setup is applied in the next cycle, and an operation accepted beside it would have to
+  // wait behind every setup of a run of enables.
   logic qop_fire;
   logic op_valid_q;
   hal_qop_t op_q;
   logic op_apply;
 
-  assign qop_ready_o = active_q && !aq_pending_q;
+  assign qop_ready_o = active_q && !aq_pending_q && !aq_cfg_valid_i;
   assign qop_fire = qop_valid_i && qop_ready_o;
-  assign op_apply = op_valid_q && !aq_pending_q;
+  assign op_apply = op_valid_q;
 
+  // a clear of the function in the accept cycle cancels the operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_valid_q <= 1'b0;
-    end else if (qop_fire) begin
-      op_valid_q <= !fn_clear_i[qop_i.fn];
-    end else if (op_apply || fn_clear_i[op_q.fn]) begin
-      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= qop_fire && !fn_clear_i[qop_i.fn];
     end
   end
 
@@ -678,6 +678,7 @@ module hal_qstate
 
   `HAL_ASSERT_KNOWN(qop_ready_known_a, qop_ready_o)
   `HAL_ASSERT(qop_index_a, qop_fire |-> 32'(qop_i.qidx) < POOL_QUEUES)
+  `HAL_ASSERT(op_apart_from_setup_a, op_valid_q |-> !aq_pending_q)
   `HAL_ASSERT(create_sq_cq_valid_a, op_apply && op_q.op == QOP_CREATE_SQ |-> read_bit(cq_valid_q,
                                                                                       op_q.cqidx))
   `HAL_ASSERT(commit_valid_queue_a, commit_valid_i |-> read_bit(sq_valid_q, commit_i.sq))
