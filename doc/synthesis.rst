@@ -76,7 +76,7 @@ setup slack of the netlist at 2,778 ps.
 Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     203,647  370.2        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
+hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
 hal_arb        20,403   364          ``credit_index_q`` to ``sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``

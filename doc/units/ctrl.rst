@@ -135,16 +135,14 @@ Pointers, sizes, functions, CQ indices, priorities and flags are flops. The
 SQ base with the host queue ID and the CQ base with vector and interrupt
 enable are two 272-entry memories behind ``hal_ram_1r1w``, written at create
 and read by the ``arb_rd`` and ``cq_rd`` ports. ``aq_cfg`` is registered
-and creates SQ and CQ 256 + f one cycle later. ``qop_ready`` is low in that
-cycle and otherwise high.
+and creates SQ and CQ 256 + f one cycle later. ``qop_ready`` is low in the
+cycle of ``aq_cfg_valid`` and in the next one, and otherwise high.
 
 A queue operation is registered when it is accepted and takes effect in the
-next cycle, or one cycle later if that cycle applies an ``aq_cfg``. An
-operation accepted in cycle A therefore shows in the valid, stopped and
-attached outputs from cycle A + 2, and the detach of a deleted SQ from cycle
-A + 3. A ``fn_clear`` of the operation's function in the cycle it is accepted
-or while it waits cancels it, which leaves the same state as applying it
-before the clear.
+next cycle. An operation accepted in cycle A therefore shows in the valid,
+stopped and attached outputs from cycle A + 2, and the detach of a deleted SQ
+from cycle A + 3. A ``fn_clear`` of the operation's function in cycle A or
+A + 1 leaves none of its effect.
 
 ============= ==============================================================
 operation     effect
