@@ -16,8 +16,10 @@ UNIT_LISTS := $(PROJECT_DIR)/rtl/common.f $(PROJECT_DIR)/rtl/$(UNIT_AREA)/$(UNIT
 
 # unit=NAME:VALUE, one pair per parameter of a unit top laid out at another
 # size than the package gives; the same values reach synthesis and the
-# reference of the equivalence check
-UNIT_PARAMETERS :=
+# reference of the equivalence check. hal_qstate holds 64 pool queues and the
+# 16 admin queues, because at its full 272 queues the detailed router ran out
+# of memory.
+UNIT_PARAMETERS := hal_qstate=POOL_QUEUES:64 hal_qstate=QUEUES:80
 UNIT_PAIRS      := $(patsubst $(DESIGN_NAME)=%,%,$(filter $(DESIGN_NAME)=%,$(UNIT_PARAMETERS)))
 export VERILOG_TOP_PARAMS = $(subst :, ,$(UNIT_PAIRS))
 
