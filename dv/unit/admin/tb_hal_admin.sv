@@ -120,10 +120,21 @@ module tb_hal_admin;
   int attach_count[NUM_QUEUES];
   int handshakes;
   hal_event_t accepted[$];
+  bit hold_completions;
+  bit fw_answered;
+  hal_sqe_t late_entry;
+  longint cycle;
+  longint last_buffer_read;
+  string test_name;
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (buf_rd_valid) last_buffer_read <= cycle;
   end
 
   // sources other than features and power are driven here
@@ -337,7 +348,7 @@ module tb_hal_admin;
   end
 
   always @(negedge clk) begin
-    cpl_ready <= $urandom_range(3) != 0;
+    cpl_ready <= $urandom_range(3) != 0 && !hold_completions;
   end
 
   // accepted firmware events, in order
@@ -1024,12 +1035,216 @@ module tb_hal_admin;
     end
   endtask
 
+  // eight deletes parked at once, then a ninth that waits for a slot
+  task automatic test_delete_slots();
+    hal_cpl_req_t found;
+    fw_write(fn_reg(0, FW_FN_SQ_GRANT), {7'b0, 9'd9, 8'b0, 8'd0});
+    fw_write(fn_reg(0, FW_FN_CQ_GRANT), {7'b0, 9'd1, 8'b0, 8'd0});
+    fw_write(fn_reg(0, FW_FN_VEC_GRANT), {7'b0, 9'd1, 7'b0, 9'd0});
+    command("create cq 1", 1, 0, create_cq(1, 63, 1, 1, 0, 'h1000), Success);
+    for (int q = 1; q <= 9; q++) begin
+      command($sformatf("create sq %0d", q), 1 + q, 0, create_sq(q, 63, 1, 0, 1, 'h10000 * q),
+              Success);
+    end
+    repeat (4) @(negedge clk);
+    qops.delete();
+
+    sq_busy[8:0] = '1;
+    for (int q = 1; q <= 8; q++) send(20 + q, 0, delete_queue(OPC_ADM_DELETE_SQ, q));
+    repeat (30) @(negedge clk);
+    check("stops of eight deletes", qops.size(), 8);
+    foreach (qops[i]) begin
+      check($sformatf("stop %0d op", i), qops[i].op, QOP_STOP_SQ);
+      check($sformatf("stop %0d qidx", i), qops[i].qidx, i);
+    end
+    qops.delete();
+    check("parked deletes complete only after a drain", completions.size(), 0);
+    command("second delete of a parked sq", 30, 0, delete_queue(OPC_ADM_DELETE_SQ, 2),
+            InvalidQueueId);
+
+    send(29, 0, delete_queue(OPC_ADM_DELETE_SQ, 9));
+    repeat (30) @(negedge clk);
+    check("ninth delete waits for a slot", qops.size(), 0);
+    sq_busy[3] = 1'b0;
+    wait_completion(24, found);
+    check("drained sq 4 deleted", found.status, Success);
+    repeat (30) @(negedge clk);
+    check("operations after the drain", qops.size(), 2);
+    if (qops.size() == 2) begin
+      check("drained sq delete op", qops[0].op, QOP_DELETE_SQ);
+      check("drained sq delete qidx", qops[0].qidx, 3);
+      check("ninth stop op", qops[1].op, QOP_STOP_SQ);
+      check("ninth stop qidx", qops[1].qidx, 8);
+    end
+    qops.delete();
+    check("ninth delete parked", completions.size(), 0);
+
+    for (int q = 9; q >= 1; q--) begin
+      if (q == 4) continue;
+      sq_busy[q-1] = 1'b0;
+      wait_completion(20 + q, found);
+      check($sformatf("sq %0d deleted", q), found.status, Success);
+      repeat (8) @(negedge clk);
+      check($sformatf("sq %0d operations", q), qops.size(), 1);
+      if (qops.size() == 1) begin
+        check($sformatf("sq %0d delete op", q), qops[0].op, QOP_DELETE_SQ);
+        check($sformatf("sq %0d delete qidx", q), qops[0].qidx, q - 1);
+      end
+      qops.delete();
+    end
+    check("every sq deleted", sq_valid[8:0], 0);
+    check("no further completion", completions.size(), 0);
+  endtask
+
+  // sixteen mailbox commands fill the fifo and a seventeenth waits
+  task automatic test_mailbox_full();
+    hal_sqe_t entries[17];
+    for (int i = 0; i < 17; i++) begin
+      entries[i] = make_sqe(OPC_ADM_IDENTIFY, 16'(i), 32'(i), 32'h100 + i, 64'h1000 * i);
+      entries[i].nsid = 32'(i + 1);
+    end
+    for (int i = 0; i < 16; i++) send(300 + i, i, entries[i]);
+    repeat (10) @(negedge clk);
+    fw_expect("mailbox full", int'(FW_MBX_STATUS), 16);
+    late_entry = entries[16];
+    fork
+      send(316, 5, late_entry);
+    join_none
+    repeat (30) @(negedge clk);
+    fw_expect("seventeenth waits", int'(FW_MBX_STATUS), 16);
+    for (int i = 0; i < 17; i++) begin
+      fw_expect($sformatf("command %0d tag", i), int'(FW_MBX_CMD_TAG), {
+                12'b0, 4'(i == 16 ? 5 : i), 6'b0, 10'(300 + i)});
+      for (int k = 0; k < 16; k++) begin
+        fw_expect($sformatf("command %0d dword %0d", i, k), int'(FW_MBX_CMD_ENTRY) + 4 * k,
+                  entries[i][32*k+:32]);
+      end
+      fw_write(int'(FW_MBX_CMD_POP), 0);
+      if (i == 0) begin
+        repeat (10) @(negedge clk);
+        fw_expect("seventeenth enters after a pop", int'(FW_MBX_STATUS), 16);
+      end
+    end
+    fw_expect("mailbox empty", int'(FW_MBX_STATUS), 0);
+  endtask
+
+  // a firmware completion and a sequencer completion wait for the same room
+  task automatic test_completion_meet();
+    int tags[$];
+    hal_sqe_t identify;
+    identify = make_sqe(OPC_ADM_IDENTIFY, 16'h400, 32'h1, 0, 64'h2000);
+    send(400, 3, identify);
+    repeat (10) @(negedge clk);
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    hold_completions = 1'b1;
+    repeat (2) @(negedge clk);
+    send(401, 0, delete_queue(OPC_ADM_DELETE_SQ, 0));
+    send(402, 0, delete_queue(OPC_ADM_DELETE_CQ, 0));
+    repeat (10) @(negedge clk);
+    fw_write(int'(FW_MBX_CPL_TAG), 400);
+    fw_write(int'(FW_MBX_CPL_DW0), 32'hCAFE_0400);
+    fw_answered = 1'b0;
+    fork
+      begin
+        fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+        fw_answered = 1'b1;
+      end
+    join_none
+    repeat (10) @(negedge clk);
+    send(403, 0, delete_queue(OPC_ADM_DELETE_SQ, 0));
+    repeat (10) @(negedge clk);
+    check("completion write waits for room", fw_answered, 0);
+    check("nothing sent while the sink is held", completions.size(), 0);
+    hold_completions = 1'b0;
+    for (int waited = 0; waited < 200 && (completions.size() < 4 || !fw_answered); waited++) begin
+      @(negedge clk);
+    end
+    check("completion write answered", fw_answered, 1);
+    check("four completions", completions.size(), 4);
+    repeat (20) @(negedge clk);
+    check("no extra completion", completions.size(), 4);
+    foreach (completions[i]) tags.push_back(int'(completions[i].tag));
+    if (tags.size() == 4) begin
+      check("first queued completion first", tags[0], 401);
+      check("second queued completion second", tags[1], 402);
+      check("meeting completions",
+            (tags[2] == 400 && tags[3] == 403) || (tags[2] == 403 && tags[3] == 400), 1);
+    end
+    foreach (completions[i]) begin
+      if (completions[i].tag == tag_t'(400)) begin
+        check("firmware status", completions[i].status, Success);
+        check("firmware dw0", completions[i].dw0, 32'hCAFE_0400);
+      end else begin
+        check($sformatf("tag %0d status", completions[i].tag), completions[i].status,
+              InvalidQueueId);
+        check($sformatf("tag %0d dw0", completions[i].tag), completions[i].dw0, 0);
+      end
+    end
+    completions.delete();
+  endtask
+
+  // a read and a write reach the slave in one cycle, both ways round
+  task automatic test_read_write_race();
+    logic [31:0] data;
+    int weight;
+    weight = fn_reg(5, FW_FN_WEIGHT);
+    fw_expect("weight after reset", weight, 1);
+    fork
+      fw_write(weight, 32'h33);
+      fw_read(weight, data);
+    join
+    check("write after a read goes first", data, 32'h33);
+    fw_write(weight, 32'h44);
+    fork
+      fw_write(weight, 32'h55);
+      fw_read(weight, data);
+    join
+    check("read after a write goes first", data, 32'h44);
+    fw_expect("last write kept", weight, 32'h55);
+    check("weight port", fn_weight[5], 8'h55);
+  endtask
+
+  // firmware reads the buffer while a move reads it out to the host
+  task automatic test_read_during_move();
+    logic [31:0] data;
+    longint read_start;
+    longint read_end;
+    send(500, 2, make_sqe(OPC_ADM_IDENTIFY, 16'h500, 32'h1, 0, 64'hABC000));
+    repeat (10) @(negedge clk);
+    for (int k = 0; k < 64; k++) fw_write(int'(FW_MBX_BUFFER) + 4 * k, 32'hB0FF_0000 + k);
+    fw_write(int'(FW_MOVE_TAG), 500);
+    fw_write(int'(FW_MOVE_CMD_OFFSET), 0);
+    fw_write(int'(FW_MOVE_TOTAL), 4096);
+    moves.delete();
+    fw_write(int'(FW_MOVE_CONTROL), {1'b0, 9'b0, 6'd0, 3'b0, 13'd4096});
+    read_start = cycle;
+    fw_read(int'(FW_MBX_BUFFER) + 4 * 37, data);
+    read_end = cycle;
+    check("buffer read during the move", data, 32'hB0FF_0025);
+    do fw_read(int'(FW_MOVE_STATUS), data); while (data[0]);
+    check("move done", data, 32'h2);
+    check("one move", moves.size(), 1);
+    if (moves.size() > 0) check("whole buffer", moves[0].length, 4096);
+    check("read issued before the last row read", read_start < last_buffer_read, 1);
+    check("read answered after the last row read", read_end > last_buffer_read, 1);
+    for (int b = 0; b < 256; b++) begin
+      logic [31:0] word = 32'hB0FF_0000 + b / 4;
+      if (host_data[500][b] !== word[8*(b%4)+:8]) begin
+        check($sformatf("moved byte %0d", b), host_data[500][b], word[8*(b%4)+:8]);
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     void'($urandom(seed));
     errors = 0;
     checks = 0;
+    hold_completions = 1'b0;
+    cycle = 0;
+    last_buffer_read = 0;
     rst_n = 1'b0;
     awvalid = 1'b0;
     awaddr = '0;
@@ -1059,14 +1274,24 @@ module tb_hal_admin;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
-    test_reset_values();
+    if (test_name == "all") test_reset_values();
     repeat (1100) @(negedge clk);
-    test_configuration();
-    test_queues();
-    test_queue_alignment();
-    test_features();
-    test_mailbox();
-    test_events();
+    case (test_name)
+      "all": begin
+        test_configuration();
+        test_queues();
+        test_queue_alignment();
+        test_features();
+        test_mailbox();
+        test_events();
+      end
+      "delete_slots": test_delete_slots();
+      "mailbox_full": test_mailbox_full();
+      "completion_meet": test_completion_meet();
+      "read_write_race": test_read_write_race();
+      "read_during_move": test_read_during_move();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
     if (errors == 0) begin
       $display("checks: %0d", checks);
