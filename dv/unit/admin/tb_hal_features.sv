@@ -38,6 +38,7 @@ module tb_hal_features;
   hal_event_t evt;
 
   feature_model model;
+  string test_name;
   int errors;
   int checks;
   hal_event_t events[$];
@@ -444,9 +445,58 @@ module tb_hal_features;
     end
   endtask
 
+  // three functions cleared in one cycle reload their vectors one after another
+  task automatic test_restore_many();
+    logic [31:0] saved_word;
+    set_grant(1, 0, 1, 0, 1, 16, 4);
+    set_grant(2, 1, 1, 1, 1, 20, 5);
+    set_grant(3, 2, 1, 2, 1, 25, 3);
+    set_grant(4, 3, 1, 3, 1, 28, 2);
+    reg_write(block(1, FW_FEAT_SAVED_VALID), 32'h0000_0200);
+    reg_write(block(3, FW_FEAT_SAVED_VALID), 32'h0000_0200);
+    model.saved_valid[1]['h09] = 1;
+    model.saved_valid[3]['h09] = 1;
+    reg_write(block(2, FW_FEAT_IVC_DEFAULT), 32'h0001_0000);
+    model.ivc_default[2] = 1;
+    saved_word = 32'h0A05_0000;
+    reg_write(int'(FW_FEAT_IVC_SAVED_BASE), saved_word);
+    for (int v = 0; v < 32; v++) model.ivc_saved[v] = saved_word[v];
+
+    // current bits set against what each function reloads
+    for (int f = 1; f <= 4; f++) begin
+      for (int iv = 0; iv < model.vec_count[f]; iv++) begin
+        int v = model.vec_base[f] + iv;
+        bit reload = model.saved_valid[f]['h09] ? model.ivc_saved[v] : model.ivc_default[f];
+        expect_feature($sformatf("ivc set fn %0d iv %0d", f, iv), 1, f, 'h09, 0, 0, {
+                       15'b0, !reload, 16'(iv)});
+      end
+    end
+    check("vector bits before the clear", 64'(vector_cd[63:0]), 64'(current_bits()));
+
+    fn_clear = 16'b0000_0000_0000_1110;
+    @(negedge clk);
+    fn_clear = '0;
+    for (int f = 1; f <= 3; f++) model.clear(f);
+    repeat (4) @(negedge clk);
+    check("vector bits four cycles after the clear", 64'(vector_cd[63:0]), 64'(current_bits()));
+    check("vectors above 63 untouched", 64'(vector_cd >> 64), 0);
+    for (int f = 1; f <= 4; f++) begin
+      for (int iv = 0; iv < model.vec_count[f]; iv++) begin
+        expect_feature($sformatf("ivc get fn %0d iv %0d", f, iv), 0, f, 'h09, 0, 0, 32'(iv));
+      end
+    end
+  endtask
+
+  function automatic logic [63:0] current_bits();
+    logic [63:0] bits;
+    for (int v = 0; v < 64; v++) bits[v] = model.ivc_current[v];
+    return bits;
+  endfunction
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     void'($urandom(seed));
     model = new();
     errors = 0;
@@ -470,16 +520,22 @@ module tb_hal_features;
     rst_n = 1'b1;
     @(negedge clk);
 
-    test_number_of_queues();
-    test_arbitration();
-    test_coalescing();
-    test_hctm();
-    test_power_management();
-    test_write_cache();
-    test_vector_config();
-    test_apst();
-    test_reset_reload();
-    test_random();
+    case (test_name)
+      "all": begin
+        test_number_of_queues();
+        test_arbitration();
+        test_coalescing();
+        test_hctm();
+        test_power_management();
+        test_write_cache();
+        test_vector_config();
+        test_apst();
+        test_reset_reload();
+        test_random();
+      end
+      "restore_many": test_restore_many();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
     if (errors == 0) begin
       $display("checks: %0d", checks);
