@@ -694,6 +694,65 @@ module tb_hal_msix;
     expect_messages(1, 5, 1, 200, "vector after the reset");
   endtask
 
+  // entry events of one vector around the cycle in which the sweep fires it.
+  // the coalescing time and sweep position are read from the design only to
+  // place the events; the messages are checked against the coalescing rules.
+  localparam int SweepVectors = 272;
+  localparam int Burst = 8;
+
+  task automatic test_sweep_event();
+    int global_vector;
+    int deadline;
+    int distance;
+    bit aligned;
+    longint first;
+    longint burst_start;
+    longint burst_end;
+    set_entry(1, 11, 1'b0);
+    global_vector = int'(grant[1].vec_base) + 11;
+    coalesce[1] = '{time_100us: 8'd1, threshold: 8'd31};
+    aligned = 1'b0;
+    for (int round = 0; round < 4 && !aligned; round++) begin
+      while (cycle % TickCycles != 100 + 60 * round) @(negedge clk);
+      deadline = int'(dut.u_coalesce.now_q) + 100;
+      first = cycle;
+      event_on(1, 11);
+      while (int'(dut.u_coalesce.now_q) != deadline) @(negedge clk);
+      distance = (global_vector - int'(dut.u_coalesce.sweep_q) + SweepVectors) % SweepVectors;
+      aligned  = distance > Burst;
+      if (aligned) begin
+        while (int'(dut.u_coalesce.sweep_q) != global_vector - Burst / 2) @(negedge clk);
+        burst_start = cycle;
+        repeat (Burst) event_on(1, 11);
+        burst_end = cycle;
+      end
+      wait_cycles(400);
+      if (messages.size() != 1) begin
+        fail($sformatf("round %0d: %0d messages at the deadline", round, messages.size()));
+      end else if (messages[0].cycle < first + 98 * TickCycles ||
+                   messages[0].cycle > first + 102 * TickCycles) begin
+        fail($sformatf(
+             "round %0d: fired %0d cycles after the first entry", round, messages[0].cycle - first
+             ));
+      end
+      expect_messages(1, 11, 1, 0, $sformatf("round %0d deadline", round));
+      if (aligned) begin
+        // the events after the fire start a new aggregation
+        while (messages.size() == 0 && cycle < burst_end + 103 * TickCycles) @(negedge clk);
+        if (messages.size() != 1 || messages[0].cycle < burst_start + 98 * TickCycles ||
+            messages[0].cycle > burst_end + 102 * TickCycles) begin
+          fail($sformatf(
+               "burst: %0d messages, first %0d cycles after the burst",
+               messages.size(),
+               messages.size() != 0 ? messages[0].cycle - burst_start : -1
+               ));
+        end
+        expect_messages(1, 11, 1, 20 * TickCycles, "burst after the fire");
+      end
+    end
+    if (!aligned) fail("no round placed the events on the sweep");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bar_table";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -750,6 +809,7 @@ module tb_hal_msix;
           "quiesce_sweep": test_quiesce_sweep();
           "reset_wait": test_reset_wait();
           "first_event": test_first_event();
+          "sweep_event": test_sweep_event();
           default: $fatal(1, "unknown test %s", test_name);
         endcase
       end
