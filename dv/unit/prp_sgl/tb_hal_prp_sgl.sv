@@ -207,6 +207,9 @@ module tb_hal_prp_sgl;
     );
   end
 
+  // device-to-host writes can be held apart from the other ports
+  bit d2h_hold;
+
   for (genvar c = 0; c < 2; c++) begin : g_write
     tb_dma_write #(
         .ADMIN(c == 1)
@@ -221,7 +224,7 @@ module tb_hal_prp_sgl;
         .beat_i         (wr_beat[c]),
         .rsp_valid_o    (wr_rsp_valid[c]),
         .rsp_o          (wr_rsp[c]),
-        .ready_percent_i(ready_percent),
+        .ready_percent_i(c == 0 && d2h_hold ? 0 : ready_percent),
         .max_latency_i  (max_latency)
     );
   end
@@ -1184,6 +1187,25 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  // one-beat reads of twelve tags while the host writes are held: the chunk
+  // buffers fill, the stream stage stops and the packets behind it wait in
+  // the packet list until every entry is taken
+  bit flight_full_seen;
+
+  always @(posedge clk) begin
+    if (u_dut.u_d2h.u_setup.flight_valid_q == '1) flight_full_seen <= 1'b1;
+  end
+
+  task automatic flight_full_test();
+    flight_full_seen = 1'b0;
+    d2h_hold = 1'b1;
+    for (int i = 0; i < 12; i++) launch(prp_buffer(i, 0, 64, 0, 'h100 + 64 * i, 0), 1);
+    repeat (1500) @(posedge clk);
+    if (!flight_full_seen) fail("the packet list never held four packets");
+    d2h_hold = 1'b0;
+    drain();
+  endtask
+
   // end of test checks
   task automatic final_checks();
     if (u_dut.u_seg_store.busy_q != '0) fail("segment slots still held");
@@ -1213,6 +1235,7 @@ module tb_hal_prp_sgl;
     for (int f = 0; f < NUM_FN; f++) quota[f].seg_max = 7'(NUM_SEG_SLOTS);
     fn_quiesce = '0;
     pcie_bme = '1;
+    d2h_hold = 1'b0;
     move_req_valid = 1'b0;
     move_req = '0;
     for (int t = 0; t < 512; t++) free_tags.push_back(t * 2 + 1);
@@ -1239,6 +1262,7 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "slot_release") slot_release_test();
     if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
     if (test_name == "all" || test_name == "bme_clear") bme_clear_test();
+    if (test_name == "all" || test_name == "flight_full") flight_full_test();
 
     final_checks();
     if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin
