@@ -106,6 +106,26 @@ total      5435 of 5566 (97.6%)  2402 of 2513 (95.6%)
 ========== ===================== =====================
 
 Every one of the 88 cover group bins was hit. Of the 75 cover points, 66
-were reached. The other nine are listed in ``dv/coverage/unreached.txt``,
-each with the condition that no test produces, and ``make coverage`` fails on
-any unreached point or bin that is not listed there.
+were reached in that run. The other nine are reached by the unit tests below,
+which were added after it. Each count is the number of cycles in which the
+point held, read from the data file of the test's own Verilator run by
+``dv/run_tests.py`` (seed 1). Each test also passed in the simulator.
+
+======================== ===================== ========================== =====
+cover point              module                test                       count
+======================== ===================== ========================== =====
+``slots_full_c``         ``hal_admin_cmd``     ``admin_delete_slots``     99
+``resume_c``             ``hal_admin_cmd``     ``admin_delete_slots``     1
+``cmd_fifo_full_c``      ``hal_admin_mbx``     ``admin_mailbox_full``     239
+``both_completions_c``   ``hal_admin_mbx``     ``admin_completion_meet``  10
+``read_write_race_c``    ``hal_admin_fw_if``   ``admin_read_write_race``  1
+``fw_waits_for_mover_c`` ``hal_admin_move``    ``admin_read_during_move`` 63
+``restore_two_c``        ``hal_features_ivc``  ``admin_restore_many``     2
+``sweep_and_event_c``    ``hal_msix_coalesce`` ``msix_sweep_event``       1
+``flight_full_c``        ``hal_d2h_setup``     ``prp_sgl_flight_full``    1491
+======================== ===================== ========================== =====
+
+``make coverage`` has not been run with these tests, so the line and branch
+figures above are those of the earlier run. ``dv/coverage/unreached.txt`` lists no
+point, and ``make coverage`` fails on any unreached point or bin that is not
+listed there.

@@ -317,4 +317,8 @@ bme_clear       128 KiB list transfers of one function whose requests the DMA
                 retires for 4,000 cycles (walks end with Data Transfer Error,
                 packets go poisoned, read data stops as be_port drops it), while
                 another function runs, then clean transfers of the first one
+flight_full     one-beat reads of twelve tags while the device-to-host host
+                writes are held, so that the chunk buffers fill, the stream
+                stage stops and four packets wait in the packet list, then the
+                writes are released and every tag's host data is checked
 =============== =================================================================
