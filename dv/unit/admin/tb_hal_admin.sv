@@ -1167,6 +1167,7 @@ module tb_hal_admin;
     if (tags.size() == 4) begin
       check("first queued completion first", tags[0], 401);
       check("second queued completion second", tags[1], 402);
+      // the order of the two that met is not specified
       check("meeting completions",
             (tags[2] == 400 && tags[3] == 403) || (tags[2] == 403 && tags[3] == 400), 1);
     end
