@@ -281,24 +281,28 @@ module tb_hal_prp_sgl;
   always @(posedge clk) begin
     disp_ready <= #1 $urandom_range(99) < 80;
     walk_cpl_ready <= #1 $urandom_range(99) < 80;
-    if (disp_valid && disp_ready) disp_seen[disp.tag]++;
-    if (walk_cpl_valid && walk_cpl_ready) begin
-      cpl_seen[walk_cpl.tag]++;
-      cpl_status[walk_cpl.tag] = walk_cpl.status;
+    if (rst_n) begin
+      if (disp_valid && disp_ready) disp_seen[disp.tag]++;
+      if (walk_cpl_valid && walk_cpl_ready) begin
+        cpl_seen[walk_cpl.tag]++;
+        cpl_status[walk_cpl.tag] = walk_cpl.status;
+      end
+      if (h2d_done_valid) done_seen[h2d_done_tag]++;
+      if (data_dec_valid) dec_seen[data_dec_tag]++;
+      if (wr_issue_valid) issue_seen[wr_issue_tag]++;
+      if (wr_done_valid) wr_done_seen[wr_done_tag]++;
+      if (data_err_valid) err_seen[data_err_tag]++;
     end
-    if (h2d_done_valid) done_seen[h2d_done_tag]++;
-    if (data_dec_valid) dec_seen[data_dec_tag]++;
-    if (wr_issue_valid) issue_seen[wr_issue_tag]++;
-    if (wr_done_valid) wr_done_seen[wr_done_tag]++;
-    if (data_err_valid) err_seen[data_err_tag]++;
   end
 
-  // write packets against the reference chunks
+  // write packets against the reference chunks. the ports are not watched
+  // in reset, because a reset that starts low without an edge reaches the
+  // asynchronous flops only at the first clock edge
   int credit_due[$];
 
   always @(posedge clk) begin
     be_wr_ready <= #1 $urandom_range(99) < ready_percent;
-    if (be_wr_valid && be_wr_ready) begin
+    if (rst_n && be_wr_valid && be_wr_ready) begin
       int t;
       tb_chunk_t c;
       t = int'(be_wr.tag);
