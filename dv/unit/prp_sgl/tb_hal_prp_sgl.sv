@@ -207,6 +207,9 @@ module tb_hal_prp_sgl;
     );
   end
 
+  // device-to-host writes can be held apart from the other ports
+  bit d2h_hold;
+
   for (genvar c = 0; c < 2; c++) begin : g_write
     tb_dma_write #(
         .ADMIN(c == 1)
@@ -221,7 +224,7 @@ module tb_hal_prp_sgl;
         .beat_i         (wr_beat[c]),
         .rsp_valid_o    (wr_rsp_valid[c]),
         .rsp_o          (wr_rsp[c]),
-        .ready_percent_i(ready_percent),
+        .ready_percent_i(c == 0 && d2h_hold ? 0 : ready_percent),
         .max_latency_i  (max_latency)
     );
   end
@@ -278,24 +281,28 @@ module tb_hal_prp_sgl;
   always @(posedge clk) begin
     disp_ready <= #1 $urandom_range(99) < 80;
     walk_cpl_ready <= #1 $urandom_range(99) < 80;
-    if (disp_valid && disp_ready) disp_seen[disp.tag]++;
-    if (walk_cpl_valid && walk_cpl_ready) begin
-      cpl_seen[walk_cpl.tag]++;
-      cpl_status[walk_cpl.tag] = walk_cpl.status;
+    if (rst_n) begin
+      if (disp_valid && disp_ready) disp_seen[disp.tag]++;
+      if (walk_cpl_valid && walk_cpl_ready) begin
+        cpl_seen[walk_cpl.tag]++;
+        cpl_status[walk_cpl.tag] = walk_cpl.status;
+      end
+      if (h2d_done_valid) done_seen[h2d_done_tag]++;
+      if (data_dec_valid) dec_seen[data_dec_tag]++;
+      if (wr_issue_valid) issue_seen[wr_issue_tag]++;
+      if (wr_done_valid) wr_done_seen[wr_done_tag]++;
+      if (data_err_valid) err_seen[data_err_tag]++;
     end
-    if (h2d_done_valid) done_seen[h2d_done_tag]++;
-    if (data_dec_valid) dec_seen[data_dec_tag]++;
-    if (wr_issue_valid) issue_seen[wr_issue_tag]++;
-    if (wr_done_valid) wr_done_seen[wr_done_tag]++;
-    if (data_err_valid) err_seen[data_err_tag]++;
   end
 
-  // write packets against the reference chunks
+  // write packets against the reference chunks. the ports are not watched
+  // in reset, because a reset that starts low without an edge reaches the
+  // asynchronous flops only at the first clock edge
   int credit_due[$];
 
   always @(posedge clk) begin
     be_wr_ready <= #1 $urandom_range(99) < ready_percent;
-    if (be_wr_valid && be_wr_ready) begin
+    if (rst_n && be_wr_valid && be_wr_ready) begin
       int t;
       tb_chunk_t c;
       t = int'(be_wr.tag);
@@ -1184,6 +1191,25 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  // one-beat reads of twelve tags while the host writes are held: the chunk
+  // buffers fill, the stream stage stops and the packets behind it wait in
+  // the packet list until every entry is taken
+  bit flight_full_seen;
+
+  always @(posedge clk) begin
+    if (u_dut.u_d2h.u_setup.flight_valid_q == '1) flight_full_seen <= 1'b1;
+  end
+
+  task automatic flight_full_test();
+    flight_full_seen = 1'b0;
+    d2h_hold = 1'b1;
+    for (int i = 0; i < 12; i++) launch(prp_buffer(i, 0, 64, 0, 'h100 + 64 * i, 0), 1);
+    repeat (1500) @(posedge clk);
+    if (!flight_full_seen) fail("the packet list never held four packets");
+    d2h_hold = 1'b0;
+    drain();
+  endtask
+
   // end of test checks
   task automatic final_checks();
     if (u_dut.u_seg_store.busy_q != '0) fail("segment slots still held");
@@ -1213,6 +1239,7 @@ module tb_hal_prp_sgl;
     for (int f = 0; f < NUM_FN; f++) quota[f].seg_max = 7'(NUM_SEG_SLOTS);
     fn_quiesce = '0;
     pcie_bme = '1;
+    d2h_hold = 1'b0;
     move_req_valid = 1'b0;
     move_req = '0;
     for (int t = 0; t < 512; t++) free_tags.push_back(t * 2 + 1);
@@ -1239,6 +1266,7 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "slot_release") slot_release_test();
     if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
     if (test_name == "all" || test_name == "bme_clear") bme_clear_test();
+    if (test_name == "all" || test_name == "flight_full") flight_full_test();
 
     final_checks();
     if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin
