@@ -509,6 +509,10 @@ the 4 KiB mailbox buffer and the command's data at a byte offset, in either
 direction. The PRP form of the command's data is decided from the total
 length that firmware gives, as for I/O commands.
 
+A completion that firmware sends in the same cycle as the block completes an
+admin command of its own (a queue command or Get or Set Features) can reach
+the admin CQ in either order. Each of the two is posted once.
+
 Interrupts
 ----------
 

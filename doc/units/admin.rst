@@ -106,9 +106,10 @@ The command FIFO holds 16 entries. A push also writes the tag table (1,024
 entries of held, AER and function) so that a completion or move names only a
 tag. The table is cleared in the 1,024 cycles after reset and no command
 enters the mailbox before then. A completion write looks up the tag, frees
-it, decrements ``fn_aer_held`` for an AER and queues the completion behind
-any completion of the sequencer. The write is answered when the completion
-is queued.
+it, decrements ``fn_aer_held`` for an AER and queues the completion. When
+a sequencer completion arrives in the same cycle, the firmware completion
+takes the first free entry. The write is answered when the completion is
+queued.
 
 One move runs at a time, firmware's or the sequencer's. A write of
 FW_MOVE_CONTROL while firmware's move is busy is ignored. A firmware move is
