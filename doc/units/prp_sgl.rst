@@ -134,12 +134,18 @@ Host-to-device mover
 --------------------
 
 ``h2d_start`` appends the tag to its function's write-data list. Each
-function with a loaded cursor is picked round robin, one chunk per two
+function with a loaded cursor is picked round robin, one chunk per three
 cycles in total, and a chunk read is issued only while the credit count is
-nonzero. The pick copies the cursor, and the chunk length, the read and the
-cursor update are worked out from the copy in the next cycle. The cursor
-cannot change in between, because only the issue stage writes a loaded
-cursor. The second segment of ``FORM_PRP2_PAGE`` takes its length from the
+nonzero. The pick copies the cursor. In the next cycle the chunk length and
+the next cursor are worked out from the copy and registered, and in the
+cycle after that the read is issued and the cursor is written from those
+registers. The arithmetic and the cursor write are in separate cycles
+because together they do not fit the clock with margin. The cursor cannot
+change in between, because only the issue stage writes a loaded cursor, and
+no pick is made while a chunk is in either stage. An abort that arrives
+while the length is worked out is matched against the copy's tag, so the
+issue stage sees every abort up to the cycle before it, as it would by
+reading the abort flags. The second segment of ``FORM_PRP2_PAGE`` takes its length from the
 cursor's remaining byte count, which equals the transfer length less the
 first segment when segment 0 is used up. The count starts at zero, adds ``credit_count_i`` and drops by one
 per chunk read, so every packet takes exactly one credit. Up to 64 chunks are

@@ -220,7 +220,7 @@ module hal_h2d_mover
     end
   end
 
-  // chunk issue, a pick stage then an issue stage from a copy of the cursor
+  // chunk issue: pick, length stage on a copy of the cursor, issue stage
   logic [NUM_FN-1:0] discard;
   logic [NUM_FN-1:0] pick_request;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -236,12 +236,22 @@ module hal_h2d_mover
   // the issue stage reads every cursor field but the state and form
   cursor_t stage_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic stage_discard;
   logic [CHUNK_LEN_W:0] to_boundary;
   logic [CHUNK_LEN_W-1:0] chunk_length;
   logic chunk_last;
   logic segment_end;
   haddr_t next_addr;
+  logic stage_aborted;
+  logic issue_valid_q;
+  logic discard_q;
+  logic [CHUNK_LEN_W-1:0] chunk_length_q;
+  logic chunk_last_q;
+  logic segment_end_q;
+  haddr_t next_addr_q;
+  logic [XFER_OFF_W-1:0] next_offset_q;
+  seg_len_t next_left_q;
+  seg_len_t next_segment_left_q;
+  logic stage_discard;
   logic issue;
   logic stage_done;
   logic req_valid_q;
@@ -272,9 +282,8 @@ module hal_h2d_mover
       .grant_valid_o(pick_any)
   );
 
-  assign pick = pick_any && !stage_valid_q && chunks_count < chunk_count_t'(H2D_CHUNKS - 1);
-
-  assign stage_discard = aborted_q[stage_q.tag] || fn_quiesce_i[stage_fn_q] || stage_q.left == '0;
+  assign pick = pick_any && !stage_valid_q && !issue_valid_q &&
+      chunks_count < chunk_count_t'(H2D_CHUNKS - 1);
 
   // chunk length, the least of segment, transfer and boundary, by parallel compares
   logic segment_first;
@@ -302,19 +311,19 @@ module hal_h2d_mover
       {stage_q.addr[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1), ChunkShift'(0)} :
       {stage_q.addr[HOST_ADDR_W-1:ChunkShift], stage_q.addr[ChunkShift-1:0] + chunk_length[ChunkShift-1:0]};
 
-  assign issue = stage_valid_q && !stage_discard && credit_q != '0 &&
-      (!req_valid_q || rd_req_ready_i);
-  assign stage_done = stage_valid_q && (stage_discard || issue);
+  // An abort in this cycle is not yet in aborted_q, so it is matched against
+  // the copy's tag to give the issue stage the aborts a direct read would see.
+  assign stage_aborted = aborted_q[stage_q.tag] || (abort_valid_i && abort_tag_i == stage_q.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_fn_q <= '0;
-    end else if (pick) begin
-      stage_valid_q <= 1'b1;
-      stage_fn_q <= pick_fn;
-    end else if (stage_done) begin
-      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= pick;
+      if (pick) begin
+        stage_fn_q <= pick_fn;
+      end
     end
   end
 
@@ -323,6 +332,38 @@ module hal_h2d_mover
       stage_q <= cursor_q[pick_fn];
     end
   end
+
+  // registered chunk and next cursor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      discard_q <= 1'b0;
+      chunk_last_q <= 1'b0;
+      segment_end_q <= 1'b0;
+    end else if (stage_valid_q) begin
+      issue_valid_q <= 1'b1;
+      discard_q <= stage_aborted || stage_q.left == '0;
+      chunk_last_q <= chunk_last;
+      segment_end_q <= segment_end;
+    end else if (stage_done) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      chunk_length_q <= chunk_length;
+      next_addr_q <= next_addr;
+      next_offset_q <= stage_q.offset + XFER_OFF_W'(chunk_length);
+      next_left_q <= stage_q.left - seg_len_t'(chunk_length);
+      next_segment_left_q <= stage_q.segment_left - seg_len_t'(chunk_length);
+    end
+  end
+
+  assign stage_discard = discard_q || fn_quiesce_i[stage_fn_q];
+  assign issue = issue_valid_q && !stage_discard && credit_q != '0 &&
+      (!req_valid_q || rd_req_ready_i);
+  assign stage_done = issue_valid_q && (stage_discard || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +378,7 @@ module hal_h2d_mover
   always_ff @(posedge clk_i) begin
     if (issue) begin
       req_q.addr <= stage_q.addr;
-      req_q.length <= chunk_length;
+      req_q.length <= chunk_length_q;
       req_q.fn <= stage_fn_q;
     end
   end
@@ -350,9 +391,9 @@ module hal_h2d_mover
           tag: stage_q.tag,
           fn: stage_fn_q,
           offset: stage_q.offset,
-          length: chunk_length,
+          length: chunk_length_q,
           host_lane: stage_q.addr[LANE_W-1:0],
-          done: stage_discard || chunk_last,
+          done: stage_discard || chunk_last_q,
           has_slot: stage_q.has_slot,
           slot: stage_q.slot
       };
@@ -394,14 +435,14 @@ module hal_h2d_mover
     end
 
     if (stage_done) begin
-      if (stage_discard || chunk_last) begin
+      if (stage_discard || chunk_last_q) begin
         cursor_d[stage_fn_q].state = CursorIdle;
       end else begin
-        cursor_d[stage_fn_q].addr = next_addr;
-        cursor_d[stage_fn_q].offset = stage_q.offset + XFER_OFF_W'(chunk_length);
-        cursor_d[stage_fn_q].left = stage_q.left - seg_len_t'(chunk_length);
-        cursor_d[stage_fn_q].segment_left = stage_q.segment_left - seg_len_t'(chunk_length);
-        if (segment_end) begin
+        cursor_d[stage_fn_q].addr = next_addr_q;
+        cursor_d[stage_fn_q].offset = next_offset_q;
+        cursor_d[stage_fn_q].left = next_left_q;
+        cursor_d[stage_fn_q].segment_left = next_segment_left_q;
+        if (segment_end_q) begin
           cursor_d[stage_fn_q].index = stage_q.index + SEG_NUM_W'(1);
           cursor_d[stage_fn_q].state = CursorSegment;
         end
@@ -613,7 +654,8 @@ module hal_h2d_mover
       slot_found_a,
       fetch_q == FetchContext && fetching.state == CursorLoad && ctx_i.dir == DIR_H2D && slot_form(
       ctx_i.form) |-> lookup_hit_i)
-  `HAL_ASSERT(stage_copy_a, stage_valid_q |-> cursor_q[stage_fn_q] == stage_q)
+  `HAL_ASSERT(stage_copy_a, stage_valid_q || issue_valid_q |-> cursor_q[stage_fn_q] == stage_q)
+  `HAL_ASSERT(stage_single_a, !(stage_valid_q && issue_valid_q))
 `ifndef SYNTHESIS
   // the second context segment as the package works it out
   logic context_fetch;
