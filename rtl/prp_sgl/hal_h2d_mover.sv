@@ -85,6 +85,14 @@ module hal_h2d_mover
     logic [SEG_SLOT_W-1:0] slot;
   } chunk_t;
 
+  typedef struct packed {
+    logic [CHUNK_LEN_W-1:0] length;
+    haddr_t addr;
+    logic [XFER_OFF_W-1:0] offset;
+    seg_len_t left;
+    seg_len_t segment_left;
+  } step_t;
+
   typedef enum logic [1:0] {
     FetchIdle,
     FetchContext,
@@ -95,6 +103,8 @@ module hal_h2d_mover
   typedef logic [$clog2(H2D_CHUNKS+1)-1:0] chunk_count_t;
 
   localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
+
+  typedef logic [HOST_ADDR_W-ChunkShift-1:0] block_t;
 
   cursor_t cursor_q[NUM_FN];
   cursor_t cursor_d[NUM_FN];
@@ -237,20 +247,19 @@ module hal_h2d_mover
   cursor_t stage_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CHUNK_LEN_W:0] to_boundary;
-  logic [CHUNK_LEN_W-1:0] chunk_length;
+  block_t stage_block;
+  step_t boundary_step;
+  step_t segment_step;
+  step_t left_step;
+  step_t step;
   logic chunk_last;
   logic segment_end;
-  haddr_t next_addr;
   logic stage_aborted;
   logic issue_valid_q;
   logic discard_q;
-  logic [CHUNK_LEN_W-1:0] chunk_length_q;
   logic chunk_last_q;
   logic segment_end_q;
-  haddr_t next_addr_q;
-  logic [XFER_OFF_W-1:0] next_offset_q;
-  seg_len_t next_left_q;
-  seg_len_t next_segment_left_q;
+  step_t step_q;
   logic stage_discard;
   logic issue;
   logic stage_done;
@@ -296,20 +305,52 @@ module hal_h2d_mover
   assign chunk_last = stage_q.left <= seg_len_t'(to_boundary) && stage_q.left <= stage_q.segment_left;
   assign segment_end = stage_q.segment_left <= seg_len_t'(to_boundary) && segment_first;
 
-  always_comb begin
-    if (reaches_boundary) begin
-      chunk_length = CHUNK_LEN_W'(to_boundary);
-    end else if (segment_first) begin
-      chunk_length = CHUNK_LEN_W'(stage_q.segment_left);
-    end else begin
-      chunk_length = CHUNK_LEN_W'(stage_q.left);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a step reads only the position fields of the cursor
+  function automatic step_t step_by(cursor_t cursor, logic [CHUNK_LEN_W-1:0] length);
+    /* verilator lint_on UNUSEDSIGNAL */
+    step_t result;
+    result.length = length;
+    result.addr = {
+      cursor.addr[HOST_ADDR_W-1:ChunkShift], cursor.addr[ChunkShift-1:0] + length[ChunkShift-1:0]
+    };
+    result.offset = cursor.offset + XFER_OFF_W'(length);
+    result.left = cursor.left - seg_len_t'(length);
+    result.segment_left = cursor.segment_left - seg_len_t'(length);
+    return result;
+  endfunction
+
+  // Each bit of the increment is its own reduction, because synthesis builds
+  // a plain add of one as a ripple chain, which is too slow at this width.
+  function automatic block_t next_block(block_t block);
+    block_t result;
+    for (int unsigned i = 0; i < $bits(block_t); i++) begin
+      result[i] = block[i] ^ (i == 0 || &(block | ~((block_t'(1) << i) - block_t'(1))));
     end
+    return result;
+  endfunction
+
+  // The next cursor is worked out for each of the three lengths beside the
+  // compares and then selected, to keep compare and subtract out of series.
+  assign stage_block = stage_q.addr[HOST_ADDR_W-1:ChunkShift];
+
+  always_comb begin
+    boundary_step = step_by(stage_q, CHUNK_LEN_W'(to_boundary));
+    boundary_step.addr = {next_block(stage_block), ChunkShift'(0)};
+    segment_step = step_by(stage_q, CHUNK_LEN_W'(stage_q.segment_left));
+    left_step = step_by(stage_q, CHUNK_LEN_W'(stage_q.left));
   end
 
   // a chunk that stops short of the boundary ends its segment or transfer
-  assign next_addr = reaches_boundary ?
-      {stage_q.addr[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1), ChunkShift'(0)} :
-      {stage_q.addr[HOST_ADDR_W-1:ChunkShift], stage_q.addr[ChunkShift-1:0] + chunk_length[ChunkShift-1:0]};
+  always_comb begin
+    if (reaches_boundary) begin
+      step = boundary_step;
+    end else if (segment_first) begin
+      step = segment_step;
+    end else begin
+      step = left_step;
+    end
+  end
 
   // An abort in this cycle is not yet in aborted_q, so it is matched against
   // the copy's tag to give the issue stage the aborts a direct read would see.
@@ -352,11 +393,7 @@ module hal_h2d_mover
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
-      chunk_length_q <= chunk_length;
-      next_addr_q <= next_addr;
-      next_offset_q <= stage_q.offset + XFER_OFF_W'(chunk_length);
-      next_left_q <= stage_q.left - seg_len_t'(chunk_length);
-      next_segment_left_q <= stage_q.segment_left - seg_len_t'(chunk_length);
+      step_q <= step;
     end
   end
 
@@ -378,7 +415,7 @@ module hal_h2d_mover
   always_ff @(posedge clk_i) begin
     if (issue) begin
       req_q.addr <= stage_q.addr;
-      req_q.length <= chunk_length_q;
+      req_q.length <= step_q.length;
       req_q.fn <= stage_fn_q;
     end
   end
@@ -391,7 +428,7 @@ module hal_h2d_mover
           tag: stage_q.tag,
           fn: stage_fn_q,
           offset: stage_q.offset,
-          length: chunk_length_q,
+          length: step_q.length,
           host_lane: stage_q.addr[LANE_W-1:0],
           done: stage_discard || chunk_last_q,
           has_slot: stage_q.has_slot,
@@ -438,10 +475,10 @@ module hal_h2d_mover
       if (stage_discard || chunk_last_q) begin
         cursor_d[stage_fn_q].state = CursorIdle;
       end else begin
-        cursor_d[stage_fn_q].addr = next_addr_q;
-        cursor_d[stage_fn_q].offset = next_offset_q;
-        cursor_d[stage_fn_q].left = next_left_q;
-        cursor_d[stage_fn_q].segment_left = next_segment_left_q;
+        cursor_d[stage_fn_q].addr = step_q.addr;
+        cursor_d[stage_fn_q].offset = step_q.offset;
+        cursor_d[stage_fn_q].left = step_q.left;
+        cursor_d[stage_fn_q].segment_left = step_q.segment_left;
         if (segment_end_q) begin
           cursor_d[stage_fn_q].index = stage_q.index + SEG_NUM_W'(1);
           cursor_d[stage_fn_q].state = CursorSegment;
@@ -656,6 +693,7 @@ module hal_h2d_mover
       ctx_i.form) |-> lookup_hit_i)
   `HAL_ASSERT(stage_copy_a, stage_valid_q || issue_valid_q |-> cursor_q[stage_fn_q] == stage_q)
   `HAL_ASSERT(stage_single_a, !(stage_valid_q && issue_valid_q))
+  `HAL_ASSERT(next_block_a, stage_valid_q |-> next_block(stage_block) == stage_block + block_t'(1))
 `ifndef SYNTHESIS
   // the second context segment as the package works it out
   logic context_fetch;
