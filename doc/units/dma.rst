@@ -29,8 +29,10 @@ the bus.
 Read path
 ~~~~~~~~~
 
-The four read clients are arbitrated round robin. An accepted request takes
-one of 128 read slots, and the slot number is the ARID. Slots come first
+The four read clients are arbitrated round robin. A request is accepted
+when a slot is free and the AR queue (two entries) has room, whether or not
+it is retired. An accepted request takes one of 128 read slots, and the slot
+number is the ARID. Slots come first
 from a counter after reset and then from a free FIFO, so no initialisation
 time is needed. The slot is pushed into the client's order FIFO, which gives
 the drain order.
@@ -92,7 +94,11 @@ Retire and busy
 
 A request whose function has ``pcie_bme_i`` clear or ``fn_quiesce_i`` set in
 the cycle it is accepted is retired. A retired read takes a slot without an
-AR, so its zero beats keep their place in the client's order. A retired
+AR, so its zero beats keep their place in the client's order. It still waits
+for room in the AR queue, so that the retire decision drives only the AR push
+and the slot's flags and never the accept, whose fanout reaches the slot,
+order and busy state. Retired reads therefore also wait while the host holds
+ARREADY low. A retired
 write takes no ID. Its beats are accepted and discarded, and DMA_RETIRED is
 answered one cycle after the last beat. BREADY is low in the cycle of that
 last beat, so a client never gets two answers in one cycle. Requests on the

@@ -143,7 +143,7 @@ module hal_dma_rd
       .grant_valid_o(req_any)
   );
 
-  // the function lookup runs beside the arbiter to keep accept short
+  // retire lookup, outside the accept decision
   for (genvar c = 0; c < DMA_RD_CLIENTS; c++) begin : g_retire
     assign client_retire[c] = !pcie_bme_i[rd_req_i[c].fn] || fn_quiesce_i[rd_req_i[c].fn];
   end
@@ -153,8 +153,10 @@ module hal_dma_rd
   assign req_end_beat = beat_t'((req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1))) >> 6);
   assign req_last_beat = req_end_beat - req.addr[8:6];
 
-  // an order FIFO holds every slot, so it has room whenever a slot is free.
-  assign req_accept = req_any && slot_available && (req_retire || ar_push_ready);
+  // An order FIFO holds every slot, so it has room whenever a slot is free.
+  // A retired read also waits for AR room, which keeps pcie_bme_i and
+  // fn_quiesce_i off the accept and its fanout to the slot and order state.
+  assign req_accept = req_any && slot_available && ar_push_ready;
   assign rd_req_ready_o = req_accept ? req_grant : '0;
   assign free_pop = req_accept && !fresh_left;
 
