@@ -29,13 +29,12 @@ the bus.
 Read path
 ~~~~~~~~~
 
-The four read clients are arbitrated round robin. A request is accepted
-when a slot is free and the AR queue (two entries) has room, whether or not
-it is retired. An accepted request takes one of 128 read slots, and the slot
-number is the ARID. Slots come first
-from a counter after reset and then from a free FIFO, so no initialisation
-time is needed. The slot is pushed into the client's order FIFO, which gives
-the drain order.
+The four read clients are arbitrated round robin. A request is accepted when
+a slot is free and the AR queue (two entries) has room, whether or not it is
+retired. An accepted request takes one of 128 read slots, and the slot
+number is the ARID. Slots come first from a counter after reset and then
+from a free FIFO, so no initialisation time is needed. The slot is pushed
+into the client's order FIFO, which gives the drain order.
 
 Slot s owns rows 8s to 8s + 7 of the landing buffer (1,024 x 512 bits in one
 ``hal_ram_1r1w``). R beats are registered and written to the row given by
@@ -95,14 +94,13 @@ Retire and busy
 A request whose function has ``pcie_bme_i`` clear or ``fn_quiesce_i`` set in
 the cycle it is accepted is retired. A retired read takes a slot without an
 AR, so its zero beats keep their place in the client's order. It still waits
-for room in the AR queue, so that the retire decision drives only the AR push
-and the slot's flags and never the accept, whose fanout reaches the slot,
-order and busy state. Retired reads therefore also wait while the host holds
-ARREADY low. A retired
-write takes no ID. Its beats are accepted and discarded, and DMA_RETIRED is
-answered one cycle after the last beat. BREADY is low in the cycle of that
-last beat, so a client never gets two answers in one cycle. Requests on the
-bus when the function changes finish normally.
+for room in the AR queue, so that the retire decision drives only the AR
+push and the slot's flags and never the accept, whose fanout reaches the
+slot, order and busy state. Retired reads therefore also wait while the host
+holds ARREADY low. A retired write takes no ID. Its beats are accepted and
+discarded, and DMA_RETIRED is answered one cycle after the last beat. BREADY
+is low in the cycle of that last beat, so a client never gets two answers in
+one cycle. Requests on the bus when the function changes finish normally.
 
 ``fn_dma_busy_o[f]`` is high from the cycle after a request of f is accepted
 until the cycle after it is answered. A read is answered when its client

@@ -145,13 +145,13 @@ change in between, because only the issue stage writes a loaded cursor, and
 no pick is made while a chunk is in either stage. An abort that arrives
 while the length is worked out is matched against the copy's tag, so the
 issue stage sees every abort up to the cycle before it, as it would by
-reading the abort flags. The second segment of ``FORM_PRP2_PAGE`` takes its length from the
-cursor's remaining byte count, which equals the transfer length less the
-first segment when segment 0 is used up. The count starts at zero, adds ``credit_count_i`` and drops by one
-per chunk read, so every packet takes exactly one credit. Up to 64 chunks are
-in flight. Read data is rotated from host alignment to transfer-offset
-alignment, and every beat of a packet carries the transfer offset of the
-packet's first byte.
+reading the abort flags. The second segment of ``FORM_PRP2_PAGE`` takes its
+length from the cursor's remaining byte count, which equals the transfer
+length less the first segment when segment 0 is used up. The count starts at
+zero, adds ``credit_count_i`` and drops by one per chunk read, so every
+packet takes exactly one credit. Up to 64 chunks are in flight. Read data is
+rotated from host alignment to transfer-offset alignment, and every beat of
+a packet carries the transfer offset of the packet's first byte.
 
 A chunk whose read returned an error goes out with ``poison`` set on every
 beat and reports ``data_err`` at its last beat. ``h2d_abort`` of an active tag,
