@@ -85,6 +85,14 @@ module hal_h2d_mover
     logic [SEG_SLOT_W-1:0] slot;
   } chunk_t;
 
+  typedef struct packed {
+    logic [CHUNK_LEN_W-1:0] length;
+    haddr_t addr;
+    logic [XFER_OFF_W-1:0] offset;
+    seg_len_t left;
+    seg_len_t segment_left;
+  } step_t;
+
   typedef enum logic [1:0] {
     FetchIdle,
     FetchContext,
@@ -95,6 +103,8 @@ module hal_h2d_mover
   typedef logic [$clog2(H2D_CHUNKS+1)-1:0] chunk_count_t;
 
   localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
+
+  typedef logic [HOST_ADDR_W-ChunkShift-1:0] block_t;
 
   cursor_t cursor_q[NUM_FN];
   cursor_t cursor_d[NUM_FN];
@@ -220,7 +230,7 @@ module hal_h2d_mover
     end
   end
 
-  // chunk issue, a pick stage then an issue stage from a copy of the cursor
+  // chunk issue: pick, length stage on a copy of the cursor, issue stage
   logic [NUM_FN-1:0] discard;
   logic [NUM_FN-1:0] pick_request;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -236,12 +246,21 @@ module hal_h2d_mover
   // the issue stage reads every cursor field but the state and form
   cursor_t stage_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic stage_discard;
   logic [CHUNK_LEN_W:0] to_boundary;
-  logic [CHUNK_LEN_W-1:0] chunk_length;
+  block_t stage_block;
+  step_t boundary_step;
+  step_t segment_step;
+  step_t left_step;
+  step_t step;
   logic chunk_last;
   logic segment_end;
-  haddr_t next_addr;
+  logic stage_aborted;
+  logic issue_valid_q;
+  logic discard_q;
+  logic chunk_last_q;
+  logic segment_end_q;
+  step_t step_q;
+  logic stage_discard;
   logic issue;
   logic stage_done;
   logic req_valid_q;
@@ -272,9 +291,8 @@ module hal_h2d_mover
       .grant_valid_o(pick_any)
   );
 
-  assign pick = pick_any && !stage_valid_q && chunks_count < chunk_count_t'(H2D_CHUNKS - 1);
-
-  assign stage_discard = aborted_q[stage_q.tag] || fn_quiesce_i[stage_fn_q] || stage_q.left == '0;
+  assign pick = pick_any && !stage_valid_q && !issue_valid_q &&
+      chunks_count < chunk_count_t'(H2D_CHUNKS - 1);
 
   // chunk length, the least of segment, transfer and boundary, by parallel compares
   logic segment_first;
@@ -287,34 +305,66 @@ module hal_h2d_mover
   assign chunk_last = stage_q.left <= seg_len_t'(to_boundary) && stage_q.left <= stage_q.segment_left;
   assign segment_end = stage_q.segment_left <= seg_len_t'(to_boundary) && segment_first;
 
-  always_comb begin
-    if (reaches_boundary) begin
-      chunk_length = CHUNK_LEN_W'(to_boundary);
-    end else if (segment_first) begin
-      chunk_length = CHUNK_LEN_W'(stage_q.segment_left);
-    end else begin
-      chunk_length = CHUNK_LEN_W'(stage_q.left);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a step reads only the position fields of the cursor
+  function automatic step_t step_by(cursor_t cursor, logic [CHUNK_LEN_W-1:0] length);
+    /* verilator lint_on UNUSEDSIGNAL */
+    step_t result;
+    result.length = length;
+    result.addr = {
+      cursor.addr[HOST_ADDR_W-1:ChunkShift], cursor.addr[ChunkShift-1:0] + length[ChunkShift-1:0]
+    };
+    result.offset = cursor.offset + XFER_OFF_W'(length);
+    result.left = cursor.left - seg_len_t'(length);
+    result.segment_left = cursor.segment_left - seg_len_t'(length);
+    return result;
+  endfunction
+
+  // Each bit of the increment is its own reduction, because synthesis builds
+  // a plain add of one as a ripple chain, which is too slow at this width.
+  function automatic block_t next_block(block_t block);
+    block_t result;
+    for (int unsigned i = 0; i < $bits(block_t); i++) begin
+      result[i] = block[i] ^ (i == 0 || &(block | ~((block_t'(1) << i) - block_t'(1))));
     end
+    return result;
+  endfunction
+
+  // The next cursor is worked out for each of the three lengths beside the
+  // compares and then selected, to keep compare and subtract out of series.
+  assign stage_block = stage_q.addr[HOST_ADDR_W-1:ChunkShift];
+
+  always_comb begin
+    boundary_step = step_by(stage_q, CHUNK_LEN_W'(to_boundary));
+    boundary_step.addr = {next_block(stage_block), ChunkShift'(0)};
+    segment_step = step_by(stage_q, CHUNK_LEN_W'(stage_q.segment_left));
+    left_step = step_by(stage_q, CHUNK_LEN_W'(stage_q.left));
   end
 
   // a chunk that stops short of the boundary ends its segment or transfer
-  assign next_addr = reaches_boundary ?
-      {stage_q.addr[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1), ChunkShift'(0)} :
-      {stage_q.addr[HOST_ADDR_W-1:ChunkShift], stage_q.addr[ChunkShift-1:0] + chunk_length[ChunkShift-1:0]};
+  always_comb begin
+    if (reaches_boundary) begin
+      step = boundary_step;
+    end else if (segment_first) begin
+      step = segment_step;
+    end else begin
+      step = left_step;
+    end
+  end
 
-  assign issue = stage_valid_q && !stage_discard && credit_q != '0 &&
-      (!req_valid_q || rd_req_ready_i);
-  assign stage_done = stage_valid_q && (stage_discard || issue);
+  // An abort in this cycle is not yet in aborted_q, so it is matched against
+  // the copy's tag to give the issue stage the aborts a direct read would see.
+  assign stage_aborted = aborted_q[stage_q.tag] || (abort_valid_i && abort_tag_i == stage_q.tag);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_fn_q <= '0;
-    end else if (pick) begin
-      stage_valid_q <= 1'b1;
-      stage_fn_q <= pick_fn;
-    end else if (stage_done) begin
-      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= pick;
+      if (pick) begin
+        stage_fn_q <= pick_fn;
+      end
     end
   end
 
@@ -323,6 +373,34 @@ module hal_h2d_mover
       stage_q <= cursor_q[pick_fn];
     end
   end
+
+  // registered chunk and next cursor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      discard_q <= 1'b0;
+      chunk_last_q <= 1'b0;
+      segment_end_q <= 1'b0;
+    end else if (stage_valid_q) begin
+      issue_valid_q <= 1'b1;
+      discard_q <= stage_aborted || stage_q.left == '0;
+      chunk_last_q <= chunk_last;
+      segment_end_q <= segment_end;
+    end else if (stage_done) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q) begin
+      step_q <= step;
+    end
+  end
+
+  assign stage_discard = discard_q || fn_quiesce_i[stage_fn_q];
+  assign issue = issue_valid_q && !stage_discard && credit_q != '0 &&
+      (!req_valid_q || rd_req_ready_i);
+  assign stage_done = issue_valid_q && (stage_discard || issue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +415,7 @@ module hal_h2d_mover
   always_ff @(posedge clk_i) begin
     if (issue) begin
       req_q.addr <= stage_q.addr;
-      req_q.length <= chunk_length;
+      req_q.length <= step_q.length;
       req_q.fn <= stage_fn_q;
     end
   end
@@ -350,9 +428,9 @@ module hal_h2d_mover
           tag: stage_q.tag,
           fn: stage_fn_q,
           offset: stage_q.offset,
-          length: chunk_length,
+          length: step_q.length,
           host_lane: stage_q.addr[LANE_W-1:0],
-          done: stage_discard || chunk_last,
+          done: stage_discard || chunk_last_q,
           has_slot: stage_q.has_slot,
           slot: stage_q.slot
       };
@@ -394,14 +472,14 @@ module hal_h2d_mover
     end
 
     if (stage_done) begin
-      if (stage_discard || chunk_last) begin
+      if (stage_discard || chunk_last_q) begin
         cursor_d[stage_fn_q].state = CursorIdle;
       end else begin
-        cursor_d[stage_fn_q].addr = next_addr;
-        cursor_d[stage_fn_q].offset = stage_q.offset + XFER_OFF_W'(chunk_length);
-        cursor_d[stage_fn_q].left = stage_q.left - seg_len_t'(chunk_length);
-        cursor_d[stage_fn_q].segment_left = stage_q.segment_left - seg_len_t'(chunk_length);
-        if (segment_end) begin
+        cursor_d[stage_fn_q].addr = step_q.addr;
+        cursor_d[stage_fn_q].offset = step_q.offset;
+        cursor_d[stage_fn_q].left = step_q.left;
+        cursor_d[stage_fn_q].segment_left = step_q.segment_left;
+        if (segment_end_q) begin
           cursor_d[stage_fn_q].index = stage_q.index + SEG_NUM_W'(1);
           cursor_d[stage_fn_q].state = CursorSegment;
         end
@@ -613,7 +691,9 @@ module hal_h2d_mover
       slot_found_a,
       fetch_q == FetchContext && fetching.state == CursorLoad && ctx_i.dir == DIR_H2D && slot_form(
       ctx_i.form) |-> lookup_hit_i)
-  `HAL_ASSERT(stage_copy_a, stage_valid_q |-> cursor_q[stage_fn_q] == stage_q)
+  `HAL_ASSERT(stage_copy_a, stage_valid_q || issue_valid_q |-> cursor_q[stage_fn_q] == stage_q)
+  `HAL_ASSERT(stage_single_a, !(stage_valid_q && issue_valid_q))
+  `HAL_ASSERT(next_block_a, stage_valid_q |-> next_block(stage_block) == stage_block + block_t'(1))
 `ifndef SYNTHESIS
   // the second context segment as the package works it out
   logic context_fetch;
