@@ -115,7 +115,10 @@
     task finish_test();
       host.wait_idle();
       repeat (300) @(posedge clk);
-      for (int i = 0; i < 20 && !interrupts_settled(); i++) repeat (100) @(posedge clk);
+      // a message leaves only after its entry's write response, so the wait
+      // covers two host write latencies
+      for (int i = 0; i < 20 + 2 * mem.wr_latency_max / 100 && !interrupts_settled(); i++)
+        repeat (100) @(posedge clk);
       check_interrupts();
       $display("summary: %0d completions, %0d checks, host reads %0d writes %0d, back end %0d commands",
                host.completed, check_count, mem.reads_accepted, mem.writes_accepted, be.commands);
