@@ -188,24 +188,33 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            964,474
-area                             242,652.2 um2
+cells                            967,786
+area                             243,135.0 um2
 RAM macros                       358
 RAM macro area                   99,617.3 um2
-worst setup slack                32.4 ps
+worst setup slack                6.0 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs from ``u_prp_sgl.u_h2d.stage_q`` to ``cursor_q`` of the
-host-to-device mover, through 42 cells. The margin is small. The worst paths
-of ``make synth`` move between runs by 100 ps or more, also where the RTL on a
-path has not changed, and the runs on intermediate RTL of the changes below
-missed the clock by 55.7 to 193.5 ps. The path that is now the worst failed
-in two of them (-84.3 ps and -132.7 ps), and the path from ``pcie_bme_i``
-into the order FIFO count of one DMA read client failed in one
-(-193.5 ps, on RTL before the W buffer bypass). Both are listed in
+The worst path runs from a block state of the fetch unit
+(``u_sq_fetch.state_q``) through the delivery pick to ``deliver_info_q``,
+through 39 cells, and the next two paths end in the same register. About
+600 ps of it are spent in two cells that drive 72 and 37 loads, a net that
+synthesis leaves for the router to buffer, and the layout of ``hal_sq_fetch``
+below meets the clock with that net buffered. The margin of ``make synth`` is
+still small. Its worst paths move between runs by 100 ps or more, also where
+the RTL on a path has not changed, so the margin is listed in
 ``known_issues.list``.
+
+Two paths that failed in earlier runs now have a register stage of their
+own. The host-to-device mover works out the chunk length and next cursor in
+a stage before the issue stage, so the path from ``stage_q`` to ``cursor_q``
+(-132.7 ps in one earlier run) is now two paths, and the DMA read side
+accepts a request on the room of its address queue alone, so bus master
+enable no longer reaches the order FIFO counts of the read clients (-193.5 ps
+in one earlier run). Neither is among the three worst paths of the run in
+the table.
 
 The register stages below were added for the clock, each with the
 forwarding that keeps the behaviour at the ports of ``hal_top`` unchanged
@@ -474,7 +483,7 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 32.4 ps).
+run recorded under Whole design (worst slack 6.0 ps).
 
 Parameters
 ~~~~~~~~~~
