@@ -494,3 +494,35 @@ the unit's parameters. Each run records a hash of them when it starts, and
 the report computes it again from the tree in which it runs, so a row laid
 out on other RTL is marked as failing. The target column names the make
 target that ran the layout.
+
+Layouts with the present constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below is the output of ``make pnr-report`` with ``PNR_UNITS``
+naming these eight units, after one run of ``make pnr-units`` with the same
+units, ``PNR_JOBS=2`` and ``PNR_CORES=3`` on the RTL of this tree. Every
+signal net is routed, and the wiring check finds no fault. Cells are the placed
+standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
+
+============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+Unit         Parameters Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
+============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+hal_tag_ctx  none       259,024 128    111.1    41.0    754.4    30.3    0   proved      same make pnr-units pass
+hal_cq       none       72,111  40     311.6    60.3    712.9    20.5    0   proved      same make pnr-units pass
+hal_be_port  none       62,556  16     234.4    49.6    690.7    33.0    0   proved      same make pnr-units pass
+hal_admin    none       54,920  22     759.0    34.3    936.7    19.4    0   proved      same make pnr-units pass
+hal_msix     none       48,958  9      752.1    69.0    936.7    16.1    0   proved      same make pnr-units pass
+hal_sq_fetch none       37,147  16     772.2    63.3    964.5    34.2    0   proved      same make pnr-units pass
+hal_decode   none       10,164  none   934.1    36.0    1,073.1  36.5    0   proved      same make pnr-units pass
+hal_power    none       4,194   none   725.6    55.0    933.8    38.0    0   proved      same make pnr-units pass
+============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+
+The clock tree of ``hal_tag_ctx`` reaches its registers 401 to 797 ps after
+the clock port at WC, against the sender latency of 240 ps, so the hold
+repairs after the clock tree and after global routing add 92,241 buffers.
+Its run with the latency of 400 ps, on earlier RTL, had 167,029 placed
+cells and 516.9 ps of WC setup slack. Its equivalence check
+ended with a proof after 1,290 s. The whole run took 99 minutes, that of
+``hal_cq`` 43 minutes and each of the others 4 to 22 minutes, two units at a
+time on a shared machine.
+
