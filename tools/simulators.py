@@ -38,6 +38,11 @@ OUTPUT_GROUPS = 8
 # of hal_tb, against under a minute at -O1
 OPT_FAST = "-O1"
 
+# the run-time library is compiled apart and quickly; at its default -Os the
+# assertion control checks that every concurrent assertion makes each cycle
+# took about 5% of the run time of hal_tb
+OPT_GLOBAL = "-O2"
+
 
 def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
     """Commands that compile one testbench in steps: Verilator writes the C++
@@ -52,7 +57,7 @@ def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
          str(OUTPUT_GROUPS)] + list(options) + [
          "--top-module", top, "-f", filelist, "--Mdir", build_dir, "-o", "simulation"],
         ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory",
-         f"OPT_FAST={OPT_FAST}"],
+         f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_GLOBAL}"],
     ]
 
 
