@@ -52,7 +52,9 @@ that maps ``+test=NAME`` to a new object of that class.
 Verilator builds each testbench in two steps (``tools/simulators.py``).
 Verilator writes the C++ with line and user coverage on and concatenates it
 into eight files, then make compiles them at ``-O1``, because the default
-``-Os`` took over ten minutes per file for ``hal_tb``. Verilator skips itself
+``-Os`` took over ten minutes per file for ``hal_tb``. The Verilator run-time
+library is compiled at ``-O2``, which costs about 9 CPU seconds more than
+``-Os`` for its five files. Verilator skips itself
 when no source or option changed and make compiles only changed files, so a
 second ``make test`` on unchanged sources does not recompile. The largest
 function of a test in the generated C++ has about 1,800 lines
@@ -82,44 +84,65 @@ median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 
-In Verilator, ``hal_tb`` ran at about 1,200 cycles per second whether the
-design was busy or idle, because every cycle evaluates the whole of
-``hal_top``. The simulator is event-driven and runs an idle test such as
-``thermal_smart_counters`` about 20 times faster. The first 15,000 cycles of
-that test were profiled by source line with perf, outside make, on a build
-without coverage. The testbench classes, the coroutine scheduler and the
-sampling for the concurrent assertions took about 5% of the time and the
-design the rest. The instances of ``hal_rr_arb`` together took 37%. The
-largest parts were:
+In Verilator every cycle evaluates the whole of ``hal_top``, busy or idle,
+while the simulator is event-driven and runs the whole of
+``thermal_smart_counters`` in about 125 s. An earlier profile found 37% of the
+run time in the bit-by-bit loops of ``hal_rr_arb``, which was then rewritten
+to form its prefix OR and grant index a word at a time, with the same logic.
 
-=========================== ================ ====== ================================
-instance                    module           share  cause
-=========================== ================ ====== ================================
-``u_tag_ctx.u_join.u_pick`` ``hal_rr_arb``   25%    prefix OR and grant index of
-                                                    1,024 requests built one bit at
-                                                    a time in loops
-``u_cq.u_post.u_drain_arb`` ``hal_rr_arb``   7%     the same with 272 requests
-``u_msix.u_pick``           ``hal_rr_arb``   6%     the same with 272 requests
-``u_qstate``                ``hal_qstate``   5%     state of 272 SQs and 272 CQs in
-                                                    flops
-``u_tag_ctx.u_join``        ``hal_tag_join`` 5%     every per-tag counter written
-                                                    in every cycle
-=========================== ================ ====== ================================
+The present profile was taken on the build that ``make test`` made before its
+run-time library was compiled at ``-O2``, running ``thermal_smart_counters``
+with ``+max_cycles=50000`` so that the watchdog ends it. On the shared machine
+at load averages of 9 to 38, such a run took 28 to 38 CPU seconds, or 1,300 to
+1,800 cycles per CPU second. The whole test needs 3.1 million cycles, so about
+1,700 to 2,400 CPU seconds, and the runner stopped it at its limit of 900 s of
+wall time after 882 CPU seconds. The shares below come from ``perf record``
+over the first 150 s of a run, by generated function:
 
-Line and user coverage cost about a quarter of the run time of ``hal_tb``.
-The same 20,000 cycles of ``thermal_smart_counters`` took 21.7 and 25.2 CPU
-seconds in the ``make test`` build and 15.9 and 19.4 without coverage, on the
-shared machine at a load average of 36 to 54. The coverage stays in the
-``make test`` build, because a separate build would run every Verilator test
-a second time for ``make coverage``.
+================================== ====== =====================================
+generated code                     share  content
+================================== ====== =====================================
+sequential logic                   45%    flops of every unit, with a line
+                                          coverage counter in each branch
+combinational logic                38%    of it 12% in copies that are
+                                          evaluated again when a testbench
+                                          process resumes
+assertion control checks           4.5%   two calls into the run-time library
+                                          for each concurrent assertion and
+                                          cycle
+sampled values                     3.2%   copies of the signals that
+                                          assertions and cover groups sample
+non-blocking array writes          2.9%   mostly the per-tag counters of the
+                                          completion join, written for all
+                                          1,024 tags
+testbench classes and scheduler    2%
+================================== ====== =====================================
 
-After the profile, ``hal_rr_arb`` was rewritten to form its prefix OR and
-grant index a word at a time, with the same logic. Without coverage,
-``hal_tb`` then ran 3,226 to 4,040 cycles per CPU second on the same 20,000
-cycles in a copy that also updated only the addressed counters of the
-completion join, a change that was not taken. In the ``make test`` build,
-``thermal_smart_counters`` still exceeds the runner's limit of 900 s per
-test.
+A build with ``--prof-cfuncs`` split the same 50,000 cycles by source line.
+The largest units were ``hal_qstate`` (13% of that build's time),
+``hal_tag_join`` (8%, of which 6% in the loop that forms ``data_zero_d`` for
+1,024 tags), ``hal_chunk_buffer`` (5%), ``hal_msix`` (4%) and ``hal_cq_post``
+(4%). Breakpoint counts in gdb over 30,000 cycles showed the copies of
+combinational logic that read ``pcie_bme``, ``pcie_msix_en``,
+``pcie_msix_fmask`` and ``pcie_flr`` running three times per cycle, the
+``data_zero_d`` loop among them. The class tasks of the host write these
+inputs, and the trigger of those copies in the generated code includes every
+resumption of a delayed or dynamically waiting testbench process, the falling
+clock edge included. This cause was read from the generated code and was not
+confirmed by a changed testbench.
+
+Two rounds of runs of the 50,000 cycles started together gave the
+``make test`` build 34.7 and 37.2 CPU seconds and a build without coverage
+26.3 and 26.4 s, so the coverage counters take about a quarter of the run
+time. The coverage stays in the ``make test`` build, because a separate build
+would run every Verilator test a second time for ``make coverage``. The
+run-time library at ``-O2`` gained 2% to 10% in five pairs of runs started
+together (5% on average), and between nothing and 7% on ``enable_identify``,
+``arb_shares_wrr``, ``perf_seq_write`` and ``random_mixed_seed1``.
+``-O1 -fstrict-aliasing`` for the generated code gained nothing in three such
+pairs, and ``-O2`` for it had not compiled the first two of the eight files
+after 1,000 s. In the ``make test`` build, ``thermal_smart_counters`` still
+exceeds the runner's limit of 900 s per test.
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
