@@ -57,8 +57,12 @@ def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
 
 
 def run_command(simulator, top, filelist, build_dir, seed, plusargs):
+    """For poppy, build_dir is an optional cache of compiled testbenches: poppy
+    keys an image by its command line less the seed and plusargs, checks it
+    against the sources and compiles again when one changed."""
     if simulator == "poppy":
-        return ["poppy", "sim", "-f", filelist, "--top", top,
+        cache = ["--cache", build_dir] if build_dir else []
+        return ["poppy", "sim"] + cache + ["-f", filelist, "--top", top,
                 "--seed", str(seed), "--threads", "1"] + plusargs
     return [f"{build_dir}/simulation", f"+verilator+seed+{seed}",
             "+verilator+rand+reset+2"] + plusargs
