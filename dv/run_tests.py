@@ -18,7 +18,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 import simulators  # noqa: E402
+from job_slots import JobSlots  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 BUILD_ROOT = os.path.join("build", "test")
@@ -190,10 +192,13 @@ def write_durations(path, times):
 
 class Pool:
     """Worker threads that always take the ready job of highest priority. A job
-    may submit further jobs when it ends, for example the runs of a build."""
+    may submit further jobs when it ends, for example the runs of a build.
+    Each job holds a job slot, which under make -j is shared with the other
+    steps of the make call."""
 
     def __init__(self, workers):
         self.workers = max(1, workers)
+        self.slots = JobSlots(self.workers)
         self.ready = []
         self.open = 0
         self.order = itertools.count()
@@ -212,13 +217,22 @@ class Pool:
                     self.condition.wait()
                 if not self.ready:
                     return
-                _, _, function, arguments = heapq.heappop(self.ready)
+            # the job is chosen once the slot is held, because a job of
+            # higher priority may have come up while waiting for it
+            token = self.slots.take()
             try:
-                function(*arguments)
-            finally:
                 with self.condition:
-                    self.open -= 1
-                    self.condition.notify_all()
+                    if not self.ready:
+                        continue
+                    _, _, function, arguments = heapq.heappop(self.ready)
+                try:
+                    function(*arguments)
+                finally:
+                    with self.condition:
+                        self.open -= 1
+                        self.condition.notify_all()
+            finally:
+                self.slots.give(token)
 
     def wait(self):
         threads = [threading.Thread(target=self.work) for _ in range(self.workers)]

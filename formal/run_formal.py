@@ -11,6 +11,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from job_slots import JobSlots  # noqa: E402
+
 BUILD_ROOT = os.path.join("build", "formal")
 DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
@@ -55,8 +58,17 @@ def main():
     if not paths:
         sys.exit("no proof selected")
 
+    slots = JobSlots(args.jobs)
+
+    def prove_in_slot(path):
+        token = slots.take()
+        try:
+            return prove(path, args.timeout)
+        finally:
+            slots.give(token)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda path: prove(path, args.timeout), paths))
+        results = list(pool.map(prove_in_slot, paths))
 
     failed = 0
     for name, result, elapsed in results:

@@ -13,8 +13,10 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 import simulators  # noqa: E402
 from draw import read_table  # noqa: E402
+from job_slots import JobSlots  # noqa: E402
 
 BUILD = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(ROOT, "dv", "mutants", "results.tsv")
@@ -170,8 +172,17 @@ def main():
     known = known_survivors()
     results = {}
     passed = failed = listed = 0
+    slots = JobSlots(args.jobs)
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_one(row, args)
+        finally:
+            slots.give(token)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args): row for row in rows}
+        futures = {pool.submit(run_in_slot, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, test, detail = future.result()
