@@ -341,8 +341,11 @@ def main():
                 record(test["name"], simulator, "simulator not installed")
             continue
         if not simulators.needs_build(simulator):
+            # a simulator that compiles in the run keeps its compiled
+            # testbenches here, for the later runs of the same testbench
+            cache = os.path.join(BUILD_ROOT, simulator, "cache")
             for test in tests:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, "")
+                pool.submit(estimate(simulator, test), run_one, simulator, test, cache)
             continue
         # a smaller build ranks with the runs by the time of the runs it holds
         # back, so that it does not keep the workers from long runs
