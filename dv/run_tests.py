@@ -270,18 +270,28 @@ def main():
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
     # a test without a recorded time in a simulator is taken to last as long
-    # as its run in the other simulator, or else as the median run of its
+    # as the longest recorded run of the same test under another seed, or as
+    # its run in the other simulator, or else as the median run of its
     # testbench
     durations = read_durations(DURATIONS)
     by_bench = collections.defaultdict(list)
+    by_test = collections.defaultdict(list)
     by_name = {test["name"]: test for test in read_tests(args.list)}
+
+    def unseeded(test):
+        plusargs = tuple(word for word in test["plusargs"] if not word.startswith("+seed="))
+        return test["top"], test["filelist"], plusargs
+
     for (simulator, name), seconds in durations.items():
         if name in by_name:
             by_bench[(simulator, by_name[name]["top"])].append(seconds)
+            by_test[(simulator, unseeded(by_name[name]))].append(seconds)
 
     def estimate(simulator, test):
         if (simulator, test["name"]) in durations:
             return durations[(simulator, test["name"])]
+        if (simulator, unseeded(test)) in by_test:
+            return max(by_test[(simulator, unseeded(test))])
         for other in simulators.EXECUTABLES:
             if (other, test["name"]) in durations:
                 return durations[(other, test["name"])]
