@@ -7,9 +7,18 @@ JOBS     ?= $(shell nproc)
 
 include tools/tools.mk
 
-.PHONY: lint lint-verilator lint-slang test elab mutants formal coverage model clean
+.PHONY: lint lint-verilator lint-slang test elab mutants formal coverage coverage-merge model clean
 
-lint: lint-verilator lint-slang
+# CI steps write their wall time and exit status to build/steps. Under make -j
+# they run side by side, and their scripts draw every parallel job from make's
+# job server (dv/job_slots.py), so that all steps together keep to -j.
+STEPS_DIR := build/steps
+step = @mkdir -p $(STEPS_DIR); start=$$(date +%s); echo '$(2)'; $(2); status=$$?; \
+	echo "$(1): $$(( $$(date +%s) - start )) s, exit status $$status" > $(STEPS_DIR)/$(1).txt; \
+	exit $$status
+
+lint:
+	$(call step,lint,$(MAKE) --no-print-directory lint-verilator lint-slang)
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -f $(MACROS_F) -f $(DESIGN_F)
@@ -18,24 +27,27 @@ lint-slang:
 	slang -Werror -f rtl/lint/slang.f --top $(TOP) -f $(MACROS_F) -f $(DESIGN_F)
 
 test:
-	python3 dv/run_tests.py --jobs $(JOBS)
+	$(call step,test,python3 dv/run_tests.py --jobs $(JOBS))
 
 # synthesis lint: latches, loops, undriven and multiply driven nets
 elab:
-	$(ELAB)
+	$(call step,elab,$(ELAB))
 
 # deliberate one-line faults in copies of the units whose own tests pass
 mutants:
-	python3 dv/mutants/run.py --enabled
+	$(call step,mutants,python3 dv/mutants/run.py --enabled --jobs $(JOBS))
 
 # bounded and unbounded proofs of the small blocks
 formal:
-	python3 formal/run_formal.py
+	$(call step,formal,python3 formal/run_formal.py --jobs $(JOBS))
 
 # line, branch and cover-group coverage from the Verilator runs of make test;
-# tests without data from the current build are run first
-coverage:
-	python3 dv/coverage/run.py --jobs $(JOBS)
+# tests without data from the current build are run first. In one call with
+# test, the merge waits for the test runs, and also runs after a failed one.
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test .WAIT) coverage-merge
+
+coverage-merge:
+	$(call step,coverage,python3 dv/coverage/run.py --jobs $(JOBS))
 
 # protocol models and their fault variants, outside CI
 model:
