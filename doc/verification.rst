@@ -77,10 +77,29 @@ the runs wait in one queue ranked by the wall times in ``tools/durations.txt``,
 and a free worker takes the longest that is ready. A smaller build ranks by
 its own time and that of the runs it holds back, and the runs of a Verilator
 testbench become ready when its build ends. A run without a recorded time is
-taken to last as long as the same test in the other simulator, or else as the
+taken to last as long as the longest recorded run of the same test under
+another seed, or else as the same test in the other simulator, or else as the
 median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
+
+The simulator compiles a testbench in the run itself. The runner gives it a
+cache folder (``build/test/poppy/cache``), where the compiled image of each
+testbench is kept and checked against the sources at the start of every run,
+so that only the first runs of a testbench compile it. A run of ``hal_tb``
+with an unknown test name, which ends in its first cycles, took 10.2 CPU
+seconds without an image and 1.9 with one, on the shared machine at a load
+average of about 39. The other testbenches compile in 3 CPU seconds or less.
+
+Under ``make -j`` every worker of the runner, like every proof of ``make
+formal`` and every row of ``make mutants``, holds a slot of make's job server
+while it runs (``dv/job_slots.py``). The slot that make gave the script is
+used first, and further slots are tokens read from the server's fifo and
+written back when the job ends. ``.ci/run`` calls make with ``-j`` set to
+the number of cores, so lint, synthesis lint, the proofs and the mutants run
+beside the test runs and together keep to that number of jobs. Make without
+``-j``, or an older make that passes its job server only to recursive
+recipes, leaves each script with its own ``--jobs`` limit alone.
 
 In Verilator, ``hal_tb`` ran at about 1,200 cycles per second whether the
 design was busy or idle, because every cycle evaluates the whole of
