@@ -164,6 +164,10 @@ def main():
     enabled = {words[0] for words in read_list(os.path.join(ROOT, "dv", "mutants", "enabled.list"))}
     units = set(args.unit) | (enabled if args.enabled else set())
     rows = [row for row in rows if row["unit"] in units or row["id"] in args.id]
+    # a row that survived its last run meets every test of its unit, which
+    # takes longest, so it starts first
+    last = {row["id"]: row["status"] for row in read_table(RESULTS)}
+    rows.sort(key=lambda row: last.get(row["id"]) != "survived")
     waivers = {words[0]: " ".join(words[1:]) for words in read_list(WAIVERS)}
     if len(waivers) > 2 or not all(waivers.values()):
         sys.exit("mutants: at most two waivers, each with a reason")
