@@ -78,8 +78,9 @@ and a free worker takes the longest that is ready. A smaller build ranks by
 its own time and that of the runs it holds back, and the runs of a Verilator
 testbench become ready when its build ends. A run without a recorded time is
 taken to last as long as the longest recorded run of the same test under
-another seed, or else as the same test in the other simulator, or else as the
-median run of its testbench. The runner writes the wall and CPU time of each
+another seed, or else as the same test in the other simulator times the
+median ratio of the two simulators over the tests of its testbench that have
+both, or else as the median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 

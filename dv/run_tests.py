@@ -271,11 +271,13 @@ def main():
 
     # a test without a recorded time in a simulator is taken to last as long
     # as the longest recorded run of the same test under another seed, or as
-    # its run in the other simulator, or else as the median run of its
-    # testbench
+    # its run in the other simulator scaled by the median ratio of the two
+    # simulators over the tests of its testbench, or else as the median run of
+    # its testbench
     durations = read_durations(DURATIONS)
     by_bench = collections.defaultdict(list)
     by_test = collections.defaultdict(list)
+    ratios = collections.defaultdict(list)
     by_name = {test["name"]: test for test in read_tests(args.list)}
 
     def unseeded(test):
@@ -286,6 +288,10 @@ def main():
         if name in by_name:
             by_bench[(simulator, by_name[name]["top"])].append(seconds)
             by_test[(simulator, unseeded(by_name[name]))].append(seconds)
+            for other in simulators.EXECUTABLES:
+                if other != simulator and durations.get((other, name), 0.0) > 0.0:
+                    ratios[(simulator, other, by_name[name]["top"])].append(
+                        seconds / durations[(other, name)])
 
     def estimate(simulator, test):
         if (simulator, test["name"]) in durations:
@@ -294,7 +300,8 @@ def main():
             return max(by_test[(simulator, unseeded(test))])
         for other in simulators.EXECUTABLES:
             if (other, test["name"]) in durations:
-                return durations[(other, test["name"])]
+                scale = ratios.get((simulator, other, test["top"]))
+                return durations[(other, test["name"])] * (statistics.median(scale) if scale else 1.0)
         known_times = by_bench.get((simulator, test["top"]))
         return statistics.median(known_times) if known_times else 0.0
 
