@@ -98,15 +98,15 @@ followed by the unit's tests in ``dv/mutants/tests/tests.list``, and the first
 that fails is recorded as the test that catches the fault. Results go to
 ``dv/mutants/results.tsv`` (id, status, test) and never into the drawn table.
 
-``make mutants`` runs ``python3 dv/mutants/run.py --enabled``, which takes the
-rows of the units named in ``dv/mutants/enabled.list``. A unit is listed once
-its own tests pass. Rows run in parallel, and a row that survived in
-``dv/mutants/results.tsv`` starts first, because it meets every test of its
-unit. The closing line counts killed rows as passed and every
-other outcome as failed. A survivor needs a new test or an equivalence proof.
-At most two survivors can be waived in ``dv/mutants/waivers.list``, one line
-each with the id and the reason. Single rows run with ``--id N`` and whole
-units with ``--unit NAME``.
+``make mutants`` runs ``python3 dv/mutants/run.py --enabled --jobs
+$(JOBS)``, which takes the rows of the units named in
+``dv/mutants/enabled.list``. A unit is listed once its own tests pass. Rows
+run in parallel, and a row that survived in ``dv/mutants/results.tsv`` starts
+first, because it meets every test of its unit. The closing line counts
+killed rows as passed and every other outcome as failed. A survivor needs a
+new test or an equivalence proof. At most two survivors can be waived in
+``dv/mutants/waivers.list``, one line each with the id and the reason. Single
+rows run with ``--id N`` and whole units with ``--unit NAME``.
 
 Added tests
 -----------
