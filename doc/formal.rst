@@ -12,7 +12,9 @@ instantiated small inside a wrapper in ``formal/`` next to a reference model
 written from the block's contract, and the wrapper compares the two every
 cycle. ``make formal`` runs ``formal/run_formal.py``, which runs every
 ``formal/*.sby`` under ``build/formal/`` and fails on any result other than
-PASS, a time-out included.
+PASS, a time-out included. The proofs run in parallel, the longest first by
+the wall times in ``formal/durations.txt`` (a proof without a time first of
+all), and ``--save-durations`` stores the times of a run there.
 
 The RTL is read unchanged. Where a block takes a size from the package, it has
 a parameter whose default is the package value, and only the wrapper sets a
