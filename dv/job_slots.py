@@ -2,6 +2,7 @@
 side by side, and each script takes a slot of make's job server for every
 parallel job, so that all steps together never run more than N jobs."""
 
+import itertools
 import os
 import re
 import select
@@ -29,7 +30,8 @@ class JobSlots:
     the job ends."""
 
     def __init__(self, cap):
-        self.cap = threading.Semaphore(max(1, cap))
+        self.workers = max(1, cap)
+        self.cap = threading.Semaphore(self.workers)
         self.lock = threading.Lock()
         self.own_free = True
         self.server = job_server()
@@ -62,3 +64,41 @@ class JobSlots:
         else:
             os.write(self.server, token)
         self.cap.release()
+
+    def map(self, function, items, done=None):
+        """Results of function over items, on as many threads as the cap. A
+        thread takes a slot before it takes the next item, so the items start
+        in their order however the slots come back. done(item, result) is
+        called as each item ends, one call at a time."""
+        items = list(items)
+        results = [None] * len(items)
+        errors = []
+        order = itertools.count()
+        report = threading.Lock()
+
+        def work():
+            while not errors:
+                token = self.take()
+                try:
+                    with self.lock:
+                        index = next(order)
+                    if index >= len(items):
+                        return
+                    results[index] = function(items[index])
+                    if done is not None:
+                        with report:
+                            done(items[index], results[index])
+                except BaseException as error:
+                    errors.append(error)
+                    return
+                finally:
+                    self.give(token)
+
+        threads = [threading.Thread(target=work) for _ in range(min(self.workers, len(items)))]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if errors:
+            raise errors[0]
+        return results

@@ -2,7 +2,6 @@
 """Run every formal/*.sby and fail unless each one ends in PASS."""
 
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
@@ -92,17 +91,7 @@ def main():
 
     paths.sort(key=recorded, reverse=True)
 
-    slots = JobSlots(args.jobs)
-
-    def prove_in_slot(path):
-        token = slots.take()
-        try:
-            return prove(path, args.timeout)
-        finally:
-            slots.give(token)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(prove_in_slot, paths))
+    results = JobSlots(args.jobs).map(lambda path: prove(path, args.timeout), paths)
 
     failed = 0
     for name, result, elapsed in sorted(results):

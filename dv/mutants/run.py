@@ -2,7 +2,6 @@
 """Plant each selected row of dv/mutants/mutants.tsv in a copy of rtl/ and dv/ and run its test."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -175,34 +174,27 @@ def main():
 
     known = known_survivors()
     results = {}
-    passed = failed = listed = 0
-    slots = JobSlots(args.jobs)
+    counts = {"passed": 0, "failed": 0, "listed": 0}
 
-    def run_in_slot(row):
-        token = slots.take()
-        try:
-            return run_one(row, args)
-        finally:
-            slots.give(token)
+    def report(row, outcome):
+        status, test, detail = outcome
+        shown = "waived" if status == "survived" and row["id"] in waivers else status
+        if status == "survived" and row["id"] in known:
+            shown = "known"
+        if shown in ("killed", "waived"):
+            counts["passed"] += 1
+        elif shown == "known":
+            counts["listed"] += 1
+        else:
+            counts["failed"] += 1
+        note = waivers.get(row["id"], known.get(row["id"], detail))
+        print(f"{shown.upper():9} {row['id']:>3} {row['unit']:8} {test:22} {row['file']}:{row['line']} "
+              f"{row['operator']} ({note})", flush=True)
+        results[row["id"]] = {"id": row["id"], "status": status, "test": test}
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_in_slot, row): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            status, test, detail = future.result()
-            shown = "waived" if status == "survived" and row["id"] in waivers else status
-            if status == "survived" and row["id"] in known:
-                shown = "known"
-            if shown in ("killed", "waived"):
-                passed += 1
-            elif shown == "known":
-                listed += 1
-            else:
-                failed += 1
-            note = waivers.get(row["id"], known.get(row["id"], detail))
-            print(f"{shown.upper():9} {row['id']:>3} {row['unit']:8} {test:22} {row['file']}:{row['line']} "
-                  f"{row['operator']} ({note})", flush=True)
-            results[row["id"]] = {"id": row["id"], "status": status, "test": test}
+    JobSlots(args.jobs).map(lambda row: run_one(row, args), rows, done=report)
+
+    passed, failed, listed = counts["passed"], counts["failed"], counts["listed"]
     current = {row["id"] for row in read_table(os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))}
     results = {key: row for key, row in {**{row["id"]: row for row in read_table(RESULTS)},
                                           **results}.items() if key in current}
