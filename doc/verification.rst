@@ -670,3 +670,47 @@ starts at the second clock edge. It may also run processes of one time step
 in another order, so a BAR or firmware request posted at the clock edge where
 reset ends is kept for the first cycle after reset rather than flushed with
 the requests of the reset.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make -k -j N lint test elab coverage formal mutants`` with
+N the number of cores and prints the wall time of each step from
+``build/steps/``. The steps run side by side on make's job slots, and only
+the coverage merge waits, for the test runs. The test runs are most of the
+work, and most of that is in the simulator, where a short top-level test
+costs several times its Verilator run: ``enable_identify`` took 50.8 CPU
+seconds there and 8.0 in Verilator, ``features_sel`` 39.8 and 5.0. Most of
+a short run in the simulator goes into compiling: with the cache, the third
+run of ``enable_identify`` in a row took 6.3 CPU seconds, while runs that
+followed a run of another test took 13 to 38. The Verilator build of
+``hal_tb`` and the builds of the unit testbenches come next.
+
+The figures below were measured on the shared 8-core machine at a load
+average of 14 to 40 from the other work on it, so the wall times mostly
+show the load and the CPU times are also inflated. ``make test`` as a whole
+was not run, before or after the change, and ``.ci/run`` was not run.
+
+===================================== ============ ========== ========= ===========
+command                               code         wall       CPU       load
+===================================== ============ ========== ========= ===========
+``make lint-verilator``               before       105 s      38.7 s    33
+``make lint-slang``                   before       2.2 s      1.7 s     33
+``make elab``                         before       5.0 s      3.2 s     33
+``formal/run_formal.py --jobs 2``     before       1,053 s    594 s     25 to 35
+``formal/run_formal.py --jobs 2``     after        717 s      498 s     14 to 30
+``dv/mutants/run.py --enabled         before       774 s      1,035 s   20 to 40
+--jobs 2``
+``make -k -j3 --output-sync=target    after        476 s      1,367 s   14 to 25
+lint elab formal mutants``
+===================================== ============ ========== ========= ===========
+
+In the last run the steps took 63 s (lint), 7 s (elab), 394 s (formal) and
+381 s (mutants), side by side on three job slots, and all passed. Its
+proofs did not yet start longest first. The Verilator build of ``hal_tb``
+took 786 CPU seconds (``make -j1``), those of ``tb_hal_msix``,
+``tb_hal_cq`` and ``tb_hal_decode`` took 153, 110 and 65. Of five short
+top-level tests run one after another in the simulator with one cache
+folder, the four that found an image took 10 to 27 CPU seconds less than
+without the cache (33.8 against 43.6 for ``sq_wrap_lap``), and the first,
+which wrote it, took 6 more.
