@@ -85,12 +85,13 @@ build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 
 The simulator compiles a testbench in the run itself. The runner gives it a
-cache folder (``build/test/poppy/cache``), where the compiled image of each
+cache folder under ``build/test/``, where the compiled image of each
 testbench is kept and checked against the sources at the start of every run,
-so that only the first runs of a testbench compile it. A run of ``hal_tb``
-with an unknown test name, which ends in its first cycles, took 10.2 CPU
-seconds without an image and 1.9 with one, on the shared machine at a load
-average of about 39. The other testbenches compile in 3 CPU seconds or less.
+so that later runs of a testbench skip part of the compile. A run of
+``hal_tb`` with an unknown test name, which ends in its first cycles, took
+10.2 CPU seconds without an image and 1.9 with one, on the shared machine at
+a load average of about 39. A run that reaches further still compiles the
+code it reaches, as the figures under CI run time show.
 
 Under ``make -j`` every worker of the runner, like every proof of ``make
 formal`` and every row of ``make mutants``, holds a slot of make's job server
