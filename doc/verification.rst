@@ -714,6 +714,6 @@ took 786 CPU seconds (``make -j1``), those of ``tb_hal_msix``,
 top-level tests run one after another in the simulator with one cache
 folder, the four that found an image took 10 to 27 CPU seconds less than
 without the cache (33.8 against 43.6 for ``sq_wrap_lap``), and the first,
-which wrote it, took 6 more. Six of these tests, run three at a time by
-``dv/run_tests.py --sim poppy --jobs 3``, took 303 CPU seconds from an empty
-cache and 231 when run again.
+which wrote it, took 6 more. Six of these tests, run in the simulator three
+at a time by ``dv/run_tests.py`` with ``--jobs 3``, took 303 CPU seconds from
+an empty cache and 231 when run again.
