@@ -99,7 +99,9 @@ while it runs (``dv/job_slots.py``). The slot that make gave the script is
 used first, and further slots are tokens read from the server's fifo and
 written back when the job ends. ``.ci/run`` calls make with ``-j`` set to
 the number of cores, so lint, synthesis lint, the proofs and the mutants run
-beside the test runs and together keep to that number of jobs. Make without
+beside the test runs and together keep to that number of jobs. The largest
+Verilator build holds one slot but compiles with ``--jobs`` processes, as it
+did before, so the machine is oversubscribed while it compiles. Make without
 ``-j``, or an older make that passes its job server only to recursive
 recipes, leaves each script with its own ``--jobs`` limit alone.
 
