@@ -43,11 +43,14 @@ formal:
 
 # line, branch and cover-group coverage from the Verilator runs of make test;
 # tests without data from the current build are run first. In one call with
-# test, the merge waits for the test runs, and also runs after a failed one.
-coverage: $(if $(filter test,$(MAKECMDGOALS)),test .WAIT) coverage-merge
+# test, the merge waits for the test runs, also after a failed one, and runs
+# no test again: a test without data there is one that failed.
+WITH_TEST := $(filter test,$(MAKECMDGOALS))
+
+coverage: $(if $(WITH_TEST),test .WAIT) coverage-merge
 
 coverage-merge:
-	$(call step,coverage,python3 dv/coverage/run.py --jobs $(JOBS))
+	$(call step,coverage,python3 dv/coverage/run.py --jobs $(JOBS)$(if $(WITH_TEST), --no-run))
 
 # protocol models and their fault variants, outside CI
 model:
