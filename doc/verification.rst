@@ -681,9 +681,9 @@ CI run time
 N the number of cores and prints the wall time of each step from
 ``build/steps/``. The steps run side by side on make's job slots, and only
 the coverage merge waits, for the test runs, whose data it takes without
-running any test again. The test runs are most of the
-work, and most of that is in the simulator, where a short top-level test
-costs several times its Verilator run: ``enable_identify`` took 50.8 CPU
+running any test again. The test runs are most of the work, and most of
+that is in the simulator, where a short top-level test costs several times
+its Verilator run: ``enable_identify`` took 50.8 CPU
 seconds there and 8.0 in Verilator, ``features_sel`` 39.8 and 5.0. Most of
 a short run in the simulator goes into compiling: with the cache, the third
 run of ``enable_identify`` in a row took 6.3 CPU seconds, while runs that
