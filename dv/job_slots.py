@@ -6,6 +6,7 @@ import itertools
 import os
 import re
 import select
+import sys
 import threading
 
 
@@ -19,7 +20,9 @@ def job_server():
         return None
     try:
         return os.open(found[-1], os.O_RDWR | os.O_NONBLOCK)
-    except OSError:
+    except OSError as error:
+        print(f"note: make's job server cannot be opened ({error}), so only the job limit "
+              f"of this script applies", file=sys.stderr, flush=True)
         return None
 
 
