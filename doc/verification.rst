@@ -720,3 +720,14 @@ without the cache (33.8 against 43.6 for ``sq_wrap_lap``), and the first,
 which wrote it, took 6 more. Six of these tests, run in the simulator three
 at a time by ``dv/run_tests.py`` with ``--jobs 3``, took 303 CPU seconds from
 an empty cache and 231 when run again.
+
+The 114 tests of ``dv/tests.list`` outside ``hal_tb`` were run by
+``dv/run_tests.py --jobs 3`` under ``make -j3``, with four of their 24
+Verilator builds and some of the simulator's images left from earlier runs.
+All 228 runs passed, in 1,110 s and 2,549 CPU seconds: 1,891 for the
+Verilator builds, 286 for the Verilator runs and 371 for the runs in the
+simulator. The largest builds were those of ``tb_prp_sgl_abort_bound``
+(363 CPU seconds), ``tb_hal_prp_sgl`` (319) and ``tb_hal_ctrl`` (220). No
+build time of a unit testbench was recorded then, so the build of
+``tb_prp_sgl_abort_bound``, which holds back one short test, started about
+740 s into the run, and that test was the last to end.
