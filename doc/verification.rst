@@ -730,4 +730,8 @@ simulator. The largest builds were those of ``tb_prp_sgl_abort_bound``
 (363 CPU seconds), ``tb_hal_prp_sgl`` (319) and ``tb_hal_ctrl`` (220). No
 build time of a unit testbench was recorded then, so the build of
 ``tb_prp_sgl_abort_bound``, which holds back one short test, started about
-740 s into the run, and that test was the last to end.
+740 s into the run, and that test was the last to end. A second run of the
+same tests with ``--save-durations``, with every unit testbench built anew,
+passed all 228 runs as well (1,208 s, 3,084 CPU seconds) and recorded the
+build times in ``tools/durations.txt``, so that a large build ranks with the
+runs by its own time.
