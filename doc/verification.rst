@@ -79,10 +79,33 @@ the runs wait in one queue ranked by the wall times in ``tools/durations.txt``,
 and a free worker takes the longest that is ready. A smaller build ranks by
 its own time and that of the runs it holds back, and the runs of a Verilator
 testbench become ready when its build ends. A run without a recorded time is
-taken to last as long as the same test in the other simulator, or else as the
-median run of its testbench. The runner writes the wall and CPU time of each
+taken to last as long as the longest recorded run of the same test under
+another seed, or else as the same test in the other simulator times the
+median ratio of the two simulators over the tests of its testbench that have
+both, or else as the median run of its testbench. The runner writes the wall and CPU time of each
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
+
+The simulator compiles a testbench in the run itself. The runner gives it a
+cache folder under ``build/test/``, where the compiled image of each
+testbench is kept and checked against the sources at the start of every run,
+so that later runs of a testbench skip part of the compile. A run of
+``hal_tb`` with an unknown test name, which ends in its first cycles, took
+10.2 CPU seconds without an image and 1.9 with one, on the shared machine at
+a load average of about 39. A run that reaches further still compiles the
+code it reaches, as the figures under CI run time show.
+
+Under ``make -j`` every worker of the runner, like every proof of ``make
+formal`` and every row of ``make mutants``, holds a slot of make's job server
+while it runs (``dv/job_slots.py``). The slot that make gave the script is
+used first, and further slots are tokens read from the server's fifo and
+written back when the job ends. ``.ci/run`` calls make with ``-j`` set to
+the number of cores, so lint, synthesis lint, the proofs and the mutants run
+beside the test runs and together keep to that number of jobs. The largest
+Verilator build holds one slot but compiles with ``--jobs`` processes, as it
+did before, so the machine is oversubscribed while it compiles. Make without
+``-j``, or an older make that passes its job server only to recursive
+recipes, leaves each script with its own ``--jobs`` limit alone.
 
 In Verilator every cycle evaluates the whole of ``hal_top``, busy or idle,
 while the simulator is event-driven and runs the whole of
@@ -682,3 +705,65 @@ starts at the second clock edge. It may also run processes of one time step
 in another order, so a BAR or firmware request posted at the clock edge where
 reset ends is kept for the first cycle after reset rather than flushed with
 the requests of the reset.
+
+CI run time
+-----------
+
+``.ci/run`` runs ``make -k -j N lint test elab coverage formal mutants`` with
+N the number of cores and prints the wall time of each step from
+``build/steps/``. The steps run side by side on make's job slots, and only
+the coverage merge waits, for the test runs, whose data it takes without
+running any test again. The test runs are most of the work, and most of
+that is in the simulator, where a short top-level test costs several times
+its Verilator run: ``enable_identify`` took 50.8 CPU
+seconds there and 8.0 in Verilator, ``features_sel`` 39.8 and 5.0. Most of
+a short run in the simulator goes into compiling: with the cache, the third
+run of ``enable_identify`` in a row took 6.3 CPU seconds, while runs that
+followed a run of another test took 13 to 38. The Verilator build of
+``hal_tb`` and the builds of the unit testbenches come next.
+
+The figures below were measured on the shared 8-core machine at a load
+average of 14 to 40 from the other work on it, so the wall times mostly
+show the load and the CPU times are also inflated. ``make test`` as a whole
+was not run, before or after the change, and ``.ci/run`` was not run.
+
+===================================== ============ ========== ========= ===========
+command                               code         wall       CPU       load
+===================================== ============ ========== ========= ===========
+``make lint-verilator``               before       105 s      38.7 s    33
+``make lint-slang``                   before       2.2 s      1.7 s     33
+``make elab``                         before       5.0 s      3.2 s     33
+``formal/run_formal.py --jobs 2``     before       1,053 s    594 s     25 to 35
+``formal/run_formal.py --jobs 2``     after        717 s      498 s     14 to 30
+``dv/mutants/run.py --enabled         before       774 s      1,035 s   20 to 40
+--jobs 2``
+``make -k -j3 --output-sync=target    after        476 s      1,367 s   14 to 25
+lint elab formal mutants``
+===================================== ============ ========== ========= ===========
+
+In the last run the steps took 63 s (lint), 7 s (elab), 394 s (formal) and
+381 s (mutants), side by side on three job slots, and all passed. Its
+proofs did not yet start longest first. The Verilator build of ``hal_tb``
+took 786 CPU seconds (``make -j1``), those of ``tb_hal_msix``,
+``tb_hal_cq`` and ``tb_hal_decode`` took 153, 110 and 65. Of five short
+top-level tests run one after another in the simulator with one cache
+folder, the four that found an image took 10 to 27 CPU seconds less than
+without the cache (33.8 against 43.6 for ``sq_wrap_lap``), and the first,
+which wrote it, took 6 more. Six of these tests, run in the simulator three
+at a time by ``dv/run_tests.py`` with ``--jobs 3``, took 303 CPU seconds from
+an empty cache and 231 when run again.
+
+The 114 tests of ``dv/tests.list`` outside ``hal_tb`` were run by
+``dv/run_tests.py --jobs 3`` under ``make -j3``, with four of their 24
+Verilator builds and some of the simulator's images left from earlier runs.
+All 228 runs passed, in 1,110 s and 2,549 CPU seconds: 1,891 for the
+Verilator builds, 286 for the Verilator runs and 371 for the runs in the
+simulator. The largest builds were those of ``tb_prp_sgl_abort_bound``
+(363 CPU seconds), ``tb_hal_prp_sgl`` (319) and ``tb_hal_ctrl`` (220). No
+build time of a unit testbench was recorded then, so the build of
+``tb_prp_sgl_abort_bound``, which holds back one short test, started about
+740 s into the run, and that test was the last to end. A second run of the
+same tests with ``--save-durations``, with every unit testbench built anew,
+passed all 228 runs as well (1,208 s, 3,084 CPU seconds) and recorded the
+build times in ``tools/durations.txt``, so that a large build ranks with the
+runs by its own time.

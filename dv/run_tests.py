@@ -18,7 +18,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 import simulators  # noqa: E402
+from job_slots import JobSlots  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 BUILD_ROOT = os.path.join("build", "test")
@@ -190,10 +192,13 @@ def write_durations(path, times):
 
 class Pool:
     """Worker threads that always take the ready job of highest priority. A job
-    may submit further jobs when it ends, for example the runs of a build."""
+    may submit further jobs when it ends, for example the runs of a build.
+    Each job holds a job slot, which under make -j is shared with the other
+    steps of the make call."""
 
     def __init__(self, workers):
         self.workers = max(1, workers)
+        self.slots = JobSlots(self.workers)
         self.ready = []
         self.open = 0
         self.order = itertools.count()
@@ -212,13 +217,22 @@ class Pool:
                     self.condition.wait()
                 if not self.ready:
                     return
-                _, _, function, arguments = heapq.heappop(self.ready)
+            # the job is chosen once the slot is held, because a job of
+            # higher priority may have come up while waiting for it
+            token = self.slots.take()
             try:
-                function(*arguments)
-            finally:
                 with self.condition:
-                    self.open -= 1
-                    self.condition.notify_all()
+                    if not self.ready:
+                        continue
+                    _, _, function, arguments = heapq.heappop(self.ready)
+                try:
+                    function(*arguments)
+                finally:
+                    with self.condition:
+                        self.open -= 1
+                        self.condition.notify_all()
+            finally:
+                self.slots.give(token)
 
     def wait(self):
         threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
@@ -256,21 +270,38 @@ def main():
     chosen = sorted(simulators.EXECUTABLES) if args.sim == "both" else [args.sim]
 
     # a test without a recorded time in a simulator is taken to last as long
-    # as its run in the other simulator, or else as the median run of its
-    # testbench
+    # as the longest recorded run of the same test under another seed, or as
+    # its run in the other simulator scaled by the median ratio of the two
+    # simulators over the tests of its testbench, or else as the median run of
+    # its testbench
     durations = read_durations(DURATIONS)
     by_bench = collections.defaultdict(list)
+    by_test = collections.defaultdict(list)
+    ratios = collections.defaultdict(list)
     by_name = {test["name"]: test for test in read_tests(args.list)}
+
+    def unseeded(test):
+        plusargs = tuple(word for word in test["plusargs"] if not word.startswith("+seed="))
+        return test["top"], test["filelist"], plusargs
+
     for (simulator, name), seconds in durations.items():
         if name in by_name:
             by_bench[(simulator, by_name[name]["top"])].append(seconds)
+            by_test[(simulator, unseeded(by_name[name]))].append(seconds)
+            for other in simulators.EXECUTABLES:
+                if other != simulator and durations.get((other, name), 0.0) > 0.0:
+                    ratios[(simulator, other, by_name[name]["top"])].append(
+                        seconds / durations[(other, name)])
 
     def estimate(simulator, test):
         if (simulator, test["name"]) in durations:
             return durations[(simulator, test["name"])]
+        if (simulator, unseeded(test)) in by_test:
+            return max(by_test[(simulator, unseeded(test))])
         for other in simulators.EXECUTABLES:
             if (other, test["name"]) in durations:
-                return durations[(other, test["name"])]
+                scale = ratios.get((simulator, other, test["top"]))
+                return durations[(other, test["name"])] * (statistics.median(scale) if scale else 1.0)
         known_times = by_bench.get((simulator, test["top"]))
         return statistics.median(known_times) if known_times else 0.0
 
@@ -327,8 +358,11 @@ def main():
                 record(test["name"], simulator, "simulator not installed")
             continue
         if not simulators.needs_build(simulator):
+            # a simulator that compiles in the run keeps its compiled
+            # testbenches here, for the later runs of the same testbench
+            cache = os.path.join(BUILD_ROOT, simulator, "cache")
             for test in tests:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, "")
+                pool.submit(estimate(simulator, test), run_one, simulator, test, cache)
             continue
         # a smaller build ranks with the runs by the time of the runs it holds
         # back, so that it does not keep the workers from long runs

@@ -2,7 +2,6 @@
 """Plant each selected row of dv/mutants/mutants.tsv in a copy of rtl/ and dv/ and run its test."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -13,8 +12,10 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
 import simulators  # noqa: E402
 from draw import read_table  # noqa: E402
+from job_slots import JobSlots  # noqa: E402
 
 BUILD = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(ROOT, "dv", "mutants", "results.tsv")
@@ -162,6 +163,10 @@ def main():
     enabled = {words[0] for words in read_list(os.path.join(ROOT, "dv", "mutants", "enabled.list"))}
     units = set(args.unit) | (enabled if args.enabled else set())
     rows = [row for row in rows if row["unit"] in units or row["id"] in args.id]
+    # a row that survived its last run meets every test of its unit, which
+    # takes longest, so it starts first
+    last = {row["id"]: row["status"] for row in read_table(RESULTS)}
+    rows.sort(key=lambda row: last.get(row["id"]) != "survived")
     waivers = {words[0]: " ".join(words[1:]) for words in read_list(WAIVERS)}
     if len(waivers) > 2 or not all(waivers.values()):
         sys.exit("mutants: at most two waivers, each with a reason")
@@ -169,25 +174,27 @@ def main():
 
     known = known_survivors()
     results = {}
-    passed = failed = listed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            status, test, detail = future.result()
-            shown = "waived" if status == "survived" and row["id"] in waivers else status
-            if status == "survived" and row["id"] in known:
-                shown = "known"
-            if shown in ("killed", "waived"):
-                passed += 1
-            elif shown == "known":
-                listed += 1
-            else:
-                failed += 1
-            note = waivers.get(row["id"], known.get(row["id"], detail))
-            print(f"{shown.upper():9} {row['id']:>3} {row['unit']:8} {test:22} {row['file']}:{row['line']} "
-                  f"{row['operator']} ({note})", flush=True)
-            results[row["id"]] = {"id": row["id"], "status": status, "test": test}
+    counts = {"passed": 0, "failed": 0, "listed": 0}
+
+    def report(row, outcome):
+        status, test, detail = outcome
+        shown = "waived" if status == "survived" and row["id"] in waivers else status
+        if status == "survived" and row["id"] in known:
+            shown = "known"
+        if shown in ("killed", "waived"):
+            counts["passed"] += 1
+        elif shown == "known":
+            counts["listed"] += 1
+        else:
+            counts["failed"] += 1
+        note = waivers.get(row["id"], known.get(row["id"], detail))
+        print(f"{shown.upper():9} {row['id']:>3} {row['unit']:8} {test:22} {row['file']}:{row['line']} "
+              f"{row['operator']} ({note})", flush=True)
+        results[row["id"]] = {"id": row["id"], "status": status, "test": test}
+
+    JobSlots(args.jobs).map(lambda row: run_one(row, args), rows, done=report)
+
+    passed, failed, listed = counts["passed"], counts["failed"], counts["listed"]
     current = {row["id"] for row in read_table(os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))}
     results = {key: row for key, row in {**{row["id"]: row for row in read_table(RESULTS)},
                                           **results}.items() if key in current}
