@@ -309,10 +309,6 @@ gives, and input hold at WC against an earlier one than the chip has, which
 is pessimistic and can cost hold buffers at the inputs. Synthesis does not
 time hold, so the latency does not change its results.
 
-Layouts made before this constraint used a latency of 400 ps at both
-corners, which is optimistic for input hold at BC, and the earliest ones a
-minimum input delay of 0 from ``clk_i``.
-
 Flow settings that differ from the platform's defaults are listed below.
 
 =========================== ================= =========================================
@@ -340,136 +336,57 @@ Variable                    Value             Reason
                                               with a cap of 60%
 =========================== ================= =========================================
 
-Measured by ``make pnr`` on the RTL of this tree, and by ``make pnr-units``
-with ``PNR_UNITS`` naming the unit for ``hal_admin``, ``hal_msix``,
-``hal_features``, ``hal_sq_fetch``, ``hal_cq``, ``hal_be_port``,
-``hal_qstate``, ``hal_tag_ctx``, ``hal_prp_sgl`` and ``hal_dma``. Cells are
-the placed standard cells without taps and fillers, and slacks are in ps at
-2,778 ps. Every row but those of ``hal_tag_ctx``, ``hal_prp_sgl`` and
-``hal_dma`` was measured with the earlier minimum input delay of 0 from
-``clk_i``. Only the rows of ``hal_decode``, ``hal_ctrl``, ``hal_admin`` and
-``hal_dma`` are from runs on their present RTL. The other units have changed
-since their run and have not been laid out again: ``hal_features``
-(per-function values moved into ``hal_features_store``), ``hal_power``
-(host requests of the current power state dropped), ``hal_msix``
-(``hal_msix_send`` split off), ``hal_cq`` (CQ entry writes in post order and
-the staged drain pick), ``hal_be_port`` (registered dispatch context and
-completions), ``hal_arb``
-and ``hal_qstate`` (grouped queue search, delayed credit write and the read
-port without the commit of the read cycle), ``hal_sq_fetch`` (registered
-pick ready), ``hal_tag_ctx`` (registered ready vector of the completion join)
-and ``hal_prp_sgl`` (admin mover position and plan registers).
-The prefix OR and grant index of ``hal_rr_arb``, which most units
-contain, were rewritten with the same logic after every run of the table but
-that of ``hal_dma``, and only the routed netlist of ``hal_dma`` has been
-proved equal to the rewritten RTL.
+Results
+~~~~~~~
 
-============== ======= =========== ============= =========== ========= ========= ======== ========
-Unit           Cells   Cell area   Macros        Die (um)    Setup WC  Setup BC  Hold WC  Hold BC
-                       (um2)       (um2)
-============== ======= =========== ============= =========== ========= ========= ======== ========
-hal_power      4,407   515.5       none          47.3x47.3   701.7     922.0     41.0     14.6
-hal_decode     13,477  1,547.4     none          62.8x62.8   808.8     1,073.1   42.8     11.2
-hal_ctrl       20,805  2,783.4     none          83.0x83.0   856.0     1,429.6   74.5     24.8
-hal_arb        22,700  2,704.7     none          79.6x79.6   486.1     1,061.6   61.8     18.9
-hal_admin      73,142  9,177.0     22, 3,449.5   161.1x161.1 445.9     795.4     28.9     21.9
-hal_msix       55,586  7,102.4     9, 2,528.1    149.9x149.9 144.2     707.2     79.0     34.3
-hal_features   73,595  10,605.8    none          155.3x155.3 750.3     1,389.6   76.5     30.8
-hal_sq_fetch   48,835  6,131.1     16, 4,494.3   155.1x155.1 316.1     738.0     32.6     16.7
-hal_cq         81,804  10,744.4    40, 11,235.8  228.8x228.8 144.6     640.6     0.0      0.0
-hal_be_port    88,199  10,587.8    16, 4,494.3   174.7x174.7 178.8     666.7     75.2     17.9
-hal_qstate     277,223 36,056.3    6, 1,685.4    283.4x283.4 85.9      1,089.4   68.5     21.2
-hal_tag_ctx    167,029 23,846.9    128, 35,954.7 408.2x408.2 516.9     961.3     58.6     23.4
-hal_prp_sgl    248,107 33,465.3    44, 19,203.1  353.6x353.6 171.3     661.2     37.3     30.6
-hal_dma        105,623 13,754.8    77, 19,305.2  305.0x305.0 358.3     744.8     59.2     1.8
-============== ======= =========== ============= =========== ========= ========= ======== ========
+The table is the output of ``make pnr-report`` on the release RTL. The
+units were laid out by ``make pnr-units`` into one ``PNR_DIR``, in four calls
+with ``PNR_UNITS`` naming groups of units (``PNR_JOBS`` 1 or 2, ``PNR_CORES``
+2 or 3), from checkouts whose RTL of each unit is that of the release, as the
+RTL column shows. Every unit passed in its first run under the present
+constraints, no step was continued or run again by hand, and every signal net
+is routed with no wiring fault. Cells are the placed standard cells without
+taps and fillers, and slacks are in ps at 2,778 ps.
 
-In every run of the table all signal nets are routed, the router and the
-final check find no violation, and the routed netlist is proved equal to the
-RTL, for ``hal_tag_ctx`` by a second run of its equivalence step (below).
-Before the macro abstracts were read with full obstructions,
-``hal_sq_fetch`` ended with 1,223 router violations at 40% core utilization
-and 1,560 at 25%, and ``hal_msix`` with 922. The hold slack of 0 in
-``hal_cq`` is that of a wire with no cell from ``ctx_i`` to ``sqhd_rd_sq_o``,
-timed with the earlier minimum input delay of 0. Only ``hal_be_port`` and
-``hal_msix`` were laid out with the second hold repair. Without it, ``hal_be_port``
-missed hold by 163.4 ps at WC and 125.9 ps at BC, from the input
-``be_cpl_i`` to the read address of a register-file macro and from the input
-``ctx_i`` to the registers of the dispatch command FIFO.
+============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
+============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+hal_prp_sgl  none                     295,944 44     94.0     17.1    606.4    27.1    0   proved      same make pnr-units pass
+hal_tag_ctx  none                     259,024 128    111.1    41.0    754.4    30.3    0   proved      same make pnr-units pass
+hal_qstate   POOL_QUEUES=64 QUEUES=80 67,755  2      608.4    68.8    1,046.9  12.7    0   proved      same make pnr-units pass
+hal_dma      none                     121,212 77     362.4    30.5    751.6    12.6    0   proved      same make pnr-units pass
+hal_be_port  none                     62,556  16     234.4    49.6    690.7    33.0    0   proved      same make pnr-units pass
+hal_cq       none                     72,111  40     311.6    60.3    712.9    20.5    0   proved      same make pnr-units pass
+hal_features none                     66,972  none   1,144.3  52.1    1,551.3  36.0    0   proved      same make pnr-units pass
+hal_admin    none                     54,920  22     759.0    34.3    936.7    19.4    0   proved      same make pnr-units pass
+hal_msix     none                     48,958  9      752.1    69.0    936.7    16.1    0   proved      same make pnr-units pass
+hal_sq_fetch none                     37,147  16     772.2    63.3    964.5    34.2    0   proved      same make pnr-units pass
+hal_arb      none                     23,698  none   900.8    53.4    1,039.1  34.8    0   proved      same make pnr-units pass
+hal_ctrl     none                     19,516  none   842.7    60.5    1,394.5  34.5    0   proved      same make pnr-units pass
+hal_decode   none                     10,164  none   934.1    36.0    1,073.1  36.5    0   proved      same make pnr-units pass
+hal_power    none                     4,194   none   725.6    55.0    933.8    38.0    0   proved      same make pnr-units pass
+============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 
-The detailed routing of the ``hal_qstate`` run was stopped when the build
-machine ran out of memory, so the flow was continued from its saved global
-route with the same inputs, and the report and equivalence steps were then
-run by hand as ``make pnr-units`` runs them. A first ``hal_qstate`` run,
-before the full obstructions, ended with 745 router violations at the pins
-of its six register-file macros. ``hal_qstate`` was laid out on the RTL
-before the admin mover and back-end dispatch stages, which do not change its
-own RTL.
+``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
+(below). The runs took 4 to 50 minutes each, and 99 minutes for
+``hal_tag_ctx``, on a machine shared with other work. The clock trees of
+``hal_tag_ctx`` and ``hal_prp_sgl`` reach their registers 353 to 797 ps after
+the clock port at WC, against the sender latency of 240 ps, so their hold
+repairs add many buffers (92,241 in ``hal_tag_ctx``, whose earlier run with a
+latency of 400 ps had 167,029 placed cells), and they have the smallest WC
+setup slack of the table. The trees of ``hal_msix``, ``hal_decode`` and
+``hal_power`` reach their registers 234 to 242 ps after the clock port, close
+to the sender latency, so input hold in those units is met by their own tree
+delay rather than by the input paths.
 
-``hal_dma`` (86,574 cells after synthesis, 77 register-file macros and 6,266
-port bits) was laid out at 35% core utilization with the minimum input delays
-counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_dma PNR_JOBS=1
-PNR_CORES=4``, on the RTL of this tree. The whole run took 23 minutes on a
-busy machine. The clock tree step reports the tree at 384 to 412 ps, 22 hold
-buffers are added for two ends after it, and 2,385 after global routing. Two
-runs on earlier RTL also passed and are not in the table, one before the W
-port stage of ``hal_dma_wr`` (80,127 cells after synthesis, 2,255 hold
-buffers) and one before ``hal_rr_arb`` formed its prefix OR and grant index a
-word at a time (86,809 cells after synthesis, 2,333 hold buffers, 16.3 ps of
-hold slack at BC).
-
-Two earlier ``hal_dma`` runs, at 40% core utilization with the minimum input
-delay of 0 from ``clk_i``, failed. The first run's tree reached the
-registers 272 to 560 ps after the clock port, so tens of thousands of hold
-buffers were needed. The first run was stopped in detailed routing at 5,083 violations
-with hold still at -367 ps, and the second, with 46,923 hold buffers, failed
-global routing with 9,049 tracks of overflow at the write-beat inputs beside
-eight macros. Both were made with the flow's own hold repair allowed up to
-60% of the cells, a setting that is not kept in the configuration. The lower
-utilization was chosen for that overflow, and whether 40% would also route
-with the sender clock was not tried.
-
-``hal_tag_ctx`` (133,257 cells after synthesis, 128 register-file macros and
-2,817 port bits) was first tried at 35% core utilization with a minimum input
-delay of 0 from ``clk_i``. Its clock tree reached the registers 413 to 820 ps
-after the clock port, and hold repair stopped at 100,720 buffers with hold at
--812 ps. The row of the table is from the second run, at the same
-utilization with the sender clock. The clock tree
-step reports the tree at 428 to 607 ps, the flow's own hold repair adds
-12,444 buffers after the clock tree and after global routing, and the second
-hold repair finds no end left to repair, so the cap of 60% is not reached.
-The equivalence check of that run gave no answer within its budget of
-1,800 s while the build machine was loaded far beyond its cores, so it was
-run again by hand on the same inputs with a budget of 3,600 s, and it ended
-with a proof after 2,270 s. ``make pnr-units`` now gives the equivalence check
-a budget of 7,200 s and every step 14,400 s, because the build machine is
-shared and runs slower when loaded.
-
-A separate timing of the routed ``hal_tag_ctx``, outside the make target,
-gave ``clk_sender`` a BC latency in the ratio of the tree's BC and WC arrival
-at the macro of the worst input end (238.5 to 395.8 ps, so 240 ps). Input
-hold at BC is then met with 12.6 ps, and it is met for any BC latency from
-228 ps. The same timing of the routed ``hal_dma``, whose worst input end at
-BC is the write data of a W buffer macro of ``u_wr.u_w`` (213.2 to 362.4 ps,
-so 235 ps), meets input hold at BC with 25.1 ps at a BC latency of 240 ps,
-and it is met for any BC latency from 215 ps.
-
-``hal_prp_sgl`` (201,939 cells after synthesis, 44 macros and 6,701 port
-bits) was laid out at 40% core utilization with the minimum input delays
-counted from ``clk_sender``, by ``make pnr-units PNR_UNITS=hal_prp_sgl
-PNR_JOBS=1 PNR_CORES=3`` with ``PNR_TIMEOUT=14400``. The flow steps took
-59 minutes, the detailed router peaked at 4.0 GB, and the equivalence
-check took 16 minutes of the budget of 1,800 s it then had, on a busy
-machine. The clock tree reaches the registers 370 to 630 ps after the clock
-port at WC, so 3,608 ends missed hold after the tree (worst -209.4 ps) and
-were repaired with 17,086 buffers, and 3,680 more were added after global
-routing. Its BC hold was timed with the single latency of 400 ps and not
-with a BC latency as for ``hal_tag_ctx``. A first run, with the minimum
-input delay of 0 from ``clk_i``, was stopped at the clock tree step. Its
-tree reached the registers 273 to 601 ps after the clock port, 20,417 ends
-missed hold, and after 28,729 buffers hold was still at -599.4 ps at
-``u_d2h.u_drain.wr_done_valid_o``, which is loaded straight from the input
-``d2h_wr_rsp_valid_i``.
+Earlier layouts, on older RTL and with a minimum input delay of 0 from
+``clk_i`` or a sender latency of 400 ps at both corners, showed where the
+flow needed the settings above. The register-file abstracts without full
+obstructions gave 922 to 1,560 router violations at their pins, the flow's
+own hold repair alone left ``hal_be_port`` 163.4 ps short of hold at WC, and
+``hal_dma`` at 40% core utilization failed global routing beside its macros.
+``hal_qstate`` at its full size of 272 queues (277,223 placed cells) ran the
+detailed router out of the build machine's memory.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
@@ -494,13 +411,9 @@ parameters are set in ``UNIT_PARAMETERS`` of ``syn/config.mk`` as
 ``hal_sq_fetch=BLOCKS:16``). The flow passes them to synthesis as
 ``VERILOG_TOP_PARAMS``, and the reference of the equivalence check is
 written from the RTL with the same values, so both sides are elaborated
-alike. No unit has parameters in this release's configuration, so every
-unit is laid out at the size of ``hal_pkg``. The mechanism was tried on
-``hal_sq_fetch`` with ``BLOCKS`` set to 16, through the flow's synthesis step
-and the reference alone, outside ``make pnr``. The synthesized netlist had 8
-register-file macros where the full size has 16, and the equivalence check
-proved it equal to the reference written with the same value. No layout has
-been made with parameters.
+alike. ``hal_qstate`` is laid out with ``POOL_QUEUES`` 64 and ``QUEUES`` 80,
+because at its full size the detailed router ran out of memory. Every other
+unit is laid out at the size of ``hal_pkg``.
 
 Results table
 ~~~~~~~~~~~~~
@@ -520,35 +433,3 @@ the unit's parameters. Each run records a hash of them when it starts, and
 the report computes it again from the tree in which it runs, so a row laid
 out on other RTL is marked as failing. The target column names the make
 target that ran the layout.
-
-Layouts with the present constraints
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The table below is the output of ``make pnr-report`` with ``PNR_UNITS``
-naming these eight units, after one run of ``make pnr-units`` with the same
-units, ``PNR_JOBS=2`` and ``PNR_CORES=3`` on the RTL of this tree. Every
-signal net is routed, and the wiring check finds no fault. Cells are the placed
-standard cells without taps and fillers, and slacks are in ps at 2,778 ps.
-
-============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-Unit         Parameters Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
-============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-hal_tag_ctx  none       259,024 128    111.1    41.0    754.4    30.3    0   proved      same make pnr-units pass
-hal_cq       none       72,111  40     311.6    60.3    712.9    20.5    0   proved      same make pnr-units pass
-hal_be_port  none       62,556  16     234.4    49.6    690.7    33.0    0   proved      same make pnr-units pass
-hal_admin    none       54,920  22     759.0    34.3    936.7    19.4    0   proved      same make pnr-units pass
-hal_msix     none       48,958  9      752.1    69.0    936.7    16.1    0   proved      same make pnr-units pass
-hal_sq_fetch none       37,147  16     772.2    63.3    964.5    34.2    0   proved      same make pnr-units pass
-hal_decode   none       10,164  none   934.1    36.0    1,073.1  36.5    0   proved      same make pnr-units pass
-hal_power    none       4,194   none   725.6    55.0    933.8    38.0    0   proved      same make pnr-units pass
-============ ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-
-The clock tree of ``hal_tag_ctx`` reaches its registers 401 to 797 ps after
-the clock port at WC, against the sender latency of 240 ps, so the hold
-repairs after the clock tree and after global routing add 92,241 buffers.
-Its run with the latency of 400 ps, on earlier RTL, had 167,029 placed
-cells and 516.9 ps of WC setup slack. Its equivalence check
-ended with a proof after 1,290 s. The whole run took 99 minutes, that of
-``hal_cq`` 43 minutes and each of the others 4 to 22 minutes, two units at a
-time on a shared machine.
-
