@@ -83,49 +83,51 @@ uncovered until a test is added.
 Results
 -------
 
-The table below was measured by ``make coverage`` over the data of the
-``make test`` run of ``.ci/run`` on a clean clone of the final design, with
-every test of ``dv/tests.list`` in Verilator, and with the MSI-X unit tests
-run again after ``msix_quiesce_sweep`` was added. Every test wrote its data
-file except ``thermal_smart_counters``, which exceeded the runner's time
-limit in Verilator and is listed in ``known_issues.list``. Failing tests
-count. The exclusions remove 26 lines of the RAM wrappers.
+The table below was measured by ``make coverage`` in ``.ci/run`` on a clean
+clone of the release RTL, over the data of its ``make test`` run with every
+test of ``dv/tests.list`` in Verilator. Every test wrote its data file except
+``thermal_smart_counters``, which exceeded the runner's time limit in
+Verilator and is listed in ``known_issues.list``. Failing tests count. The
+exclusions remove 26 lines of the RAM wrappers.
 
 ========== ===================== =====================
 Unit       Lines                 Branches
 ========== ===================== =====================
-admin      1371 of 1444 (94.9%)  653 of 735 (88.8%)
-arb        651 of 658 (98.9%)    268 of 273 (98.2%)
+admin      1377 of 1444 (95.4%)  662 of 735 (90.1%)
+arb        650 of 654 (99.4%)    268 of 270 (99.3%)
 common     170 of 176 (96.6%)    66 of 66 (100%)
 cq         570 of 570 (100%)     261 of 261 (100%)
-ctrl       676 of 684 (98.8%)    296 of 302 (98.0%)
+ctrl       679 of 681 (99.7%)    314 of 320 (98.1%)
 decode     387 of 387 (100%)     156 of 156 (100%)
 dma        496 of 500 (99.2%)    240 of 242 (99.2%)
-prp_sgl    1114 of 1147 (97.1%)  462 of 478 (96.7%)
-total      5435 of 5566 (97.6%)  2402 of 2513 (95.6%)
+prp_sgl    1145 of 1178 (97.2%)  466 of 482 (96.7%)
+total      5474 of 5590 (97.9%)  2433 of 2532 (96.1%)
 ========== ===================== =====================
 
-Every one of the 88 cover group bins was hit. Of the 75 cover points, 66
-were reached in that run. The other nine are reached by the unit tests below,
-which were added after it. Each count is the number of cycles in which the
-point held, read from the data file of the test's own Verilator run by
-``dv/run_tests.py`` (seed 1). Each test also passed in the simulator.
+Every one of the 88 cover group bins was hit, and 75 of the 76 cover points
+were reached. The one missed, ``set_with_fw_write_c`` of
+``hal_features_store`` (a Set Features and a firmware write of the same
+function in one cycle), failed that ``make coverage`` run, and the unit test
+``admin_set_meets_fw_write`` was added for it after the run. The table below
+gives the unit tests that reach the points that no top-level test reaches.
+Each count is the number of cycles in which the point held, read from the
+data file of the test's own Verilator run by ``dv/run_tests.py`` (seed 1).
+Each test also passed in the simulator.
 
-======================== ===================== ========================== =====
-cover point              module                test                       count
-======================== ===================== ========================== =====
-``slots_full_c``         ``hal_admin_cmd``     ``admin_delete_slots``     99
-``resume_c``             ``hal_admin_cmd``     ``admin_delete_slots``     1
-``cmd_fifo_full_c``      ``hal_admin_mbx``     ``admin_mailbox_full``     239
-``both_completions_c``   ``hal_admin_mbx``     ``admin_completion_meet``  10
-``read_write_race_c``    ``hal_admin_fw_if``   ``admin_read_write_race``  1
-``fw_waits_for_mover_c`` ``hal_admin_move``    ``admin_read_during_move`` 63
-``restore_two_c``        ``hal_features_ivc``  ``admin_restore_many``     2
-``sweep_and_event_c``    ``hal_msix_coalesce`` ``msix_sweep_event``       1
-``flight_full_c``        ``hal_d2h_setup``     ``prp_sgl_flight_full``    1491
-======================== ===================== ========================== =====
+========================= ======================= ============================ =====
+cover point               module                  test                         count
+========================= ======================= ============================ =====
+``slots_full_c``          ``hal_admin_cmd``       ``admin_delete_slots``       99
+``resume_c``              ``hal_admin_cmd``       ``admin_delete_slots``       1
+``cmd_fifo_full_c``       ``hal_admin_mbx``       ``admin_mailbox_full``       239
+``both_completions_c``    ``hal_admin_mbx``       ``admin_completion_meet``    10
+``read_write_race_c``     ``hal_admin_fw_if``     ``admin_read_write_race``    1
+``fw_waits_for_mover_c``  ``hal_admin_move``      ``admin_read_during_move``   63
+``restore_two_c``         ``hal_features_ivc``    ``admin_restore_many``       2
+``set_with_fw_write_c``   ``hal_features_store``  ``admin_set_meets_fw_write`` 1
+``sweep_and_event_c``     ``hal_msix_coalesce``   ``msix_sweep_event``         1
+``flight_full_c``         ``hal_d2h_setup``       ``prp_sgl_flight_full``      1491
+========================= ======================= ============================ =====
 
-``make coverage`` has not been run with these tests, so the line and branch
-figures above are those of the earlier run. ``dv/coverage/unreached.txt`` lists no
-point, and ``make coverage`` fails on any unreached point or bin that is not
-listed there.
+``dv/coverage/unreached.txt`` lists no point, and ``make coverage`` fails on
+any unreached point or bin that is not listed there.

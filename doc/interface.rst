@@ -673,7 +673,9 @@ the default and saved values of the saveable features and a saved-valid
 bitmap (offsets ``FW_FEAT_*``, bit n of ``FW_FEAT_SAVED_VALID`` for FID n).
 The saved Interrupt Vector Configuration CD bits are at 0C00h by global
 vector, and the default, saved and current APST tables at 0D00h, 0E00h and
-0F00h. The power region is listed below.
+0F00h. A firmware write of a function's block and a Set Features of the same
+function that take effect in the same cycle act as if they happened in
+either order. The power region is listed below.
 
 ======= ==================== ====== ===========================================
 offset  name                 access fields

@@ -89,6 +89,16 @@ module tb_hal_features;
     $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
   end
 
+  // cycles in which a set and a firmware write of one function meet, to
+  // confirm the stimulus timing
+  int meetings;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_store.set_i && u_dut.u_store.fw_write_i &&
+        u_dut.u_store.fw_fn_i == u_dut.u_store.fn_i) begin
+      meetings++;
+    end
+  end
+
   // monitors
   always @(negedge clk) begin
     if (rst_n && evt_valid && evt_ready) begin
@@ -487,6 +497,41 @@ module tb_hal_features;
     end
   endtask
 
+  // a set and save of Arbitration meets a firmware write of the same
+  // function's saved value; the two act in either order
+  task automatic test_set_meets_fw_write();
+    logic [14:0] st;
+    logic [31:0] dw0;
+    logic [31:0] set_value;
+    logic [31:0] fw_value;
+    logic [31:0] word;
+    fw_value = 32'h0102_0304;
+    for (int delay = 0; delay < 8; delay++) begin
+      set_value = 32'h0703_0300 | 32'(delay % 4);
+      fork
+        feature(1, 5, 'h01, 0, 1, set_value, st, dw0);
+        begin
+          repeat (delay) @(negedge clk);
+          reg_write(block(5, FW_FEAT_ARB_SAVED), fw_value);
+        end
+      join
+      check($sformatf("delay %0d set status", delay), 64'(st), 0);
+      check($sformatf("delay %0d arb output", delay), 64'(arb_feat[5]),
+            64'({set_value[2:0], set_value[15:8], set_value[23:16], set_value[31:24]}));
+      feature(0, 5, 'h01, 0, 0, 0, st, dw0);
+      check($sformatf("delay %0d current", delay), 64'(dw0), 64'(set_value));
+      feature(0, 5, 'h01, 2, 0, 0, st, dw0);
+      checks++;
+      if (dw0 !== set_value && dw0 !== fw_value) begin
+        errors++;
+        $error("delay %0d saved %0h, expected %0h or %0h", delay, dw0, set_value, fw_value);
+      end
+      reg_read(block(5, FW_FEAT_SAVED_VALID), word);
+      check($sformatf("delay %0d arb saved valid", delay), 64'(word[1]), 1);
+    end
+    check("set met a firmware write of its function", 64'(meetings > 0), 1);
+  endtask
+
   function automatic logic [63:0] current_bits();
     logic [63:0] bits;
     for (int v = 0; v < 64; v++) bits[v] = model.ivc_current[v];
@@ -501,6 +546,7 @@ module tb_hal_features;
     model = new();
     errors = 0;
     checks = 0;
+    meetings = 0;
     rst_n = 1'b0;
     req_valid = 1'b0;
     req = '0;
@@ -534,6 +580,7 @@ module tb_hal_features;
         test_random();
       end
       "restore_many": test_restore_many();
+      "set_meets_fw_write": test_set_meets_fw_write();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
