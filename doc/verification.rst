@@ -767,3 +767,12 @@ same tests with ``--save-durations``, with every unit testbench built anew,
 passed all 228 runs as well (1,208 s, 3,084 CPU seconds) and recorded the
 build times in ``tools/durations.txt``, so that a large build ranks with the
 runs by its own time.
+
+``.ci/run`` on a clean clone of the release RTL, with a 4-core measurement
+job running beside it for most of its time, took 2,903 s. The steps took
+107 s (lint), 2,897 s (test), 12 s (elab), 530 s (formal) and 662 s
+(mutants) side by side, and the coverage merge 6 s after the test runs. The
+test runs used 19,844 CPU seconds over eight jobs: 9,766 in the simulator,
+3,406 in the 25 Verilator builds and 6,671 in the Verilator runs, of which
+900 went to ``thermal_smart_counters`` until its time limit. The run times
+of every test were then stored in ``tools/durations.txt``.
