@@ -769,10 +769,12 @@ build times in ``tools/durations.txt``, so that a large build ranks with the
 runs by its own time.
 
 ``.ci/run`` on a clean clone of the release RTL, with a 4-core measurement
-job running beside it for most of its time, took 2,903 s. The steps took
-107 s (lint), 2,897 s (test), 12 s (elab), 530 s (formal) and 662 s
-(mutants) side by side, and the coverage merge 6 s after the test runs. The
-test runs used 19,844 CPU seconds over eight jobs: 9,766 in the simulator,
-3,406 in the 25 Verilator builds and 6,671 in the Verilator runs, of which
-900 went to ``thermal_smart_counters`` until its time limit. The run times
-of every test were then stored in ``tools/durations.txt``.
+job running beside it for most of its time, took 2,903 s, and the run times
+of every test were then stored in ``tools/durations.txt``. The next
+clean-clone run, with those times and one more unit test, on an otherwise
+idle machine, took 2,528 s and passed. Its steps took 50 s (lint), 2,522 s
+(test), 7 s (elab), 253 s (formal) and 341 s (mutants) side by side, and the
+coverage merge 6 s after the test runs. The test runs used 18,796 CPU
+seconds over eight jobs: 8,863 in the simulator, 3,040 in the 25 Verilator
+builds and 6,893 in the Verilator runs, of which 900 went to
+``thermal_smart_counters`` until its time limit.
