@@ -108,7 +108,9 @@ Every one of the 88 cover group bins was hit, and 75 of the 76 cover points
 were reached. The one missed, ``set_with_fw_write_c`` of
 ``hal_features_store`` (a Set Features and a firmware write of the same
 function in one cycle), failed that ``make coverage`` run, and the unit test
-``admin_set_meets_fw_write`` was added for it after the run. The table below
+``admin_set_meets_fw_write`` was added for it after the run. The next
+clean-clone run of ``.ci/run``, with that test, gave the same line and
+branch figures and reached all 76 cover points. The table below
 gives the unit tests that reach the points that no top-level test reaches.
 Each count is the number of cycles in which the point held, read from the
 data file of the test's own Verilator run by ``dv/run_tests.py`` (seed 1).
