@@ -727,19 +727,17 @@ average of 14 to 40 from the other work on it, so the wall times mostly
 show the load and the CPU times are also inflated. ``make test`` as a whole
 was not run, before or after the change, and ``.ci/run`` was not run.
 
-===================================== ============ ========== ========= ===========
-command                               code         wall       CPU       load
-===================================== ============ ========== ========= ===========
-``make lint-verilator``               before       105 s      38.7 s    33
-``make lint-slang``                   before       2.2 s      1.7 s     33
-``make elab``                         before       5.0 s      3.2 s     33
-``formal/run_formal.py --jobs 2``     before       1,053 s    594 s     25 to 35
-``formal/run_formal.py --jobs 2``     after        717 s      498 s     14 to 30
-``dv/mutants/run.py --enabled         before       774 s      1,035 s   20 to 40
---jobs 2``
-``make -k -j3 --output-sync=target    after        476 s      1,367 s   14 to 25
-lint elab formal mutants``
-===================================== ============ ========== ========= ===========
+============================================================= ====== ======= ======= ========
+command                                                       code   wall    CPU     load
+============================================================= ====== ======= ======= ========
+``make lint-verilator``                                       before 105 s   38.7 s  33
+``make lint-slang``                                           before 2.2 s   1.7 s   33
+``make elab``                                                 before 5.0 s   3.2 s   33
+``formal/run_formal.py --jobs 2``                             before 1,053 s 594 s   25 to 35
+``formal/run_formal.py --jobs 2``                             after  717 s   498 s   14 to 30
+``dv/mutants/run.py --enabled --jobs 2``                      before 774 s   1,035 s 20 to 40
+``make -k -j3 --output-sync=target lint elab formal mutants`` after  476 s   1,367 s 14 to 25
+============================================================= ====== ======= ======= ========
 
 In the last run the steps took 63 s (lint), 7 s (elab), 394 s (formal) and
 381 s (mutants), side by side on three job slots, and all passed. Its
