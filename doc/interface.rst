@@ -118,6 +118,8 @@ be_rd_t*           in  AXI4-Stream: valid, ready (out), data[511:0],
                        keep[63:0], id[9:0] (tag), user (offset[16:0]), last
 be_credit_valid_i  in  credits returned this cycle
 be_credit_count_i  in  number of credits returned, 1 to 255
+be_ruh_*           in  valid, ready (out), ``hal_ruh_update_t``: reclaim
+                       group, RUHID, RUAMW[63:0], EARUTR[31:0]
 ================== === ======================================================
 
 Power manager and thermal sensor
@@ -333,25 +335,37 @@ failed command never touches host memory.
 === ====================================================== =========================
 1   FUSE is not 0                                          Invalid Field in Command
 2   admin command with PSDT not 0                          Invalid Field in Command
-3   I/O opcode other than 00h, 01h, 02h, 08h, 09h          Invalid Command Opcode
+3   I/O opcode other than 00h, 01h, 02h, 08h, 09h, 12h,    Invalid Command Opcode
+    1Dh
 4   NSID 0, above 16, namespace not valid or not attached  Invalid Namespace or
     (Flush with NSID FFFFFFFFh is accepted)                Format
 5   Read, Write, Write Zeroes: SLBA + NLB + 1 above NSZE   LBA Out of Range
     or beyond 2^64
 6   transfer length above 128 KiB (MDTS = 5)               Invalid Field in Command
-7   PSDT 11b                                               Invalid Field in Command
-8   SGL: first descriptor a data block shorter than the    Data SGL Length Invalid
+7   Write or Write Zeroes with DTYPE other than 0 and 2,   Invalid Field in Command
+    or DTYPE 2 while placement is disabled; I/O
+    Management Receive or Send with MO other than 0h
+    and 1h
+8   I/O Management Receive or Send with MO 1h while        FDP Disabled
+    placement is disabled
+9   I/O Management Send with MO 1h and NPID + 1 above      Invalid Field in Command
+    ``FW_FDP_MAXPIDS``
+10  PSDT 11b                                               Invalid Field in Command
+11  SGL: first descriptor a data block shorter than the    Data SGL Length Invalid
     transfer
-9   SGL: first descriptor type other than data block,      SGL Descriptor Type
+12  SGL: first descriptor type other than data block,      SGL Descriptor Type
     segment or last segment, or subtype not 0              Invalid
-10  PRP1 not dword aligned                                 Invalid PRP Offset
-11  PRP1 and PRP2 cover the data, PRP2 not page aligned    Invalid PRP Offset
-12  PRP list needed, PRP2 not 8-byte aligned               Invalid PRP Offset
+13  PRP1 not dword aligned                                 Invalid PRP Offset
+14  PRP1 and PRP2 cover the data, PRP2 not page aligned    Invalid PRP Offset
+15  PRP list needed, PRP2 not 8-byte aligned               Invalid PRP Offset
 === ====================================================== =========================
 
 The transfer length is (NLB + 1) times the namespace's LBA data size for Read
-and Write, (NR + 1) times 16 bytes for Dataset Management, and zero for
-Flush and Write Zeroes. The page size is 4 KiB << CC.MPS. The first segment
+and Write, (NR + 1) times 16 bytes for Dataset Management, (NUMD + 1) times 4
+bytes for I/O Management Receive with MO 1h, (NPID + 1) times 2 bytes for I/O
+Management Send with MO 1h, and zero for Flush, Write Zeroes and the other
+operations. I/O Management Receive and Send with MO 0h pass with no transfer
+and complete with success from the decoder. The page size is 4 KiB << CC.MPS. The first segment
 is PRP1 up to the end of its page. A PRP list starts at PRP2 and may begin
 at a nonzero offset in its page. The last entry of a full list page points to
 the next list page. Every list entry must be page aligned. During the list
@@ -364,7 +378,9 @@ the transfer gives Data SGL Length Invalid.
 Walk errors complete the command before it reaches the back end.
 
 Commands that pass go to the back end in the order they become ready, served
-round robin over functions. A function's read data outstanding at the back
+round robin over functions. I/O Management Receive with MO 1h is served
+inside the block instead (see `Flexible Data Placement`_), in the same
+order and under the same read data limit as a Read. A function's read data outstanding at the back
 end is limited to ``FW_FN_RD_LIMIT`` units of 512 bytes (0 = no limit).
 
 Completion
@@ -513,6 +529,133 @@ A completion that firmware sends in the same cycle as the block completes an
 admin command of its own (a queue command or Get or Set Features) can reach
 the admin CQ in either order. Each of the two is posted once.
 
+Flexible Data Placement
+-----------------------
+
+The device has one endurance group with up to four reclaim groups of 16
+reclaim unit handles each. Firmware owns the Flexible Data Placement features,
+log pages, Identify fields and namespace management, and writes their result
+into the placement region of the firmware interface: whether placement is
+enabled, the number of reclaim groups (NRG), the Reclaim Group Identifier
+Format (RGIF), MAXPIDS, and for each of the 16 namespaces its number of
+placement handles (NPH) with the reclaim unit handle (RUHID) of each placement
+handle. Fields and rules follow the sections Flexible Data Placement, I/O
+Management Receive command and I/O Management Send command of the NVM Express
+Base Specification, Revision 2.4, and the Write and Write Zeroes commands of
+the NVM Command Set Specification.
+
+A placement identifier (PID) of 16 bits holds the reclaim group in its top
+RGIF bits and the placement handle in the other 16 - RGIF bits. It is valid
+for a namespace when the reclaim group is below NRG and the placement handle
+below the namespace's NPH, and then names RUHID ``ruhid[handle]`` of the
+namespace's row in that reclaim group.
+
+Every command reads the namespace row, NRG and RGIF once, at decode, and uses
+only what it read. A row is written into staging registers and takes effect
+with one commit write, so a command sees a whole row, old or new.
+
+Placement of writes
+~~~~~~~~~~~~~~~~~~~
+
+Write and Write Zeroes take DTYPE from CDW12 bits 23:20 and DSPEC from CDW13
+bits 31:16. The resolved placement goes to the back end in the ``place``
+field of the command (``hal_place_t``).
+
+===================== ================= ============================================
+placement             DTYPE             back-end ``place``, event
+===================== ================= ============================================
+disabled              0                 all zero
+disabled              other             Invalid Field in Command (check 7)
+enabled               0                 valid 1, host_pid 0, group 0, RUHID of
+                                        handle 0; DSPEC is not read
+enabled               2, PID valid      valid 1, host_pid 1, group and RUHID of the
+                                        PID
+enabled               2, PID invalid    valid 1, host_pid 0, group 0, RUHID of
+                                        handle 0; ``EVT_FDP_INVALID_PID``
+enabled               other             Invalid Field in Command (check 7)
+===================== ================= ============================================
+
+Every other command carries a ``place`` of zero. The command goes on after an
+invalid identifier. The decoder never waits for the event: the events wait
+in a queue of four toward the firmware event FIFO, and an event that finds
+the queue full is counted in ``FW_FDP_LOST_EVENTS`` instead. The decoder keeps
+its rate of one entry every two cycles with every write placed.
+
+Reclaim unit handle status
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The back end reports the state of each reclaim unit handle on ``be_ruh_*``.
+The block accepts one update per cycle (``be_ruh_ready_o`` is high except
+during reset and the two cycles after it) and keeps the last RUAMW and EARUTR
+of each of the 16 x 4 handles. After reset every value is zero.
+
+I/O Management Receive with MO 1h (CDW10 bits 7:0) returns the Reclaim Unit
+Handle Status data of its namespace. The transfer is L = (NUMD + 1) x 4 bytes
+with NUMD from CDW11. The data structure is a 16-byte header followed by one
+32-byte descriptor per placement identifier, NRG x NPH descriptors in all,
+reclaim group by reclaim group and by placement handle within a group.
+
+============== =========================================================
+bytes          content
+============== =========================================================
+13:0           zero
+15:14          NRUHSD = NRG x NPH
+16 + 32k ...   descriptor k = g x NPH + h for reclaim group g and
+               placement handle h
++1:+0          PID = (g << (16 - RGIF)) | h
++3:+2          RUHID of handle h
++7:+4          EARUTR of (g, RUHID)
++15:+8         RUAMW of (g, RUHID)
++31:+16        zero
+============== =========================================================
+
+The host receives the first L bytes of the data structure, with zero bytes
+beyond its end when L is larger. The data moves through the PRP or SGL
+forms of a Read and completes with success and DW0 0 once every host write
+of it has been acknowledged. The block forms the data at one 64-byte beat per
+cycle while the host write path is ready.
+
+Each descriptor takes its EARUTR and RUAMW from one read of the handle's
+status, so an update is seen whole or not at all. An update accepted before
+the command was fetched is seen by it. Descriptors of one command can
+straddle an update, and which of them see it is free.
+
+Reclaim unit handle update
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+I/O Management Send with MO 1h carries NPID in CDW10 bits 31:16 and a list of
+NPID + 1 placement identifiers of 2 bytes each as host-to-device data. The
+block passes it to the back end as a ``BE_CMD_IO`` command with opcode 1Dh,
+and on the write stream replaces each identifier with ``hal_ruh_xlate_t``,
+taken from the namespace row that the command read at decode.
+
+======= ==========================================================
+bits    translated identifier
+======= ==========================================================
+15      valid: the PID is valid for the namespace
+14:6    zero
+5:4     reclaim group of the PID, zero when not valid
+3:0     RUHID of the PID, zero when not valid
+======= ==========================================================
+
+The back end is expected to move each valid handle to a new reclaim unit,
+report the new state on ``be_ruh_*`` before it completes the command, and
+complete the command with Invalid Field in Command when any identifier is not
+valid. The block passes the back end's status to the completion unchanged.
+At most 16 update commands can be between dispatch and their back-end
+completion; a further one waits at dispatch.
+
+Resets and placement
+~~~~~~~~~~~~~~~~~~~~
+
+A status transfer of a function that is being reset, or whose bus master
+enable is clear, is dropped at the stream input like back-end read data, and
+the block completes the command itself after its last beat, so the quiesce
+that waits for every tag of the function waits for it too. An update command
+is a host-to-device command: its data is discarded or sent poisoned, and the
+function's ``BE_CMD_ABORT_FN`` covers it. ``rst_ni`` clears the tables, the
+configuration, the lost-event count and the status of every handle.
+
 Interrupts
 ----------
 
@@ -572,7 +715,8 @@ Commands
 
 ``be_cmd_o`` carries ``hal_be_cmd_t``. Kind ``BE_CMD_IO`` is a command with
 its tag, function, opcode, NSID, SLBA, NLB (zero-based), transfer length in
-bytes and CDW10 to CDW13 as received. Kind ``BE_CMD_ABORT_FN`` tells the back
+bytes, CDW10 to CDW13 as received and the resolved placement of a write (see
+`Flexible Data Placement`_). Kind ``BE_CMD_ABORT_FN`` tells the back
 end that every outstanding tag of the function is abandoned. It is sent once
 per reset of the function, after the function's last started write packet.
 The back end must still complete every tag of that function.
@@ -590,7 +734,9 @@ accepted its command, as packets of at most 512 bytes. Packets of different
 tags may interleave at packet boundaries. TUSER.offset is the transfer offset
 of the packet's first byte on every beat, byte lane i of a beat holds the
 transfer byte whose offset is i modulo 64, and TKEEP marks the valid lanes.
-TUSER.poison marks a packet whose host read failed. Every packet, whatever its
+TUSER.poison marks a packet whose host read failed. The data of I/O
+Management Send with MO 1h carries translated identifiers (``hal_ruh_xlate_t``)
+in place of the host's. Every packet, whatever its
 length, offset or poison, occupies one 512-byte unit of the write buffer. The
 block sends a packet only with a credit in hand, and the back end returns
 exactly one credit per packet as soon as it has moved that unit on, without
@@ -633,6 +779,9 @@ offset  name              access fields
 0020h   FW_TAGS_READY     RO     bit 0: free list initialized
 0700h   FW_PS_BASE + 4p   RW     power state p: bit 0 non-operational
 ======= ================= ====== ===============================================
+
+``FW_CFG_ERROR`` bit 8 (``CFG_ERROR_FDP``) marks a rejected write of the
+placement region.
 
 Per-function registers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -694,6 +843,35 @@ offset  name                 access fields
                                     has been seen
 ======= ==================== ====== ===========================================
 
+Placement
+~~~~~~~~~
+
+The placement region starts at ``FW_FDP_BASE`` (1100h); offsets below are
+relative to it. Reset values are zero.
+
+======= ================== ====== ==============================================
+offset  name               access fields
+======= ================== ====== ==============================================
+00h     FW_FDP_CONFIG      RW     enable[0], NRG[10:8], RGIF[19:16]
+04h     FW_FDP_MAXPIDS     RW     MAXPIDS[15:0], most identifiers in one
+                                  update
+08h     FW_FDP_STAGE_NPH   RW     staged NPH[3:0]
+0Ch     FW_FDP_STAGE_RUHID RW     staged RUHID of placement handle h in bits
+                                  4h + 3 to 4h
+10h     FW_FDP_COMMIT      WO     namespace index[3:0] (NSID - 1); the write
+                                  copies both staging registers into that row
+14h     FW_FDP_LOST_EVENTS RW     events lost on a full queue, saturating at
+                                  FFFF_FFFFh; any write clears
+80h+8n  FW_FDP_ROW_NPH     RO     NPH[3:0] of namespace n + 1
+84h+8n  FW_FDP_ROW_RUHID   RO     RUHIDs of namespace n + 1, as staged
+======= ================== ====== ==============================================
+
+A write is rejected, changes nothing and sets ``CFG_ERROR_FDP``, when it
+would leave placement enabled with NRG 0, NRG above 4, NRG above 2^RGIF,
+RGIF above 13, or a namespace row with NPH 0. A commit with NPH above 8 is
+rejected in either state. So while placement is enabled every row has NPH 1
+to 8, and firmware commits every row before it sets enable.
+
 Mailbox and events
 ~~~~~~~~~~~~~~~~~~
 
@@ -741,6 +919,8 @@ EVT_MSIX_WRITE_ERROR    an MSI-X message got an AXI error (arg0 vector)
 EVT_FEATURE_SAVE        a Set Features with SV set (arg0 FID)
 EVT_THERMAL_STAGE       the thermal stage changed (arg0 stage)
 EVT_POWER_STATE         a power state change was acknowledged (arg0 PS)
+EVT_FDP_INVALID_PID     a placed write named an invalid identifier (arg0
+                        PID, arg1 NSID)
 ======================= ===============================================
 
 Register header
@@ -815,6 +995,18 @@ two functions' data on one back-end stream  packets interleave at packet
                                             boundaries, each tag in offset order
 a tag minimum raised while another          the raised minimum is covered only
 function holds every tag                    as tags are freed
+a placement commit or FW_FDP_CONFIG write   a command fetched after the write's
+and the decode of a command that reads the  response uses the new value, one
+same row                                    decoded before the write uses the
+                                            old; in between either, whole
+a ``be_ruh_*`` update during a status       each descriptor whole old or whole
+transfer of the same handle                 new; which descriptors see it is free
+a placement commit during a status          the transfer uses its copy from
+transfer of the same namespace              decode for every byte
+a reset or bus master enable clear during   data dropped, completion as for a
+a status transfer                           Read of that function
+a reset or bus master enable clear during   data discarded or poisoned, as for a
+an update                                   Write of that function
 =========================================== ====================================
 
 Status codes
@@ -825,8 +1017,8 @@ status                              SCT   SC   produced by
 =================================== ===== ==== ================================
 Successful Completion               0     00h  every command that succeeds
 Invalid Command Opcode              0     01h  decode check 3
-Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7; queue
-                                               creation; features
+Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7, 9,
+                                               10; queue creation; features
 Data Transfer Error                 0     04h  AXI error or retire on the
                                                command's data or PRP list
 Internal Error                      0     06h  walk abandoned by a reset (never
@@ -838,10 +1030,11 @@ Command Sequence Error              0     0Ch  Number of Queues after queue
                                                creation
 Invalid SGL Segment Descriptor      0     0Dh  SGL walk
 Invalid Number of SGL Descriptors   0     0Eh  SGL walk
-Data SGL Length Invalid             0     0Fh  decode check 8, SGL walk
-SGL Descriptor Type Invalid         0     11h  decode check 9, SGL walk
-Invalid PRP Offset                  0     13h  decode checks 10 to 12, walk,
+Data SGL Length Invalid             0     0Fh  decode check 11, SGL walk
+SGL Descriptor Type Invalid         0     11h  decode check 12, SGL walk
+Invalid PRP Offset                  0     13h  decode checks 13 to 15, walk,
                                                queue creation
+FDP Disabled                        0     29h  decode check 8
 LBA Out of Range                    0     80h  decode check 5
 Completion Queue Invalid            1     00h  Create I/O SQ
 Invalid Queue Identifier            1     01h  queue creation and deletion

@@ -76,6 +76,23 @@ package hal_pkg;
   localparam int unsigned TEMP_W = 16;
   localparam int unsigned PRESCALE_W = 16;
 
+  // flexible data placement
+  localparam int unsigned FDP_GROUPS = 4;
+  localparam int unsigned FDP_GROUP_W = 2;
+  localparam int unsigned FDP_RUHS = 16;
+  localparam int unsigned RUHID_W = 4;
+  localparam int unsigned FDP_NS_HANDLES = 8;
+  localparam int unsigned PH_W = 3;
+  localparam int unsigned NPH_W = 4;
+  localparam int unsigned NRG_W = 3;
+  localparam int unsigned RGIF_W = 4;
+  localparam int unsigned PID_W = 16;
+  localparam int unsigned RUAMW_W = 64;
+  localparam int unsigned EARUTR_W = 32;
+  localparam int unsigned FDP_HEADER_BYTES = 16;
+  localparam int unsigned FDP_DESC_BYTES = 32;
+  localparam int unsigned FDP_UPDATE_ROWS = 16;
+
   // dma clients
   localparam int unsigned DMA_RD_CLIENTS = 4;
   localparam int unsigned DMA_RD_FETCH = 0;
@@ -90,12 +107,13 @@ package hal_pkg;
   localparam int unsigned DMA_COOKIE_W = 16;
 
   // firmware event sources
-  localparam int unsigned EVT_SOURCES = 5;
+  localparam int unsigned EVT_SOURCES = 6;
   localparam int unsigned EVT_SRC_CTRL = 0;
   localparam int unsigned EVT_SRC_QSTATE = 1;
   localparam int unsigned EVT_SRC_FEATURES = 2;
   localparam int unsigned EVT_SRC_MSIX = 3;
   localparam int unsigned EVT_SRC_POWER = 4;
+  localparam int unsigned EVT_SRC_FDP = 5;
 
   typedef logic [FN_W-1:0] fn_t;
   typedef logic [QIDX_W-1:0] qidx_t;
@@ -264,6 +282,15 @@ package hal_pkg;
   localparam logic [7:0] OPC_IO_READ = 8'h02;
   localparam logic [7:0] OPC_IO_WRITE_ZEROES = 8'h08;
   localparam logic [7:0] OPC_IO_DSM = 8'h09;
+  localparam logic [7:0] OPC_IO_MGMT_RECV = 8'h12;
+  localparam logic [7:0] OPC_IO_MGMT_SEND = 8'h1D;
+
+  // i/o management operations (cdw10 bits 7:0) and directive types (cdw12
+  // bits 23:20 of write and write zeroes)
+  localparam logic [7:0] IO_MGMT_MO_NONE = 8'h00;
+  localparam logic [7:0] IO_MGMT_MO_RUH = 8'h01;
+  localparam logic [3:0] DTYPE_NONE = 4'h0;
+  localparam logic [3:0] DTYPE_PLACEMENT = 4'h2;
 
   // feature identifiers
   localparam logic [7:0] FID_ARBITRATION = 8'h01;
@@ -304,6 +331,7 @@ package hal_pkg;
   localparam logic [7:0] SC_SGL_TYPE_INVALID = 8'h11;
   localparam logic [7:0] SC_PRP_OFFSET_INVALID = 8'h13;
   localparam logic [7:0] SC_SGL_OFFSET_INVALID = 8'h16;
+  localparam logic [7:0] SC_FDP_DISABLED = 8'h29;
   localparam logic [7:0] SC_LBA_OUT_OF_RANGE = 8'h80;
 
   localparam logic [7:0] SC_CQ_INVALID = 8'h00;
@@ -417,6 +445,23 @@ package hal_pkg;
   localparam logic [7:0] FW_PWR_TMT2_TIME = 8'h1C;
   localparam logic [7:0] FW_PWR_LAST_TEMP = 8'h20;
 
+  // placement region, forwarded to hal_fdp
+  localparam logic [FW_ADDR_W-1:0] FW_FDP_BASE = 16'h1100;
+  localparam logic [FW_ADDR_W-1:0] FW_FDP_END = 16'h11FF;
+  localparam logic [7:0] FW_FDP_CONFIG = 8'h00;
+  localparam logic [7:0] FW_FDP_MAXPIDS = 8'h04;
+  localparam logic [7:0] FW_FDP_STAGE_NPH = 8'h08;
+  localparam logic [7:0] FW_FDP_STAGE_RUHID = 8'h0C;
+  localparam logic [7:0] FW_FDP_COMMIT = 8'h10;
+  localparam logic [7:0] FW_FDP_LOST_EVENTS = 8'h14;
+  localparam logic [7:0] FW_FDP_ROW_BASE = 8'h80;
+  localparam int unsigned FW_FDP_ROW_STRIDE = 'h8;
+  localparam logic [7:0] FW_FDP_ROW_NPH = 8'h00;
+  localparam logic [7:0] FW_FDP_ROW_RUHID = 8'h04;
+
+  // FW_CFG_ERROR bit of a rejected placement write
+  localparam int unsigned CFG_ERROR_FDP = 8;
+
   // mailbox and event fifo
   localparam logic [FW_ADDR_W-1:0] FW_MBX_STATUS = 16'h2000;
   localparam logic [FW_ADDR_W-1:0] FW_MBX_CMD_POP = 16'h2004;
@@ -462,7 +507,8 @@ package hal_pkg;
     EVT_MSIX_WRITE_ERROR = 8'h08,
     EVT_FEATURE_SAVE = 8'h09,
     EVT_THERMAL_STAGE = 8'h0A,
-    EVT_POWER_STATE = 8'h0B
+    EVT_POWER_STATE = 8'h0B,
+    EVT_FDP_INVALID_PID = 8'h0C
   } hal_event_e;
 
   typedef enum logic [7:0] {
@@ -597,6 +643,73 @@ package hal_pkg;
     qidx_t cqidx;
   } hal_sqe_msg_t;
 
+  // flexible data placement
+
+  typedef struct packed {
+    logic enable;
+    logic [NRG_W-1:0] nrg;
+    logic [RGIF_W-1:0] rgif;
+    logic [15:0] maxpids;
+  } hal_fdp_cfg_t;
+
+  // one namespace's placement handles
+  typedef struct packed {
+    logic [NPH_W-1:0] nph;
+    logic [FDP_NS_HANDLES-1:0][RUHID_W-1:0] ruhid;
+  } hal_fdp_row_t;
+
+  // namespace row with nrg and rgif, copied by a command at decode
+  typedef struct packed {
+    logic [NRG_W-1:0] nrg;
+    logic [RGIF_W-1:0] rgif;
+    hal_fdp_row_t row;
+  } hal_fdp_copy_t;
+
+  // resolved placement of a write
+  typedef struct packed {
+    logic valid;
+    logic host_pid;
+    logic [FDP_GROUP_W-1:0] group;
+    logic [RUHID_W-1:0] ruhid;
+  } hal_place_t;
+
+  // placement identifier of ruh update data as the back end receives it
+  typedef struct packed {
+    logic valid;
+    logic [8:0] reserved;
+    logic [FDP_GROUP_W-1:0] group;
+    logic [RUHID_W-1:0] ruhid;
+  } hal_ruh_xlate_t;
+
+  // reclaim unit handle status reported by the back end
+  typedef struct packed {
+    logic [FDP_GROUP_W-1:0] group;
+    logic [RUHID_W-1:0] ruhid;
+    logic [RUAMW_W-1:0] ruamw;
+    logic [EARUTR_W-1:0] earutr;
+  } hal_ruh_update_t;
+
+  // invalid placement identifier found at decode
+  typedef struct packed {
+    fn_t fn;
+    logic [NS_IDX_W-1:0] ns;
+    logic [PID_W-1:0] pid;
+  } hal_fdp_event_t;
+
+  // ruh status command handed to hal_fdp at dispatch
+  typedef struct packed {
+    tag_t tag;
+    fn_t fn;
+    logic [XFER_LEN_W-1:0] length;
+    hal_fdp_copy_t copy;
+  } hal_fdp_job_t;
+
+  // ruh update command whose data is translated on the write stream
+  typedef struct packed {
+    tag_t tag;
+    hal_fdp_copy_t copy;
+  } hal_fdp_xlate_row_t;
+
   // command context, split by reader
 
   typedef enum logic [1:0] {
@@ -634,6 +747,8 @@ package hal_pkg;
     logic [31:0] cdw13;
     hal_dir_e dir;
     logic [XFER_LEN_W-1:0] length;
+    hal_place_t place;
+    hal_fdp_copy_t fdp;
   } hal_ctx_be_t;
 
   typedef struct packed {
@@ -743,6 +858,7 @@ package hal_pkg;
     logic [31:0] cdw11;
     logic [31:0] cdw12;
     logic [31:0] cdw13;
+    hal_place_t place;
   } hal_be_cmd_t;
 
   typedef struct packed {
