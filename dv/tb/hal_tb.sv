@@ -562,6 +562,8 @@ module hal_tb;
   `include "hal_tests_corners.svh"
   `include "hal_tests_cover.svh"
   `include "hal_tests_stress.svh"
+  `include "hal_tests_fdp.svh"
+  `include "hal_tests_fdp_stress.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -576,6 +578,8 @@ module hal_tb;
     if (test == null) test = select_corners_test(name);
     if (test == null) test = select_cover_test(name);
     if (test == null) test = select_stress_test(name);
+    if (test == null) test = select_fdp_test(name);
+    if (test == null) test = select_fdp_stress_test(name);
     return test;
   endfunction
 
