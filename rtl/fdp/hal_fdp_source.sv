@@ -425,6 +425,7 @@ module hal_fdp_source
       job_length_a,
       job_valid_i |-> job_i.length != '0 && job_i.length[1:0] == '0 && 32'(job_i.length) <= MDTS_BYTES)
   `HAL_ASSERT(job_handles_a, job_valid_i |-> 32'(job_i.copy.row.nph) <= FDP_NS_HANDLES)
+  `HAL_ASSERT(job_groups_a, job_valid_i |-> 32'(job_i.copy.nrg) <= FDP_GROUPS)
   `HAL_ASSERT(cpl_room_a, cpl_push |-> cpl_room)
   `HAL_ASSERT(pending_range_a, 32'(pending_q) <= CplDepth)
   `HAL_ASSERT(skid_only_when_out_a, skid_valid_q |-> out_valid_q)
