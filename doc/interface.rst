@@ -578,7 +578,9 @@ enabled               other             Invalid Field in Command (check 7)
 Every other command carries a ``place`` of zero. The command goes on after an
 invalid identifier. The decoder never waits for the event: the events wait
 in a queue of four toward the firmware event FIFO, and an event that finds
-the queue full is counted in ``FW_FDP_LOST_EVENTS`` instead. The decoder keeps
+the queue full is counted in ``FW_FDP_LOST_EVENTS`` instead. Unlike the other
+events, these wait while the firmware event FIFO is full rather than being
+dropped there, so every invalid identifier is either delivered or counted. The decoder keeps
 its rate of one entry every two cycles with every write placed.
 
 Reclaim unit handle status
