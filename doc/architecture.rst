@@ -62,8 +62,8 @@ hal_qstate      queue configuration, SQ tail, fetch pointer and landed head, CQ
 hal_arb         function-level weighted round robin, SQ-level round robin or
                 weighted round robin with urgent class, throttle gating
 hal_sq_fetch    fetch reads, 256-entry prefetch memory, in-order delivery per SQ
-hal_decode      opcode, namespace, LBA range, size and data pointer checks,
-                context write and routing
+hal_decode      opcode, namespace, LBA range, size, placement and data pointer
+                checks, placement lookup, context write and routing
 hal_tag_ctx     free list, quotas and reservations, command context copies,
                 completion join
 hal_prp_sgl     PRP and SGL walking into segment slots, host-to-device mover,

@@ -79,7 +79,7 @@ hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
 hal_arb        20,469   338.3        ``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
-hal_decode     7,325    622          ``cc_mps_i`` to ``s2_seg0_q``
+hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``

@@ -20,11 +20,15 @@ stage work
 ===== ===================================================================
 1     FUSE, queue type, PSDT and opcode decode, namespace lookup, transfer
       length, page offset of PRP1, carry-save reduction of
-      SLBA + NLB - NSZE and the low 33 bits of its sum
+      SLBA + NLB - NSZE and the low 33 bits of its sum, DTYPE, MO and
+      MAXPIDS checks, read of the placement configuration and the
+      namespace row, split of the placement identifier and its group
+      compare
 2     high half of the range sum, MDTS and SGL length compares, PRP form,
-      first failing check, context and route
-3     context write in its first cycle, route from the second cycle on
-      until accepted
+      first failing check, handle compare and RUHID select, context and
+      route
+3     context write and placement event in its first cycle, route from the
+      second cycle on until accepted
 ===== ===================================================================
 
 The context write is therefore always at least one cycle ahead of the tag on
@@ -41,26 +45,39 @@ order condition                                               status
 ===== ======================================================= ==========================
 1     FUSE is not 00b                                         Invalid Field (02h)
 2     admin SQ (index 256 or above) and PSDT is not 00b       Invalid Field (02h)
-3     I/O opcode other than 00h, 01h, 02h, 08h or 09h         Invalid Opcode (01h)
+3     I/O opcode other than 00h, 01h, 02h, 08h, 09h, 12h or   Invalid Opcode (01h)
+      1Dh
 4     NSID 0, above 16, not valid or not attached, except     Invalid Namespace or
       Flush with NSID FFFFFFFFh                               Format (0Bh)
 5     Read, Write or Write Zeroes with SLBA + NLB >= NSZE     LBA Out of Range (80h)
       in 66-bit arithmetic, so a wrapped sum also fails
 6     transfer length above 131,072 bytes                     Invalid Field (02h)
-7     PSDT is 11b, on every I/O command                       Invalid Field (02h)
-8     SGL1 data block shorter than the transfer               Data SGL Length Invalid
+7     Write or Write Zeroes with DTYPE other than 0 and 2, or Invalid Field (02h)
+      DTYPE 2 while placement is disabled; I/O Management
+      Receive or Send with MO other than 0h and 1h
+8     I/O Management Receive or Send with MO 1h while         FDP Disabled (29h)
+      placement is disabled
+9     I/O Management Send with MO 1h and NPID + 1 above       Invalid Field (02h)
+      MAXPIDS
+10    PSDT is 11b, on every I/O command                       Invalid Field (02h)
+11    SGL1 data block shorter than the transfer               Data SGL Length Invalid
                                                               (0Fh)
-8     SGL1 of any type other than data block, segment or      SGL Descriptor Type
+11    SGL1 of any type other than data block, segment or      SGL Descriptor Type
       last segment with subtype 0                             Invalid (11h)
-9     PRP1 bits 1:0 set, PRP2 not page aligned for the two-   PRP Offset Invalid (13h)
+12    PRP1 bits 1:0 set, PRP2 not page aligned for the two-   PRP Offset Invalid (13h)
       page form, or PRP2 bits 2:0 set for the list form
 ===== ======================================================= ==========================
 
 Admin commands that pass checks 1 and 2 go to ``admin_o`` with their whole
 entry, whatever the opcode. The transfer length is (NLB + 1) << LBADS for
-Read and Write and (NR + 1) x 16 for Dataset Management. Flush and Write
-Zeroes move no data, so checks 8 and 9 do not apply to them. The page size
-is 4096 << CC.MPS of the entry's function.
+Read and Write, (NR + 1) x 16 for Dataset Management, (NUMD + 1) x 4 for I/O
+Management Receive with MO 1h and (NPID + 1) x 2 for I/O Management Send
+with MO 1h. NUMD is the whole of CDW11, so a NUMD of 8000h or more gives a
+saturated length that fails check 6 rather than a wrapped one. Flush, Write
+Zeroes and I/O Management with any other MO move no data, so checks 11 and
+12 do not apply to them. The page size is 4096 << CC.MPS of the entry's
+function. MO is CDW10 bits 7:0, NPID CDW10 bits 31:16 and DTYPE CDW12 bits
+23:20.
 
 Forms and routes
 ----------------
@@ -69,6 +86,8 @@ Forms and routes
 form             condition                                        route
 ================ ================================================ ==========
 FORM_NONE        Flush or Write Zeroes                            dispatch
+FORM_NONE        I/O Management Receive or Send with MO 0h        ``cpl_o``,
+                                                                  success
 FORM_PRP1        length <= page - (PRP1 mod page)                 dispatch
 FORM_PRP2_PAGE   the rest fits in one page at PRP2                dispatch
 FORM_PRP_LIST    the rest needs a list at PRP2                    walk
@@ -79,12 +98,47 @@ FORM_SGL_WALK    SGL1 is a segment or last segment                walk
 
 The context holds the completion part (function, SQ, host SQ ID, CQ index,
 CID, admin, aer), the back-end part (opcode, NSID, CDW10 to CDW13, direction,
-length) and the data part (direction, form, MPS, length, DPTR1, DPTR2).
-Write and Dataset Management are host to device and Read is device to host.
+length, placement and the copy of the namespace row) and the data part
+(direction, form, MPS, length, DPTR1, DPTR2). Write, Dataset Management and
+I/O Management Send with MO 1h are host to device. Read and I/O Management
+Receive with MO 1h are device to host and take the same forms and routes as
+a Read.
 A failed command and an admin command carry direction none and length zero.
 An admin command carries FORM_PRP1 with both data pointers and MPS so that
 firmware data moves can use them. The aer bit is set for an Asynchronous
 Event Request on an admin SQ, whether or not it passed its checks.
+
+Placement
+---------
+
+The placement lookup sits in ``hal_decode_place``. In the cycle that an
+entry leaves stage 1 it registers ``fdp_cfg_i`` and the namespace's row of
+``fdp_rows_i``, and nothing later reads those ports, so a commit or a
+configuration change lands wholly before or wholly after each command. The
+checks of stage 1 read the same ports in the same cycle.
+
+Stage 1 splits DSPEC (CDW13 bits 31:16) into the group, the top RGIF bits,
+and the handle, the other 16 - RGIF bits, and compares the whole group field
+with NRG. Stage 2 compares the whole handle field with the row's NPH and
+selects the RUHID. A Write or Write Zeroes that passes every check then
+carries ``place`` as follows.
+
+============ ====== ============== ======== ========== =================== =====
+placement    DTYPE  identifier     valid    host_pid   group, RUHID        event
+============ ====== ============== ======== ========== =================== =====
+disabled     0      not read       0        0          0, 0                no
+enabled      0      not read       1        0          0, ``ruhid[0]``     no
+enabled      2      valid          1        1          group,              no
+                                                       ``ruhid[handle]``
+enabled      2      invalid        1        0          0, ``ruhid[0]``     yes
+============ ====== ============== ======== ========== =================== =====
+
+Every other command carries a ``place`` of zero. The event is a one-cycle
+pulse on ``fdp_evt_valid_o`` in the cycle of the context write, with the
+function, the namespace index (NSID - 1) and the identifier. It has no ready
+and the decoder never waits for it. The context field ``fdp`` holds NRG,
+RGIF and the namespace row as read for every command, though only I/O
+Management Receive and Send use it.
 
 Free list and quotas
 --------------------
@@ -163,7 +217,7 @@ memory               size          ports
 free list            1,024 x 10 b  free or load write, pop read
 tag record           1,024 x 13 b  context write, free read
 completion context   1,024 x 49 b  context write, completion engine read
-back-end context     1,024 x 192 b context write, back-end port read
+back-end context     1,024 x 243 b context write, back-end port read
 data context (3)     1,024 x 159 b context write, one reader each
 back-end result      1,024 x 47 b  ``be_cpl`` write, join read
 ==================== ============= ======================================
@@ -177,6 +231,11 @@ Assertions
 
 The decoder checks payload stability on its four routes, one route per
 entry, the context write one cycle before its route and one tag per entry.
+It also checks that a placement event comes with a context write, at most
+once per command and only for a passed write with the default handle, that
+``place`` is zero for every other command, that a completion with success
+from the decoder is an I/O Management command with MO 0h, and that no row
+read for a command has NPH above 8.
 The tag manager checks double allocation and double free, events and
 completions for tags that are not held or already completed, double
 completion, counter underflow and overflow in the join and the quota

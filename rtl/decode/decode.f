@@ -1,3 +1,4 @@
+rtl/decode/hal_decode_place.sv
 rtl/decode/hal_decode.sv
 rtl/decode/hal_tag_quota.sv
 rtl/decode/hal_tag_join.sv

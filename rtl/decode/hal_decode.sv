@@ -10,9 +10,11 @@ module hal_decode
     input  hal_sqe_msg_t sqe_i,
 
     // configuration
-    input hal_ns_t [NUM_NS-1:0]             ns_i,
-    input logic    [NUM_FN-1:0][NUM_NS-1:0] ns_attach_i,
-    input logic    [NUM_FN-1:0][       3:0] cc_mps_i,
+    input hal_ns_t      [NUM_NS-1:0]             ns_i,
+    input logic         [NUM_FN-1:0][NUM_NS-1:0] ns_attach_i,
+    input logic         [NUM_FN-1:0][       3:0] cc_mps_i,
+    input hal_fdp_cfg_t                          fdp_cfg_i,
+    input hal_fdp_row_t [NUM_NS-1:0]             fdp_rows_i,
 
     // free tags
     input  logic tag_valid_i,
@@ -36,7 +38,11 @@ module hal_decode
     output hal_tag_msg_t   walk_o,
     output logic           admin_valid_o,
     input  logic           admin_ready_i,
-    output hal_admin_cmd_t admin_o
+    output hal_admin_cmd_t admin_o,
+
+    // invalid placement identifiers
+    output logic           fdp_evt_valid_o,
+    output hal_fdp_event_t fdp_evt_o
 );
 
   `include "hal_assert.svh"
@@ -49,6 +55,8 @@ module hal_decode
   localparam int unsigned PageWidth = MIN_PAGE_SHIFT + 16;
   localparam int unsigned FullLengthWidth = 32;
   localparam int unsigned BlockCountWidth = 17;
+  // a NUMD of 2^15 or more is past MDTS, so its length saturates instead of wrapping
+  localparam int unsigned NumdWidth = $clog2(MDTS_BYTES) - 2;
 
   typedef logic [LbaWidth-1:0] lba_t;
   typedef logic [PageWidth-1:0] page_t;
@@ -72,6 +80,10 @@ module hal_decode
     logic flush_all;
     logic has_data;
     hal_dir_e dir;
+    logic mgmt_none;
+    logic placement_field_bad;
+    logic placement_disabled;
+    logic too_many_pids;
     logic prp1_unaligned;
     logic prp2_page_offset;
     logic prp2_list_unaligned;
@@ -98,6 +110,8 @@ module hal_decode
 
   logic s3_valid_q;
   logic s3_routing_q;
+  logic s3_pid_event_q;
+  hal_fdp_event_t s3_event_q;
   tag_t s3_tag_q;
   route_e s3_route_q;
   hal_status_t s3_status_q;
@@ -184,6 +198,18 @@ module hal_decode
   logic s1_write_zeroes;
   logic s1_dsm;
   logic s1_flush;
+  logic s1_mgmt_recv;
+  logic s1_mgmt_send;
+  logic s1_mgmt;
+  logic [7:0] s1_mo;
+  logic s1_mo_none;
+  logic s1_mo_ruh;
+  logic s1_ruh_status;
+  logic s1_ruh_update;
+  logic s1_placed_opcode;
+  logic [3:0] s1_dtype;
+  logic [15:0] s1_npid;
+  logic [31:0] s1_numd;
   lba_t lba_a;
   lba_t lba_b;
   lba_t lba_c;
@@ -193,6 +219,8 @@ module hal_decode
   logic [BlockCountWidth-1:0] s1_blocks;
   full_length_t s1_rw_length;
   full_length_t s1_dsm_length;
+  full_length_t s1_status_length;
+  full_length_t s1_update_length;
   full_length_t s1_length;
   page_t s1_page;
   page_t s1_page_mask;
@@ -212,11 +240,28 @@ module hal_decode
   assign s1_write_zeroes = s1_opcode == OPC_IO_WRITE_ZEROES;
   assign s1_dsm = s1_opcode == OPC_IO_DSM;
   assign s1_flush = s1_opcode == OPC_IO_FLUSH;
+  assign s1_mgmt_recv = s1_opcode == OPC_IO_MGMT_RECV;
+  assign s1_mgmt_send = s1_opcode == OPC_IO_MGMT_SEND;
+  assign s1_mgmt = s1_mgmt_recv || s1_mgmt_send;
+  assign s1_placed_opcode = s1_write || s1_write_zeroes;
+
+  // placement fields
+  assign s1_mo = s1_sqe.cdw10[7:0];
+  assign s1_mo_none = s1_mo == IO_MGMT_MO_NONE;
+  assign s1_mo_ruh = s1_mo == IO_MGMT_MO_RUH;
+  assign s1_ruh_status = s1_mgmt_recv && s1_mo_ruh;
+  assign s1_ruh_update = s1_mgmt_send && s1_mo_ruh;
+  assign s1_dtype = s1_sqe.cdw12[23:20];
+  assign s1_npid = s1_sqe.cdw10[31:16];
+  assign s1_numd = s1_sqe.cdw11;
 
   // transfer length
   assign s1_blocks = BlockCountWidth'(s1_nlb) + BlockCountWidth'(1);
   assign s1_rw_length = full_length_t'(s1_blocks) << s1_ns.lbads;
   assign s1_dsm_length = (full_length_t'(s1_sqe.cdw10[7:0]) + full_length_t'(1)) << 4;
+  assign s1_status_length = (s1_numd[31:NumdWidth] != '0) ? '1 :
+      (full_length_t'(s1_numd[NumdWidth-1:0]) + full_length_t'(1)) << 2;
+  assign s1_update_length = (full_length_t'(s1_npid) + full_length_t'(1)) << 1;
 
   always_comb begin
     s1_length = '0;
@@ -224,6 +269,10 @@ module hal_decode
       s1_length = s1_rw_length;
     end else if (s1_dsm) begin
       s1_length = s1_dsm_length;
+    end else if (s1_ruh_status) begin
+      s1_length = s1_status_length;
+    end else if (s1_ruh_update) begin
+      s1_length = s1_update_length;
     end
   end
 
@@ -237,13 +286,20 @@ module hal_decode
     s1_checks.admin = s1_msg_q.sq >= qidx_t'(ADMIN_QIDX_BASE);
     s1_checks.aer = s1_checks.admin && s1_opcode == OPC_ADM_ASYNC_EVENT;
     s1_checks.psdt = s1_sqe.cdw0.psdt;
-    s1_checks.opcode_ok = s1_read || s1_write || s1_write_zeroes || s1_dsm || s1_flush;
+    s1_checks.opcode_ok = s1_read || s1_write || s1_write_zeroes || s1_dsm || s1_flush || s1_mgmt;
     s1_checks.lba_checked = s1_read || s1_write || s1_write_zeroes;
     s1_checks.ns_ok = s1_sqe.nsid != 32'd0 && s1_sqe.nsid <= 32'(NUM_NS) &&
         s1_ns.valid && ns_attach_i[s1_fn][s1_ns_index];
     s1_checks.flush_all = s1_flush && s1_sqe.nsid == 32'hFFFF_FFFF;
-    s1_checks.has_data = s1_read || s1_write || s1_dsm;
-    s1_checks.dir = s1_read ? DIR_D2H : (s1_write || s1_dsm) ? DIR_H2D : DIR_NONE;
+    s1_checks.has_data = s1_read || s1_write || s1_dsm || s1_ruh_status || s1_ruh_update;
+    s1_checks.dir = (s1_read || s1_ruh_status) ? DIR_D2H :
+        (s1_write || s1_dsm || s1_ruh_update) ? DIR_H2D : DIR_NONE;
+    s1_checks.mgmt_none = s1_mgmt && s1_mo_none;
+    s1_checks.placement_field_bad = (s1_placed_opcode && !(s1_dtype == DTYPE_NONE ||
+        (s1_dtype == DTYPE_PLACEMENT && fdp_cfg_i.enable))) ||
+        (s1_mgmt && !s1_mo_none && !s1_mo_ruh);
+    s1_checks.placement_disabled = (s1_ruh_status || s1_ruh_update) && !fdp_cfg_i.enable;
+    s1_checks.too_many_pids = s1_ruh_update && s1_npid >= fdp_cfg_i.maxpids;
     s1_checks.prp1_unaligned = s1_sqe.dptr1[1:0] != 2'b00;
     s1_checks.prp2_page_offset = (page_t'(s1_sqe.dptr2) & s1_page_mask) != '0;
     s1_checks.prp2_list_unaligned = s1_sqe.dptr2[2:0] != 3'b000;
@@ -258,6 +314,26 @@ module hal_decode
 
   assign lba_low = {1'b0, lba_sum[LbaLowWidth-1:0]} + {1'b0, lba_carry[LbaLowWidth-1:0]} +
       (LbaLowWidth + 1)'(1);
+
+  // placement lookup, configuration read once here for the whole command
+  hal_fdp_copy_t s2_fdp_copy;
+  hal_place_t s2_place_lookup;
+  logic s2_pid_invalid;
+
+  hal_decode_place u_place (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (s1_move),
+      .write_i      (s1_placed_opcode && !s1_checks.admin),
+      .dtype_i      (s1_dtype),
+      .pid_i        (s1_sqe.cdw13[31:16]),
+      .ns_i         (s1_ns_index),
+      .cfg_i        (fdp_cfg_i),
+      .rows_i       (fdp_rows_i),
+      .copy_o       (s2_fdp_copy),
+      .place_o      (s2_place_lookup),
+      .pid_invalid_o(s2_pid_invalid)
+  );
 
   always_ff @(posedge clk_i) begin
     if (s1_move) begin
@@ -324,6 +400,12 @@ module hal_decode
       s2_status = status_generic(SC_LBA_OUT_OF_RANGE);
     end else if (too_long) begin
       s2_status = status_generic(SC_INVALID_FIELD);
+    end else if (s2_checks_q.placement_field_bad) begin
+      s2_status = status_generic(SC_INVALID_FIELD);
+    end else if (s2_checks_q.placement_disabled) begin
+      s2_status = status_generic(SC_FDP_DISABLED);
+    end else if (s2_checks_q.too_many_pids) begin
+      s2_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.psdt == 2'b11) begin
       s2_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.has_data) begin
@@ -363,6 +445,8 @@ module hal_decode
       s2_route = ROUTE_CPL;
     end else if (s2_checks_q.admin) begin
       s2_route = ROUTE_ADMIN;
+    end else if (s2_checks_q.mgmt_none) begin
+      s2_route = ROUTE_CPL;
     end else if (s2_form == FORM_PRP_LIST || s2_form == FORM_SGL_WALK) begin
       s2_route = ROUTE_WALK;
     end else begin
@@ -370,10 +454,18 @@ module hal_decode
     end
   end
 
-  // context: failed commands and admin commands carry no transfer
+  // context: failed commands and admin commands carry no transfer and no placement
+  logic s2_passed;
   logic s2_transfer;
+  logic s2_pid_event;
+  hal_fdp_event_t s2_event;
 
-  assign s2_transfer = s2_status == STATUS_SUCCESS && !s2_checks_q.admin && s2_checks_q.has_data;
+  assign s2_passed = s2_status == STATUS_SUCCESS;
+  assign s2_transfer = s2_passed && !s2_checks_q.admin && s2_checks_q.has_data;
+  assign s2_pid_event = s2_passed && s2_pid_invalid;
+  assign s2_event.fn = s2_msg_q.fn;
+  assign s2_event.ns = s2_sqe.nsid[NS_IDX_W-1:0] - NS_IDX_W'(1);
+  assign s2_event.pid = s2_sqe.cdw13[31:16];
 
   always_comb begin
     s2_ctx.cpl.fn = s2_msg_q.fn;
@@ -393,6 +485,8 @@ module hal_decode
     s2_ctx.be.cdw13 = s2_sqe.cdw13;
     s2_ctx.be.dir = s2_transfer ? s2_checks_q.dir : DIR_NONE;
     s2_ctx.be.length = s2_transfer ? s2_length : '0;
+    s2_ctx.be.place = s2_passed ? s2_place_lookup : '0;
+    s2_ctx.be.fdp = s2_fdp_copy;
 
     s2_ctx.data.fn = s2_msg_q.fn;
     s2_ctx.data.dir = s2_ctx.be.dir;
@@ -410,6 +504,15 @@ module hal_decode
       s3_status_q <= s2_status;
       s3_ctx_q <= s2_ctx;
       s3_sqe_q <= s2_sqe;
+      s3_event_q <= s2_event;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_pid_event_q <= 1'b0;
+    end else if (s2_move) begin
+      s3_pid_event_q <= s2_pid_event;
     end
   end
 
@@ -430,6 +533,10 @@ module hal_decode
   assign disp_o = '{tag: s3_tag_q, fn: s3_ctx_q.cpl.fn};
   assign walk_o = '{tag: s3_tag_q, fn: s3_ctx_q.cpl.fn};
   assign admin_o = '{tag: s3_tag_q, fn: s3_ctx_q.cpl.fn, sqe: s3_sqe_q};
+
+  // one event per command, with its context write
+  assign fdp_evt_valid_o = ctx_wr_valid_o && s3_pid_event_q;
+  assign fdp_evt_o = s3_event_q;
 
   // handshakes
   `HAL_ASSERT_KNOWN(sqe_ready_known_a, sqe_ready_o)
@@ -458,6 +565,28 @@ module hal_decode
               walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK})
   `HAL_ASSERT(length_limit_a,
               disp_valid_o || walk_valid_o |-> 32'(s3_ctx_q.data.length) <= MDTS_BYTES)
+
+  // placement
+  hal_place_t s3_place;
+  logic s3_placed_write;
+  logic s3_default_place;
+  logic s3_mgmt_none;
+
+  assign s3_place = s3_ctx_q.be.place;
+  assign s3_placed_write = !s3_ctx_q.cpl.admin && s3_status_q == STATUS_SUCCESS &&
+      s3_ctx_q.be.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES};
+  assign s3_default_place = s3_place.valid && !s3_place.host_pid && s3_place.group == '0;
+  assign s3_mgmt_none = !s3_ctx_q.cpl.admin && s3_ctx_q.be.cdw10[7:0] == IO_MGMT_MO_NONE &&
+      s3_ctx_q.be.opcode inside {OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND};
+
+  `HAL_ASSERT_KNOWN(fdp_evt_valid_known_a, fdp_evt_valid_o)
+  `HAL_ASSERT(fdp_evt_known_a, fdp_evt_valid_o |-> !$isunknown(fdp_evt_o))
+  `HAL_ASSERT(fdp_evt_once_a, fdp_evt_valid_o |=> !fdp_evt_valid_o)
+  `HAL_ASSERT(fdp_evt_placed_a, fdp_evt_valid_o |-> s3_placed_write && s3_default_place)
+  `HAL_ASSERT(place_only_writes_a, ctx_wr_valid_o && !s3_placed_write |-> s3_place == '0)
+  `HAL_ASSERT(place_host_pid_a, ctx_wr_valid_o && s3_place.host_pid |-> s3_place.valid)
+  `HAL_ASSERT(cpl_success_a, cpl_valid_o && s3_status_q == STATUS_SUCCESS |-> s3_mgmt_none)
   `HAL_COVER(back_to_back_c, accept && s3_valid_q && route_fire)
+  `HAL_COVER(pid_event_back_to_back_c, fdp_evt_valid_o && $past(fdp_evt_valid_o, 2))
 
 endmodule
