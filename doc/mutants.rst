@@ -184,11 +184,11 @@ id unit    file                  kind    operator              status caught by
 24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
 25 arb     hal_arb_fn.sv:302     data    minus-one-to-plus-one killed arb_fn_weights
 26 arb     hal_arb.sv:455        data    minus-one-to-plus-one killed arb_stress
-27 decode  hal_decode.sv:242     control ne-to-eq              killed decode_random
+27 decode  hal_decode.sv:291     control ne-to-eq              killed decode_random
 28 decode  hal_tag_join.sv:156   control or-to-and             killed tags_traffic
 32 ctrl    hal_qstate.sv:182     data    one-to-zero           killed ctrl_rst_mid_traffic
 33 cq      hal_cq_post.sv:133    data    plus-to-minus         killed cq_stress
-34 decode  hal_decode.sv:116     data    zero-to-one           killed decode_reset_handshake
+34 decode  hal_decode.sv:130     data    zero-to-one           killed decode_reset_handshake
 35 decode  hal_tag_quota.sv:59   data    next-to-current       killed tags_traffic
 36 ctrl    hal_qstate.sv:445     control eq-to-ne              killed ctrl_doorbell
 == ======= ===================== ======= ===================== ====== ======================

@@ -12,13 +12,35 @@ package decode_model_pkg;
     expect_route_e route;
     hal_status_t status;
     hal_ctx_t ctx;
+    bit fdp_checked;
+    bit pid_event;
+    hal_fdp_event_t pid_event_data;
   } expect_t;
 
   typedef struct {
     hal_ns_t ns[NUM_NS];
     bit attach[NUM_FN][NUM_NS];
     int unsigned mps[NUM_FN];
+    hal_fdp_cfg_t fdp;
+    hal_fdp_row_t rows[NUM_NS];
   } config_t;
+
+  typedef struct {
+    bit valid;
+    int unsigned group;
+    int unsigned handle;
+  } pid_split_t;
+
+  // a placement identifier split by the reclaim group identifier format
+  function automatic pid_split_t split_pid(int unsigned pid, config_t cfg, int unsigned ns);
+    pid_split_t  result;
+    int unsigned handles;
+    handles = 1 << (16 - int'(cfg.fdp.rgif));
+    result.group = pid / handles;
+    result.handle = pid % handles;
+    result.valid = result.group < int'(cfg.fdp.nrg) && result.handle < int'(cfg.rows[ns].nph);
+    return result;
+  endfunction
 
   function automatic hal_status_t generic(logic [7:0] sc);
     hal_status_t status;
@@ -42,7 +64,14 @@ package decode_model_pkg;
     bit zeroes;
     bit dsm;
     bit flush;
+    bit recv;
+    bit send;
     bit has_data;
+    int unsigned mo;
+    int unsigned dtype;
+    longint unsigned numd;
+    longint unsigned npid;
+    bit enabled;
     longint unsigned length;
     hal_form_e form;
     hal_dir_e dir;
@@ -56,7 +85,14 @@ package decode_model_pkg;
     zeroes = opcode == 8'h08;
     dsm = opcode == 8'h09;
     flush = opcode == 8'h00;
-    has_data = read || write || dsm;
+    recv = opcode == 8'h12;
+    send = opcode == 8'h1D;
+    mo = sqe.cdw10[7:0];
+    dtype = sqe.cdw12[23:20];
+    numd = longint'(sqe.cdw11);
+    npid = longint'(sqe.cdw10[31:16]);
+    enabled = cfg.fdp.enable;
+    has_data = read || write || dsm || ((recv || send) && mo == 1);
     nsid = sqe.nsid;
     failed = 0;
     sc = 8'h00;
@@ -74,7 +110,7 @@ package decode_model_pkg;
       end else begin
         form = FORM_PRP1;
       end
-    end else if (!(read || write || zeroes || dsm || flush)) begin
+    end else if (!(read || write || zeroes || dsm || flush || recv || send)) begin
       failed = 1;
       sc = 8'h01;
     end else if (!(flush && nsid == 32'hFFFF_FFFF) &&
@@ -93,11 +129,25 @@ package decode_model_pkg;
         length = 64'(nlb + 1) << cfg.ns[nsid-1].lbads;
       end else if (dsm) begin
         length = (longint'(sqe.cdw10[7:0]) + 1) * 16;
+      end else if (recv && mo == 1) begin
+        length = (numd + 1) * 4;
+      end else if (send && mo == 1) begin
+        length = (npid + 1) * 2;
       end
       if ((read || write || zeroes) && last_plus_one > 128'(cfg.ns[nsid-1].nsze)) begin
         failed = 1;
         sc = 8'h80;
       end else if (length > 131072) begin
+        failed = 1;
+        sc = 8'h02;
+      end else if (((write || zeroes) && !(dtype == 0 || (dtype == 2 && enabled))) ||
+                   ((recv || send) && mo > 1)) begin
+        failed = 1;
+        sc = 8'h02;
+      end else if ((recv || send) && mo == 1 && !enabled) begin
+        failed = 1;
+        sc = 8'h29;
+      end else if (send && mo == 1 && npid + 1 > longint'(cfg.fdp.maxpids)) begin
         failed = 1;
         sc = 8'h02;
       end else if (sqe.cdw0.psdt == 2'b11) begin
@@ -150,9 +200,9 @@ package decode_model_pkg;
           form = FORM_PRP_LIST;
         end
       end
-      if (read) begin
+      if (read || (recv && mo == 1)) begin
         dir = DIR_D2H;
-      end else if (write || dsm) begin
+      end else if (write || dsm || (send && mo == 1)) begin
         dir = DIR_H2D;
       end
     end
@@ -166,6 +216,8 @@ package decode_model_pkg;
       dir = DIR_NONE;
       length = 0;
       result.route = EXPECT_ADMIN;
+    end else if ((recv || send) && mo == 0) begin
+      result.route = EXPECT_CPL;
     end else if (form == FORM_PRP_LIST || form == FORM_SGL_WALK) begin
       result.route = EXPECT_WALK;
     end else begin
@@ -196,6 +248,36 @@ package decode_model_pkg;
     result.ctx.data.length = XFER_LEN_W'(length);
     result.ctx.data.dptr1 = sqe.dptr1;
     result.ctx.data.dptr2 = sqe.dptr2;
+
+    // placement of a write, the namespace row copied for i/o management
+    result.ctx.be.place = '0;
+    result.pid_event = 0;
+    result.pid_event_data = '0;
+    if (!failed && !admin && (write || zeroes) && enabled) begin
+      pid_split_t pid;
+      pid = split_pid(int'(sqe.cdw13[31:16]), cfg, nsid - 1);
+      result.ctx.be.place.valid = 1;
+      if (dtype == 2 && pid.valid) begin
+        result.ctx.be.place.host_pid = 1;
+        result.ctx.be.place.group = FDP_GROUP_W'(pid.group);
+        result.ctx.be.place.ruhid = cfg.rows[nsid-1].ruhid[pid.handle];
+      end else begin
+        result.ctx.be.place.ruhid = cfg.rows[nsid-1].ruhid[0];
+      end
+      if (dtype == 2 && !pid.valid) begin
+        result.pid_event = 1;
+        result.pid_event_data.fn = message.fn;
+        result.pid_event_data.ns = NS_IDX_W'(nsid - 1);
+        result.pid_event_data.pid = sqe.cdw13[31:16];
+      end
+    end
+    result.fdp_checked = !failed && !admin && (recv || send);
+    result.ctx.be.fdp  = '0;
+    if (result.fdp_checked) begin
+      result.ctx.be.fdp.nrg  = cfg.fdp.nrg;
+      result.ctx.be.fdp.rgif = cfg.fdp.rgif;
+      result.ctx.be.fdp.row  = cfg.rows[nsid-1];
+    end
     return result;
   endfunction
 

@@ -13,6 +13,8 @@ module tb_hal_decode;
   hal_ns_t [NUM_NS-1:0] ns;
   logic [NUM_FN-1:0][NUM_NS-1:0] ns_attach;
   logic [NUM_FN-1:0][3:0] cc_mps;
+  hal_fdp_cfg_t fdp_cfg;
+  hal_fdp_row_t [NUM_NS-1:0] fdp_rows;
   logic tag_valid;
   logic tag_ready;
   tag_t tag;
@@ -31,34 +33,40 @@ module tb_hal_decode;
   logic admin_valid;
   logic admin_ready;
   hal_admin_cmd_t admin;
+  logic fdp_evt_valid;
+  hal_fdp_event_t fdp_evt;
 
   hal_decode u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .sqe_valid_i   (sqe_valid),
-      .sqe_ready_o   (sqe_ready),
-      .sqe_i         (sqe),
-      .ns_i          (ns),
-      .ns_attach_i   (ns_attach),
-      .cc_mps_i      (cc_mps),
-      .tag_valid_i   (tag_valid),
-      .tag_ready_o   (tag_ready),
-      .tag_i         (tag),
-      .ctx_wr_valid_o(ctx_wr_valid),
-      .ctx_wr_tag_o  (ctx_wr_tag),
-      .ctx_wr_o      (ctx_wr),
-      .cpl_valid_o   (cpl_valid),
-      .cpl_ready_i   (cpl_ready),
-      .cpl_o         (cpl),
-      .disp_valid_o  (disp_valid),
-      .disp_ready_i  (disp_ready),
-      .disp_o        (disp),
-      .walk_valid_o  (walk_valid),
-      .walk_ready_i  (walk_ready),
-      .walk_o        (walk),
-      .admin_valid_o (admin_valid),
-      .admin_ready_i (admin_ready),
-      .admin_o       (admin)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .sqe_valid_i    (sqe_valid),
+      .sqe_ready_o    (sqe_ready),
+      .sqe_i          (sqe),
+      .ns_i           (ns),
+      .ns_attach_i    (ns_attach),
+      .cc_mps_i       (cc_mps),
+      .fdp_cfg_i      (fdp_cfg),
+      .fdp_rows_i     (fdp_rows),
+      .tag_valid_i    (tag_valid),
+      .tag_ready_o    (tag_ready),
+      .tag_i          (tag),
+      .ctx_wr_valid_o (ctx_wr_valid),
+      .ctx_wr_tag_o   (ctx_wr_tag),
+      .ctx_wr_o       (ctx_wr),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_o          (cpl),
+      .disp_valid_o   (disp_valid),
+      .disp_ready_i   (disp_ready),
+      .disp_o         (disp),
+      .walk_valid_o   (walk_valid),
+      .walk_ready_i   (walk_ready),
+      .walk_o         (walk),
+      .admin_valid_o  (admin_valid),
+      .admin_ready_i  (admin_ready),
+      .admin_o        (admin),
+      .fdp_evt_valid_o(fdp_evt_valid),
+      .fdp_evt_o      (fdp_evt)
   );
 
   initial begin
@@ -66,12 +74,27 @@ module tb_hal_decode;
     forever #5 clk = ~clk;
   end
 
+  typedef struct {
+    hal_fdp_cfg_t cfg;
+    hal_fdp_row_t rows[NUM_NS];
+  } placement_t;
+
   config_t cfg;
+  // every configuration the unit has seen, indexed by version
+  config_t history[$];
+  placement_t plan;
+  placement_t changes[int];
   hal_sqe_msg_t stimulus[$];
+  int offered;
   hal_sqe_msg_t accepted[$];
   tag_t accepted_tags[$];
+  int accepted_versions[$];
   hal_ctx_t written[NUM_TAGS];
   longint written_cycle[NUM_TAGS];
+  int written_version[NUM_TAGS];
+  bit event_seen[NUM_TAGS];
+  hal_fdp_event_t event_data[NUM_TAGS];
+  int place_count[3];
   longint cycle;
   int errors;
   int checked;
@@ -119,7 +142,100 @@ module tb_hal_decode;
     for (int f = 0; f < NUM_FN; f++) begin
       cc_mps[f] = 4'(cfg.mps[f]);
     end
+    plan.cfg = '0;
+    for (int n = 0; n < NUM_NS; n++) begin
+      plan.rows[n].nph   = NPH_W'(n % 9);
+      plan.rows[n].ruhid = {$urandom, $urandom};
+    end
+    apply_placement(plan);
   endtask
+
+  // placement configuration, as the register block would leave it
+  task automatic apply_placement(placement_t setting);
+    cfg.fdp = setting.cfg;
+    fdp_cfg = setting.cfg;
+    for (int n = 0; n < NUM_NS; n++) begin
+      cfg.rows[n] = setting.rows[n];
+      fdp_rows[n] = setting.rows[n];
+    end
+    history.push_back(cfg);
+  endtask
+
+  function automatic placement_t random_placement(bit enable);
+    placement_t  setting;
+    int unsigned groups;
+    setting.cfg.enable = enable;
+    setting.cfg.rgif = RGIF_W'(enable ? $urandom_range(13, 0) : $urandom);
+    groups = (1 << setting.cfg.rgif) < 4 ? (1 << setting.cfg.rgif) : 4;
+    setting.cfg.nrg = NRG_W'(enable ? $urandom_range(groups, 1) : $urandom);
+    setting.cfg.maxpids = chance(60) ? 16'($urandom_range(16, 0)) : 16'($urandom);
+    for (int n = 0; n < NUM_NS; n++) begin
+      setting.rows[n].nph   = NPH_W'($urandom_range(8, enable ? 1 : 0));
+      setting.rows[n].ruhid = {$urandom, $urandom};
+    end
+    return setting;
+  endfunction
+
+  // the change takes effect when the next entry is offered
+  task automatic schedule(placement_t setting);
+    changes[stimulus.size()] = setting;
+    plan = setting;
+  endtask
+
+  function automatic logic [15:0] make_pid(int unsigned group, int unsigned handle);
+    return 16'((longint'(group) << (16 - plan.cfg.rgif)) | longint'(handle));
+  endfunction
+
+  // valid, invalid handle, invalid group or any identifier for a namespace of the plan
+  function automatic logic [15:0] random_pid(int unsigned nsid);
+    int unsigned handles;
+    int unsigned groups;
+    int unsigned nph;
+    int unsigned nrg;
+    handles = 1 << (16 - plan.cfg.rgif);
+    groups = 1 << plan.cfg.rgif;
+    nph = (nsid >= 1 && nsid <= NUM_NS) ? plan.rows[nsid-1].nph : 1;
+    nrg = plan.cfg.nrg;
+    case ($urandom % 5)
+      0, 1: begin
+        return make_pid($urandom % (nrg > 0 ? nrg : 1), $urandom % (nph > 0 ? nph : 1));
+      end
+      2: begin
+        if (nph >= handles) begin
+          return make_pid(0, handles - 1);
+        end
+        return make_pid($urandom % (nrg > 0 ? nrg : 1), $urandom_range(handles - 1, nph));
+      end
+      3: begin
+        return make_pid($urandom_range(groups - 1, nrg < groups ? nrg : 0), $urandom % handles);
+      end
+      default: begin
+        return 16'($urandom);
+      end
+    endcase
+  endfunction
+
+  function automatic hal_sqe_msg_t placed_write(int fn, logic [7:0] opcode, logic [31:0] nsid,
+                                                logic [3:0] dtype, logic [15:0] dspec);
+    hal_sqe_msg_t message;
+    message = make_entry(fn, 0, opcode, nsid, 64'($urandom % 256), 16'($urandom % 4), 0, 64'h4_0000,
+                         64'h8_0000);
+    message.sqe.cdw12[23:20] = dtype;
+    message.sqe.cdw12[31:24] = 8'($urandom);
+    message.sqe.cdw13[31:16] = dspec;
+    return message;
+  endfunction
+
+  function automatic hal_sqe_msg_t management(int fn, logic [7:0] opcode, logic [31:0] nsid,
+                                              logic [7:0] mo, logic [15:0] upper,
+                                              logic [31:0] cdw11);
+    hal_sqe_msg_t message;
+    message = make_entry(fn, 0, opcode, nsid, 0, 0, 0, 64'h4_0000, 64'h8_0000);
+    message.sqe.cdw10 = {upper, 8'($urandom), mo};
+    message.sqe.cdw11 = cdw11;
+    message.sqe.cdw12 = $urandom;
+    return message;
+  endfunction
 
   function automatic hal_sqe_msg_t make_entry(
       int fn, bit admin_queue, logic [7:0] opcode, logic [31:0] nsid, logic [63:0] slba,
@@ -281,6 +397,324 @@ module tb_hal_decode;
     add(make_entry(3, 0, OPC_IO_READ, 2, 0, 255, 0, 64'h8_1000, 64'h11_0000));
   endtask
 
+  // checks 7 to 9 and their order against the others, placement disabled then enabled
+  task automatic place_check_cases();
+    placement_t setting;
+    hal_sqe_msg_t m;
+    logic [3:0] dtypes[5] = '{4'd0, 4'd1, 4'd2, 4'd3, 4'd15};
+    logic [7:0] operations[5] = '{8'h00, 8'h01, 8'h02, 8'h80, 8'hFF};
+    setting = random_placement(1);
+    setting.cfg.maxpids = 16'd4;
+    for (int enable = 0; enable < 2; enable++) begin
+      setting.cfg.enable = enable[0];
+      schedule(setting);
+      foreach (dtypes[i]) begin
+        add(placed_write(0, OPC_IO_WRITE, 2, dtypes[i], 16'h0001));
+        add(placed_write(1, OPC_IO_WRITE_ZEROES, 3, dtypes[i], 16'h0000));
+        add(placed_write(0, OPC_IO_READ, 2, dtypes[i], 16'h0001));
+      end
+      foreach (operations[i]) begin
+        add(management(0, OPC_IO_MGMT_RECV, 2, operations[i], 16'hFFFF, 32'd3));
+        add(management(0, OPC_IO_MGMT_SEND, 2, operations[i], 16'd3, 32'hFFFF_FFFF));
+        add(management(0, OPC_IO_MGMT_SEND, 2, operations[i], 16'd4, 32'd0));
+      end
+      place_order_cases();
+    end
+    // maxpids at both ends
+    setting.cfg.maxpids = 16'd0;
+    schedule(setting);
+    add(management(0, OPC_IO_MGMT_SEND, 2, 8'h01, 16'd0, 32'd0));
+    add(management(0, OPC_IO_MGMT_SEND, 2, 8'h00, 16'd0, 32'd0));
+    setting.cfg.maxpids = 16'hFFFF;
+    schedule(setting);
+    add(management(0, OPC_IO_MGMT_SEND, 2, 8'h01, 16'hFFFE, 32'd0));
+    add(management(0, OPC_IO_MGMT_SEND, 2, 8'h01, 16'hFFFF, 32'd0));
+    // dtype bits of other commands
+    m = placed_write(0, OPC_IO_FLUSH, 2, 4'd2, 16'hFFFF);
+    add(m);
+    m = placed_write(0, OPC_IO_DSM, 2, 4'd1, 16'hFFFF);
+    add(m);
+    m = make_entry(0, 1, OPC_ADM_CREATE_SQ, 0, 0, 0, 0, 64'h1000, 0);
+    m.sqe.cdw12[23:20] = 4'd1;
+    add(m);
+    m = make_entry(0, 1, OPC_ADM_ABORT, 2, 0, 0, 0, 64'h1000, 0);
+    m.sqe.cdw12[23:20] = 4'd2;
+    add(m);
+    m = make_entry(0, 1, OPC_IO_MGMT_RECV, 2, 0, 0, 0, 64'h1000, 0);
+    add(m);
+  endtask
+
+  // the first failing check decides
+  task automatic place_order_cases();
+    hal_sqe_msg_t m;
+    m = management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 0, 32'd3);
+    m.sqe.cdw0.fuse = 2'b01;
+    add(m);
+    add(management(0, OPC_IO_MGMT_RECV, 0, 8'h01, 0, 32'd3));
+    add(management(0, OPC_IO_MGMT_SEND, 6, 8'h02, 0, 32'd3));
+    add(management(2, OPC_IO_MGMT_SEND, 4, 8'h01, 16'd9, 32'd3));
+    add(management(0, OPC_IO_MGMT_RECV, 17, 8'h05, 0, 32'd3));
+    add(management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 0, 32'd32767));
+    add(management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 0, 32'd32768));
+    m = placed_write(0, OPC_IO_WRITE, 2, 4'd1, 0);
+    m.sqe.cdw10 = 32'd5096;
+    m.sqe.cdw11 = 32'd0;
+    add(m);
+    m = placed_write(0, OPC_IO_WRITE_ZEROES, 2, 4'd2, 0);
+    m.sqe.cdw10 = 32'd5096;
+    m.sqe.cdw11 = 32'd0;
+    add(m);
+    m = placed_write(0, OPC_IO_WRITE, 2, 4'd2, 0);
+    m.sqe.cdw10 = 32'd0;
+    m.sqe.cdw12[15:0] = 16'd256;
+    add(m);
+    for (int later = 0; later < 4; later++) begin
+      m = management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 0, 32'd1023 + later);
+      place_break_later(m, later);
+      m = management(0, OPC_IO_MGMT_SEND, 2, 8'h01, 16'd4, 0);
+      place_break_later(m, later);
+      m = management(0, OPC_IO_MGMT_RECV, 2, 8'h07, 0, 0);
+      place_break_later(m, later);
+      m = placed_write(0, OPC_IO_WRITE, 2, 4'd2, 16'h0001);
+      m.sqe.cdw12[15:0] = 16'd15;
+      place_break_later(m, later);
+      m = placed_write(0, OPC_IO_WRITE_ZEROES, 2, 4'd3, 16'h0001);
+      place_break_later(m, later);
+    end
+  endtask
+
+  // the same command failing one of checks 10, 11, 12 or 13 as well
+  task automatic place_break_later(hal_sqe_msg_t m, int later);
+    case (later)
+      0: m.sqe.cdw0.psdt = 2'b11;
+      1: begin
+        m.sqe.cdw0.psdt = 2'b01;
+        m.sqe.dptr2 = sgl(8'h00, 4);
+      end
+      2: begin
+        m.sqe.cdw0.psdt = 2'b01;
+        m.sqe.dptr2 = sgl(8'h50, 65536);
+      end
+      default: m.sqe.dptr1 = 64'h4_0002;
+    endcase
+    add(m);
+  endtask
+
+  // transfer lengths of both operations and every operation value
+  task automatic place_length_cases();
+    placement_t setting;
+    hal_sqe_msg_t m;
+    logic [31:0] numds[14] = '{
+        32'd0,
+        32'd1,
+        32'd1023,
+        32'd1024,
+        32'd2047,
+        32'd32767,
+        32'd32768,
+        32'h3FFF_FFFF,
+        32'h4000_0000,
+        32'h7FFF_FFFF,
+        32'h8000_0000,
+        32'hFFFF_7FFF,
+        32'hFFFF_FFFE,
+        32'hFFFF_FFFF
+    };
+    logic [15:0] npids[7] = '{16'd0, 16'd1, 16'd2047, 16'd2048, 16'd4095, 16'hFFFE, 16'hFFFF};
+    logic [7:0] operations[9] = '{8'h00, 8'h01, 8'h02, 8'h03, 8'h04, 8'h10, 8'h80, 8'hFE, 8'hFF};
+    setting = random_placement(1);
+    setting.cfg.maxpids = 16'hFFFF;
+    schedule(setting);
+    foreach (numds[i]) begin
+      add(management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 16'($urandom), numds[i]));
+      add(management(1, OPC_IO_MGMT_RECV, 3, 8'h00, 16'($urandom), numds[i]));
+      m = management(0, OPC_IO_MGMT_RECV, 2, 8'h01, 0, numds[i]);
+      m.sqe.cdw0.psdt = 2'b01;
+      m.sqe.dptr2 = sgl(8'h00, 32'(numds[i] + 1) * 4);
+      add(m);
+      m.sqe.dptr2 = sgl(8'h00, 32'(numds[i] + 1) * 4 - 1);
+      add(m);
+    end
+    foreach (npids[i]) begin
+      add(management(0, OPC_IO_MGMT_SEND, 2, 8'h01, npids[i], 32'($urandom)));
+      add(management(1, OPC_IO_MGMT_SEND, 3, 8'h00, npids[i], 32'($urandom)));
+      m = management(0, OPC_IO_MGMT_SEND, 2, 8'h01, npids[i], 0);
+      m.sqe.cdw0.psdt = 2'b10;
+      m.sqe.dptr2 = sgl(8'h20, 64);
+      add(m);
+    end
+    foreach (operations[i]) begin
+      add(management(0, OPC_IO_MGMT_RECV, 2, operations[i], 16'($urandom), 32'd15));
+      add(management(0, OPC_IO_MGMT_SEND, 2, operations[i], 16'd7, 32'($urandom)));
+    end
+  endtask
+
+  // every reclaim group format, group count and handle count
+  task automatic place_shape_cases();
+    placement_t setting;
+    for (int rgif = 0; rgif <= 13; rgif++) begin
+      for (int nrg = 1; nrg <= 4 && nrg <= (1 << rgif); nrg++) begin
+        setting = random_placement(1);
+        setting.cfg.rgif = RGIF_W'(rgif);
+        setting.cfg.nrg = NRG_W'(nrg);
+        for (int n = 0; n < NUM_NS; n++) begin
+          setting.rows[n].nph = NPH_W'((n + rgif + nrg) % 8 + 1);
+        end
+        schedule(setting);
+        for (int nsid = 1; nsid <= NUM_NS; nsid++) begin
+          if (cfg.ns[nsid-1].valid) begin
+            place_shape_pids(nsid);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic place_shape_pids(int nsid);
+    int unsigned handles;
+    int unsigned groups;
+    int unsigned nph;
+    int unsigned nrg;
+    handles = 1 << (16 - plan.cfg.rgif);
+    groups = 1 << plan.cfg.rgif;
+    nph = plan.rows[nsid-1].nph;
+    nrg = plan.cfg.nrg;
+    add(placed_write(0, OPC_IO_WRITE, nsid, 4'd2, make_pid(nrg - 1, nph - 1)));
+    add(placed_write(0, OPC_IO_WRITE_ZEROES, nsid, 4'd2, make_pid($urandom % nrg, $urandom % nph)));
+    add(placed_write(0, OPC_IO_WRITE, nsid, 4'd0, 16'($urandom)));
+    if (nph < handles) begin
+      add(placed_write(0, OPC_IO_WRITE, nsid, 4'd2, make_pid(0, nph)));
+      add(placed_write(0, OPC_IO_WRITE_ZEROES, nsid, 4'd2, make_pid(nrg - 1, handles - 1)));
+    end
+    if (handles / 2 >= nph) begin
+      add(placed_write(0, OPC_IO_WRITE, nsid, 4'd2, make_pid(0, handles / 2)));
+    end
+    if (nrg < groups) begin
+      add(placed_write(0, OPC_IO_WRITE, nsid, 4'd2, make_pid(nrg, 0)));
+      add(placed_write(
+          0,
+          OPC_IO_WRITE,
+          nsid,
+          4'd2,
+          make_pid(
+              groups / 2 >= nrg ? groups / 2 : groups - 1, nph - 1)
+          ));
+    end
+    add(management(0, OPC_IO_MGMT_RECV, nsid, 8'h01, 0, 32'($urandom % 64)));
+  endtask
+
+  // configuration changes between and right after entries
+  task automatic place_change_cases(int count);
+    for (int i = 0; i < count; i++) begin
+      placement_t setting;
+      int nsid;
+      setting = random_placement(chance(85));
+      if (chance(50)) begin
+        setting.cfg = plan.cfg;
+      end
+      schedule(setting);
+      nsid = 1 + $urandom % 4;
+      repeat (1 + $urandom % 3) begin
+        case ($urandom % 3)
+          0: add(placed_write(0, OPC_IO_WRITE, nsid, 4'd2, random_pid(nsid)));
+          1: add(placed_write(0, OPC_IO_WRITE_ZEROES, nsid, 4'd0, 16'($urandom)));
+          default: add(management(0, OPC_IO_MGMT_RECV, nsid, 8'h01, 0, 32'($urandom % 64)));
+        endcase
+      end
+    end
+  endtask
+
+  // placed writes, status and update commands mixed with the other commands
+  task automatic place_random_cases(int count, int change_percent, bit writes_only);
+    for (int i = 0; i < count; i++) begin
+      hal_sqe_msg_t m;
+      logic [31:0] nsid;
+      int fn;
+      if (chance(change_percent)) begin
+        schedule(random_placement(chance(80)));
+      end
+      fn   = $urandom % NUM_FN;
+      nsid = writes_only ? usable_nsid(fn) : chance(95) ? 1 + $urandom % NUM_NS : $urandom % 20;
+      case (writes_only ? 0 : $urandom % 6)
+        0, 1: begin
+          m = placed_write(
+              fn,
+              chance(
+                  60
+              ) ? OPC_IO_WRITE : OPC_IO_WRITE_ZEROES,
+              nsid,
+              writes_only || chance(
+                  60
+              ) ? 4'd2 : chance(
+                  75
+              ) ? 4'd0 : 4'($urandom),
+              random_pid(
+                  nsid)
+          );
+        end
+        2:
+        m = management(fn, OPC_IO_MGMT_RECV, nsid, random_operation(), 16'($urandom),
+                       random_numd());
+        3: m = management(fn, OPC_IO_MGMT_SEND, nsid, random_operation(), random_npid(), $urandom);
+        default: begin
+          random_cases(1);
+          continue;
+        end
+      endcase
+      if (!writes_only) begin
+        random_pointers(m);
+      end
+      add(m);
+    end
+  endtask
+
+  function automatic int usable_nsid(int fn);
+    int nsid;
+    do begin
+      nsid = 1 + $urandom % NUM_NS;
+    end while (!cfg.ns[nsid-1].valid || !cfg.attach[fn][nsid-1]);
+    return nsid;
+  endfunction
+
+  function automatic logic [7:0] random_operation();
+    return chance(20) ? 8'h00 : chance(85) ? 8'h01 : 8'($urandom);
+  endfunction
+
+  function automatic logic [31:0] random_numd();
+    case ($urandom % 5)
+      0: return 32'($urandom_range(32767, 32760));
+      1: return 32'($urandom_range(32775, 32768));
+      2: return $urandom;
+      default: return 32'($urandom % 2048);
+    endcase
+  endfunction
+
+  function automatic logic [15:0] random_npid();
+    int unsigned maxpids;
+    maxpids = plan.cfg.maxpids;
+    case ($urandom % 4)
+      0: return 16'(maxpids);
+      1: return 16'(maxpids - 1);
+      2: return 16'($urandom);
+      default: return 16'($urandom % (maxpids + 1));
+    endcase
+  endfunction
+
+  task automatic random_pointers(ref hal_sqe_msg_t m);
+    m.sqe.dptr1 = random_pointer();
+    m.sqe.dptr2 = random_pointer();
+    if (chance(80)) begin
+      m.sqe.dptr1[1:0] = 2'b00;
+    end
+    if (chance(20)) begin
+      m.sqe.cdw0.psdt = 2'($urandom);
+      m.sqe.dptr2 = sgl(chance(50) ? 8'h00 : 8'h20, 32'(($urandom % 80) * 512));
+    end
+    if (chance(2)) begin
+      m.sqe.cdw0.fuse = 2'($urandom);
+    end
+  endtask
+
   function automatic logic [63:0] random_pointer();
     logic [63:0] value;
     value = {$urandom, $urandom};
@@ -359,8 +793,12 @@ module tb_hal_decode;
     while (stimulus.size() != 0) begin
       @(negedge clk);
       if (!sqe_valid && chance(sqe_percent)) begin
+        if (changes.exists(offered)) begin
+          apply_placement(changes[offered]);
+        end
         sqe = stimulus.pop_front();
         sqe_valid = 1'b1;
+        offered++;
       end
     end
   endtask
@@ -381,22 +819,27 @@ module tb_hal_decode;
     $display("ERROR %0t: %s", $time, message);
   endfunction
 
-  function automatic void check_route(expect_route_e route, tag_t route_tag, hal_status_t status,
-                                      fn_t fn, hal_sqe_t admin_sqe);
-    hal_sqe_msg_t message;
-    tag_t expected_tag;
-    expect_t expected;
-    if (accepted.size() == 0) begin
-      fail("route without an accepted entry");
-      return;
+  // the prediction with the fdp copy left out where the model leaves it open
+  function automatic hal_ctx_t expected_ctx(expect_t expected, tag_t route_tag);
+    hal_ctx_t prediction;
+    prediction = expected.ctx;
+    if (!expected.fdp_checked) begin
+      prediction.be.fdp = written[route_tag].be.fdp;
     end
-    message = accepted.pop_front();
-    expected_tag = accepted_tags.pop_front();
-    expected = predict(message, cfg);
-    checked++;
-    route_count[route]++;
-    status_count[expected.status.sc]++;
-    form_count[expected.ctx.data.form]++;
+    return prediction;
+  endfunction
+
+  function automatic bit outcome_matches(expect_t expected, expect_route_e route, tag_t route_tag,
+                                         hal_status_t status);
+    return route == expected.route && written[route_tag] === expected_ctx(expected, route_tag) &&
+        (route != EXPECT_CPL || status === expected.status) &&
+        event_seen[route_tag] == expected.pid_event &&
+        (!expected.pid_event || event_data[route_tag] === expected.pid_event_data);
+  endfunction
+
+  function automatic void report_mismatch(hal_sqe_msg_t message, expect_t expected,
+                                          expect_route_e route, tag_t route_tag,
+                                          hal_status_t status);
     if (route != expected.route) begin
       fail($sformatf(
            "entry opc %h nsid %h psdt %0d sq %0d: route %s, expected %s",
@@ -408,16 +851,16 @@ module tb_hal_decode;
            expected.route.name()
            ));
     end
-    if (route_tag != expected_tag) begin
-      fail($sformatf("route tag %0d, expected %0d", route_tag, expected_tag));
-    end
-    if (written_cycle[route_tag] < 0 || written_cycle[route_tag] >= cycle) begin
-      fail($sformatf("tag %0d routed without an earlier context write", route_tag));
-    end else if (written[route_tag] !== expected.ctx) begin
-      fail($sformatf("tag %0d context %p, expected %p", route_tag, written[route_tag], expected.ctx
+    if (written[route_tag] !== expected_ctx(expected, route_tag)) begin
+      fail($sformatf(
+           "tag %0d context %p, expected %p",
+           route_tag,
+           written[route_tag],
+           expected_ctx(
+               expected, route_tag
+           )
            ));
     end
-    written_cycle[route_tag] = -1;
     if (route == EXPECT_CPL && status !== expected.status) begin
       fail($sformatf(
            "entry opc %h nsid %h: status %h, expected %h",
@@ -426,6 +869,61 @@ module tb_hal_decode;
            status,
            expected.status
            ));
+    end
+    if (event_seen[route_tag] != expected.pid_event ||
+        (expected.pid_event && event_data[route_tag] !== expected.pid_event_data)) begin
+      fail($sformatf(
+           "tag %0d event %0d %p, expected %0d %p",
+           route_tag,
+           event_seen[route_tag],
+           event_data[route_tag],
+           expected.pid_event,
+           expected.pid_event_data
+           ));
+    end
+  endfunction
+
+  // any one configuration seen between the entry's acceptance and its context write may decide
+  function automatic void check_route(expect_route_e route, tag_t route_tag, hal_status_t status,
+                                      fn_t fn, hal_sqe_t admin_sqe);
+    hal_sqe_msg_t message;
+    tag_t expected_tag;
+    int first_version;
+    expect_t expected;
+    bit matched;
+    if (accepted.size() == 0) begin
+      fail("route without an accepted entry");
+      return;
+    end
+    message = accepted.pop_front();
+    expected_tag = accepted_tags.pop_front();
+    first_version = accepted_versions.pop_front();
+    checked++;
+    if (route_tag != expected_tag) begin
+      fail($sformatf("route tag %0d, expected %0d", route_tag, expected_tag));
+    end
+    if (written_cycle[route_tag] < 0 || written_cycle[route_tag] >= cycle) begin
+      fail($sformatf("tag %0d routed without an earlier context write", route_tag));
+      return;
+    end
+    matched = 0;
+    for (int v = written_version[route_tag]; v >= first_version && !matched; v--) begin
+      expected = predict(message, history[v]);
+      matched  = outcome_matches(expected, route, route_tag, status);
+    end
+    if (!matched) begin
+      expected = predict(message, history[first_version]);
+      report_mismatch(message, expected, route, route_tag, status);
+    end
+    written_cycle[route_tag] = -1;
+    route_count[route]++;
+    status_count[expected.status.sc]++;
+    form_count[expected.ctx.data.form]++;
+    if (expected.ctx.be.place.valid) begin
+      place_count[expected.ctx.be.place.host_pid]++;
+    end
+    if (expected.pid_event) begin
+      place_count[2]++;
     end
     if ((route == EXPECT_DISP || route == EXPECT_WALK || route == EXPECT_ADMIN) &&
         fn != message.fn) begin
@@ -445,6 +943,7 @@ module tb_hal_decode;
         end
         accepted.push_back(sqe);
         accepted_tags.push_back(tag);
+        accepted_versions.push_back(history.size() - 1);
         if (accepts == 0) begin
           first_accept_cycle = cycle;
         end else if (cycle - last_accept_cycle > longint'(max_accept_gap)) begin
@@ -462,6 +961,11 @@ module tb_hal_decode;
       if (ctx_wr_valid) begin
         written[ctx_wr_tag] = ctx_wr;
         written_cycle[ctx_wr_tag] = cycle;
+        written_version[ctx_wr_tag] = history.size() - 1;
+        event_seen[ctx_wr_tag] = fdp_evt_valid;
+        event_data[ctx_wr_tag] = fdp_evt;
+      end else if (fdp_evt_valid) begin
+        fail("placement event without a context write");
       end
       if (cpl_valid && cpl_ready) begin
         if (cpl.dw0 != 0) begin
@@ -498,6 +1002,7 @@ module tb_hal_decode;
     accepts = 0;
     max_accept_gap = 0;
     next_tag = '0;
+    offered = 0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       written_cycle[t] = -1;
     end
@@ -529,6 +1034,34 @@ module tb_hal_decode;
         ready_percent = 100;
         random_cases(1000);
       end
+      "place_directed": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        place_check_cases();
+        place_length_cases();
+        place_shape_cases();
+      end
+      "place_change": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 50;
+        place_change_cases(800);
+      end
+      "place_random": begin
+        sqe_percent   = 70;
+        tag_percent   = 85;
+        ready_percent = 60;
+        schedule(random_placement(1));
+        place_random_cases(6000, 2, 0);
+      end
+      "place_rate": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        schedule(random_placement(1));
+        place_random_cases(1000, 0, 1);
+      end
       default: begin
         $fatal(1, "unknown test %s", test);
       end
@@ -546,7 +1079,7 @@ module tb_hal_decode;
     if (sqe_valid || accepted.size() != 0) begin
       fail("entries left in flight");
     end
-    if (test == "throughput") begin
+    if (test == "throughput" || test == "place_rate") begin
       $display("throughput: %0d entries in %0d cycles, largest gap %0d", accepts,
                last_accept_cycle - first_accept_cycle + 1, max_accept_gap);
       if (max_accept_gap > 2) begin
@@ -562,6 +1095,8 @@ module tb_hal_decode;
         "statuses: ok %0d, opcode %0d, field %0d, namespace %0d, lba %0d, prp %0d, sgl %0d/%0d",
         status_count[0], status_count[1], status_count[2], status_count['h0B], status_count['h80],
         status_count['h13], status_count['h0F], status_count['h11]);
+    $display("placement: fdp disabled %0d, default handle %0d, host identifier %0d, events %0d",
+             status_count['h29], place_count[0], place_count[1], place_count[2]);
     if (errors == 0 && checked == total) begin
       $display("TEST PASSED");
     end else begin
