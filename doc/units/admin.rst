@@ -11,7 +11,8 @@ stages. The admin unit is split into the modules below, all in
 =================== ===========================================================
 module              contents
 =================== ===========================================================
-hal_admin_fw_if     AXI4-Lite slave, address decode, feature and power buses
+hal_admin_fw_if     AXI4-Lite slave, address decode, feature, power and
+                    placement buses
 hal_admin_cfg       global, per-function, namespace and power state registers
 hal_admin_cmd       admin command sequencer and the delete slots
 hal_admin_mbx       mailbox command FIFO, tag table, completion merge
@@ -36,8 +37,11 @@ The slave holds one write (address and data) and one read. Accesses are
 served one at a time, a waiting read and a waiting write alternate, and byte
 strobes are ignored, so every write is a whole dword. An access takes three
 to six cycles, longer when the mover holds the buffer ports. Unmapped
-addresses read as zero. Registers that the interface specification does
-not list are given here.
+addresses read as zero. Accesses to the features, power and placement
+regions go out on ``feat_reg_o``, ``pwr_reg_o`` and ``fdp_reg_o`` for one
+cycle, with the address relative to the region, and the read data is taken
+in the next cycle. Registers that the interface specification does not list
+are given here.
 
 ========= ====================== ====== =======================================
 offset    name                   access fields
@@ -70,6 +74,7 @@ bit rejected write
 5   segment minimums summing above 64
 6   segment minimum above the segment maximum
 7   mailbox completion of a tag that firmware does not hold (no CQ entry)
+8   placement region write rejected by ``hal_fdp`` (``fdp_cfg_error_i``)
 === ===========================================================================
 
 Admin commands

@@ -45,6 +45,9 @@ module hal_admin
     input  hal_regbus_rdata_t                                      feat_reg_rdata_i,
     output hal_regbus_req_t                                        pwr_reg_o,
     input  hal_regbus_rdata_t                                      pwr_reg_rdata_i,
+    output hal_regbus_req_t                                        fdp_reg_o,
+    input  hal_regbus_rdata_t                                      fdp_reg_rdata_i,
+    input  logic                                                   fdp_cfg_error_i,
     output logic                                                   move_req_valid_o,
     input  logic                                                   move_req_ready_i,
     output hal_move_req_t                                          move_req_o,
@@ -167,7 +170,9 @@ module hal_admin
       .feat_reg_o      (feat_reg_o),
       .feat_reg_rdata_i(feat_reg_rdata_i),
       .pwr_reg_o       (pwr_reg_o),
-      .pwr_reg_rdata_i (pwr_reg_rdata_i)
+      .pwr_reg_rdata_i (pwr_reg_rdata_i),
+      .fdp_reg_o       (fdp_reg_o),
+      .fdp_reg_rdata_i (fdp_reg_rdata_i)
   );
 
   hal_admin_cfg u_cfg (
@@ -184,6 +189,7 @@ module hal_admin
       .mbx_pending_i   (mbx_pending),
       .evt_pending_i   (evt_pending),
       .cpl_tag_error_i (cpl_tag_error),
+      .fdp_cfg_error_i (fdp_cfg_error_i),
       .fw_irq_o        (fw_irq_o),
       .grant_o         (grant_o),
       .quota_o         (quota_o),

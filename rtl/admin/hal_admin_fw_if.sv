@@ -40,7 +40,9 @@ module hal_admin_fw_if
     output hal_regbus_req_t                     feat_reg_o,
     input  hal_regbus_rdata_t                   feat_reg_rdata_i,
     output hal_regbus_req_t                     pwr_reg_o,
-    input  hal_regbus_rdata_t                   pwr_reg_rdata_i
+    input  hal_regbus_rdata_t                   pwr_reg_rdata_i,
+    output hal_regbus_req_t                     fdp_reg_o,
+    input  hal_regbus_rdata_t                   fdp_reg_rdata_i
 );
 
   `include "hal_assert.svh"
@@ -69,7 +71,8 @@ module hal_admin_fw_if
     TargetMove,
     TargetEvt,
     TargetFeat,
-    TargetPwr
+    TargetPwr,
+    TargetFdp
   } target_e;
 
   // protection and byte strobes are not used, every write is a whole dword
@@ -117,6 +120,8 @@ module hal_admin_fw_if
       return TargetFeat;
     end else if (addr >= FW_PWR_BASE && addr <= FW_PWR_END) begin
       return TargetPwr;
+    end else if (addr >= FW_FDP_BASE && addr <= FW_FDP_END) begin
+      return TargetFdp;
     end else if (addr >= MbxBase && addr < MoveBase) begin
       return TargetMbx;
     end else if ((addr >= MoveBase && addr <= MoveEnd) ||
@@ -132,6 +137,8 @@ module hal_admin_fw_if
   logic start_read;
   logic done;
   logic [31:0] target_rdata;
+  logic sub_block;
+  logic [31:0] sub_block_rdata;
 
   assign start_write = state_q == StIdle && aw_full_q && w_full_q && (!ar_full_q || !prefer_read_q);
   assign start_read = state_q == StIdle && ar_full_q && !start_write;
@@ -159,6 +166,16 @@ module hal_admin_fw_if
       default: begin
         done = 1'b1;
       end
+    endcase
+  end
+
+  assign sub_block = target_q == TargetFeat || target_q == TargetPwr || target_q == TargetFdp;
+
+  always_comb begin
+    unique case (target_q)
+      TargetFeat: sub_block_rdata = feat_reg_rdata_i;
+      TargetPwr: sub_block_rdata = pwr_reg_rdata_i;
+      default: sub_block_rdata = fdp_reg_rdata_i;
     endcase
   end
 
@@ -207,7 +224,7 @@ module hal_admin_fw_if
           end
         end
         StAccess: begin
-          if (target_q == TargetFeat || target_q == TargetPwr) begin
+          if (sub_block) begin
             state_q <= StSubBlock;
           end else if (done) begin
             rdata_q <= target_rdata;
@@ -215,7 +232,7 @@ module hal_admin_fw_if
           end
         end
         StSubBlock: begin
-          rdata_q <= target_q == TargetFeat ? feat_reg_rdata_i : pwr_reg_rdata_i;
+          rdata_q <= sub_block_rdata;
           state_q <= write_q ? StWriteResp : StReadResp;
         end
         StWriteResp: begin
@@ -247,6 +264,7 @@ module hal_admin_fw_if
   always_comb begin
     feat_reg_o = '0;
     pwr_reg_o  = '0;
+    fdp_reg_o  = '0;
     if (state_q == StAccess && target_q == TargetFeat) begin
       feat_reg_o = '{
           valid: 1'b1,
@@ -263,6 +281,14 @@ module hal_admin_fw_if
           wdata: w_data_q
       };
     end
+    if (state_q == StAccess && target_q == TargetFdp) begin
+      fdp_reg_o = '{
+          valid: 1'b1,
+          write: write_q,
+          addr: 12'(addr_q - FW_FDP_BASE),
+          wdata: w_data_q
+      };
+    end
   end
 
   assign s_fw_bvalid_o = state_q == StWriteResp;
@@ -275,7 +301,8 @@ module hal_admin_fw_if
                               (s_fw_rdata_o))
   `HAL_ASSERT(bvalid_held_a, s_fw_bvalid_o && !s_fw_bready_i |=> s_fw_bvalid_o)
   `HAL_ASSERT(one_target_a, $onehot0({cfg_valid_o, mbx_valid_o, move_valid_o, evt_valid_o,
-                                      feat_reg_o.valid, pwr_reg_o.valid}))
+                                      feat_reg_o.valid, pwr_reg_o.valid, fdp_reg_o.valid}))
+  `HAL_ASSERT(sub_block_one_cycle_a, state_q == StAccess && sub_block |=> state_q == StSubBlock)
   `HAL_ASSERT(write_has_both_a, state_q != StIdle && write_q |-> aw_full_q && w_full_q)
   `HAL_ASSERT_KNOWN(awready_known_a, s_fw_awready_o)
   `HAL_ASSERT_KNOWN(wready_known_a, s_fw_wready_o)

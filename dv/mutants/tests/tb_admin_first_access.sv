@@ -36,6 +36,7 @@ module tb_admin_first_access;
   hal_feat_req_t feat_req;
   hal_regbus_req_t feat_reg;
   hal_regbus_req_t pwr_reg;
+  hal_regbus_req_t fdp_reg;
   logic move_req_valid;
   hal_move_req_t move_req;
   logic [HOST_DATA_W-1:0] buf_rd_data;
@@ -105,6 +106,9 @@ module tb_admin_first_access;
       .feat_reg_rdata_i ('0),
       .pwr_reg_o        (pwr_reg),
       .pwr_reg_rdata_i  ('0),
+      .fdp_reg_o        (fdp_reg),
+      .fdp_reg_rdata_i  ('0),
+      .fdp_cfg_error_i  (1'b0),
       .move_req_valid_o (move_req_valid),
       .move_req_ready_i (1'b1),
       .move_req_o       (move_req),

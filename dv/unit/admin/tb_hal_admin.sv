@@ -50,6 +50,9 @@ module tb_hal_admin;
   hal_regbus_rdata_t feat_reg_rdata;
   hal_regbus_req_t pwr_reg;
   hal_regbus_rdata_t pwr_reg_rdata;
+  hal_regbus_req_t fdp_reg;
+  hal_regbus_rdata_t fdp_reg_rdata;
+  logic fdp_cfg_error;
   logic move_req_valid;
   logic move_req_ready;
   hal_move_req_t move_req;
@@ -108,6 +111,12 @@ module tb_hal_admin;
 
   logic [2:0] source_valid;
   hal_event_t [2:0] source_event;
+  logic fdp_source_valid;
+  hal_event_t fdp_source_event;
+  logic [31:0] fdp_regs[int];
+  hal_regbus_req_t fdp_accesses[$];
+  int feat_accesses;
+  int pwr_accesses;
   bit shn_ack_seen;
   int shn_ack_last;
   int errors;
@@ -144,6 +153,8 @@ module tb_hal_admin;
   assign evt[EVT_SRC_QSTATE] = source_event[1];
   assign evt_valid[EVT_SRC_MSIX] = source_valid[2];
   assign evt[EVT_SRC_MSIX] = source_event[2];
+  assign evt_valid[EVT_SRC_FDP] = fdp_source_valid;
+  assign evt[EVT_SRC_FDP] = fdp_source_event;
 
   hal_admin u_admin (
       .clk_i            (clk),
@@ -190,6 +201,9 @@ module tb_hal_admin;
       .feat_reg_rdata_i (feat_reg_rdata),
       .pwr_reg_o        (pwr_reg),
       .pwr_reg_rdata_i  (pwr_reg_rdata),
+      .fdp_reg_o        (fdp_reg),
+      .fdp_reg_rdata_i  (fdp_reg_rdata),
+      .fdp_cfg_error_i  (fdp_cfg_error),
       .move_req_valid_o (move_req_valid),
       .move_req_ready_i (move_req_ready),
       .move_req_o       (move_req),
@@ -301,6 +315,23 @@ module tb_hal_admin;
   initial begin
     repeat (Watchdog) @(posedge clk);
     $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
+  end
+
+  // placement region model: stored words, read data valid only in the cycle
+  // after the request
+  always @(posedge clk) begin
+    fdp_reg_rdata <= 32'hDEAD_BEEF;
+    if (rst_n && fdp_reg.valid) begin
+      fdp_accesses.push_back(fdp_reg);
+      if (fdp_reg.write) begin
+        fdp_regs[int'(fdp_reg.addr)] = fdp_reg.wdata;
+      end else begin
+        fdp_reg_rdata <= fdp_regs.exists(int'(fdp_reg.addr)) ? fdp_regs[int'(fdp_reg.addr)] :
+            32'hF0D0_0000 | 32'(fdp_reg.addr);
+      end
+    end
+    if (rst_n && feat_reg.valid) feat_accesses++;
+    if (rst_n && pwr_reg.valid) pwr_accesses++;
   end
 
   // queue state model: pool queues created and deleted by queue operations
@@ -1236,6 +1267,124 @@ module tb_hal_admin;
     end
   endtask
 
+  task automatic expect_fdp_access(string what, bit write, int offset, logic [31:0] wdata = 0);
+    check($sformatf("%s forwarded once", what), fdp_accesses.size(), 1);
+    if (fdp_accesses.size() == 1) begin
+      check($sformatf("%s write", what), fdp_accesses[0].write, write);
+      check($sformatf("%s offset", what), fdp_accesses[0].addr, offset);
+      if (write) check($sformatf("%s data", what), fdp_accesses[0].wdata, wdata);
+    end
+    fdp_accesses.delete();
+  endtask
+
+  // placement region forwarding, its error bit and its event source
+  task automatic test_fdp_region();
+    int offsets[] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h14, 'h80, 'h84, 'hF8, 'hFC};
+    logic [31:0] data;
+    fdp_accesses.delete();
+    feat_accesses = 0;
+    pwr_accesses  = 0;
+    foreach (offsets[i]) begin
+      data = 32'hA500_0000 | 32'(offsets[i] << 8) | 32'(i);
+      fw_write('h1100 + offsets[i], data);
+      expect_fdp_access($sformatf("write of %0h", offsets[i]), 1, offsets[i], data);
+    end
+    foreach (offsets[i]) begin
+      fw_expect($sformatf("read of %0h", offsets[i]), 'h1100 + offsets[i],
+                32'hA500_0000 | 32'(offsets[i] << 8) | 32'(i));
+      expect_fdp_access($sformatf("read of %0h", offsets[i]), 0, offsets[i]);
+    end
+    fw_expect("read of an unwritten word", 'h1140, 32'hF0D0_0040);
+    expect_fdp_access("read of an unwritten word", 0, 'h40);
+    check("no features access", feat_accesses, 0);
+    check("no power access", pwr_accesses, 0);
+
+    // neighbours of the region
+    fw_read('h10FC, data);
+    fw_write('h1200, 32'h1234_5678);
+    fw_expect("above the region", 'h1200, 0);
+    check("neighbours not forwarded", fdp_accesses.size(), 0);
+    check("power access below the region", pwr_accesses, 1);
+
+    // FW_CFG_ERROR bit 8, write one to clear
+    fw_expect("no error", int'(FW_CFG_ERROR), 0);
+    pulse_fdp_error();
+    fw_expect("placement error", int'(FW_CFG_ERROR), 32'h100);
+    fw_write(int'(FW_CFG_ERROR), 32'hFF);
+    fw_expect("other bits leave it set", int'(FW_CFG_ERROR), 32'h100);
+    pulse_fdp_error();
+    fw_write(fn_reg(1, FW_FN_SQ_GRANT), {7'b0, 9'd8, 8'b0, 8'd250});
+    fw_expect("placement and pool errors", int'(FW_CFG_ERROR), 32'h102);
+    fw_write(int'(FW_CFG_ERROR), 32'h100);
+    fw_expect("placement error cleared", int'(FW_CFG_ERROR), 32'h2);
+    fw_write(int'(FW_CFG_ERROR), 32'h2);
+    fw_expect("all cleared", int'(FW_CFG_ERROR), 0);
+    check("error accesses not forwarded", fdp_accesses.size(), 0);
+
+    test_fdp_event();
+  endtask
+
+  task automatic pulse_fdp_error();
+    @(negedge clk);
+    fdp_cfg_error = 1'b1;
+    @(negedge clk);
+    fdp_cfg_error = 1'b0;
+  endtask
+
+  // an invalid identifier event beside a controller event
+  task automatic test_fdp_event();
+    hal_event_t placement;
+    logic [31:0] dw0;
+    bit seen[2];
+    placement = '{
+        kind: EVT_FDP_INVALID_PID,
+        reason: 8'h00,
+        fn: 4'd6,
+        reserved: '0,
+        arg0: 16'h2003,
+        arg1: 32'd5
+    };
+    @(negedge clk);
+    fdp_source_valid = 1'b1;
+    fdp_source_event = placement;
+    source_valid[0] = 1'b1;
+    source_event[0] = '{
+        kind: EVT_CTRL_RESET,
+        reason: 8'h00,
+        fn: 4'd2,
+        reserved: '0,
+        arg0: 16'h0,
+        arg1: 32'h0
+    };
+    while (fdp_source_valid || source_valid[0]) begin
+      bit fdp_taken;
+      bit ctrl_taken;
+      #1;
+      fdp_taken  = fdp_source_valid && evt_ready[EVT_SRC_FDP];
+      ctrl_taken = source_valid[0] && evt_ready[EVT_SRC_CTRL];
+      @(negedge clk);
+      if (fdp_taken) fdp_source_valid = 1'b0;
+      if (ctrl_taken) source_valid[0] = 1'b0;
+    end
+    fw_expect("two events waiting", int'(FW_EVT_STATUS), 2);
+    for (int i = 0; i < 2; i++) begin
+      fw_read(int'(FW_EVT_DW0), dw0);
+      if (dw0[7:0] == 8'(EVT_FDP_INVALID_PID)) begin
+        seen[0] = 1'b1;
+        check("placement event dw0", dw0, {12'b0, 4'd6, 8'h00, 8'(EVT_FDP_INVALID_PID)});
+        fw_expect("placement event nsid", int'(FW_EVT_DW1), 5);
+        fw_expect("placement event pid", int'(FW_EVT_ARG0), 32'h2003);
+      end else begin
+        seen[1] = 1'b1;
+        check("controller event dw0", dw0, {12'b0, 4'd2, 8'h00, 8'(EVT_CTRL_RESET)});
+      end
+      fw_write(int'(FW_EVT_POP), 0);
+    end
+    check("placement event taken", seen[0], 1);
+    check("controller event taken", seen[1], 1);
+    fw_expect("events popped", int'(FW_EVT_STATUS), 0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1270,6 +1419,9 @@ module tb_hal_admin;
     shn_ack_seen = 1'b0;
     source_valid = '0;
     source_event = '0;
+    fdp_source_valid = 1'b0;
+    fdp_source_event = '0;
+    fdp_cfg_error = 1'b0;
     foreach (attach_count[q]) attach_count[q] = 0;
     foreach (created_cq[q]) created_cq[q] = -1;
     repeat (4) @(negedge clk);
@@ -1291,6 +1443,7 @@ module tb_hal_admin;
       "completion_meet": test_completion_meet();
       "read_write_race": test_read_write_race();
       "read_during_move": test_read_during_move();
+      "fdp_region": test_fdp_region();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
