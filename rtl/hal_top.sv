@@ -121,6 +121,11 @@ module hal_top
   input logic                   be_credit_valid_i,
   input logic [BE_CREDIT_W-1:0] be_credit_count_i,
 
+  // reclaim unit handle status
+  input  logic            be_ruh_valid_i,
+  output logic            be_ruh_ready_o,
+  input  hal_ruh_update_t be_ruh_i,
+
   // power manager
   output logic            pm_req_o,
   output logic [PS_W-1:0] pm_ps_o,
@@ -192,6 +197,24 @@ module hal_top
   hal_regbus_rdata_t feat_reg_rdata;
   hal_regbus_req_t pwr_reg;
   hal_regbus_rdata_t pwr_reg_rdata;
+  hal_regbus_req_t fdp_reg;
+  hal_regbus_rdata_t fdp_reg_rdata;
+  logic fdp_cfg_error;
+
+  // flexible data placement
+  hal_fdp_cfg_t fdp_cfg;
+  hal_fdp_row_t [NUM_NS-1:0] fdp_rows;
+  logic fdp_pid_evt_valid;
+  hal_fdp_event_t fdp_pid_evt;
+  logic fdp_job_valid;
+  logic fdp_job_ready;
+  hal_fdp_job_t fdp_job;
+  logic fdp_rd_valid;
+  logic fdp_rd_ready;
+  hal_be_beat_t fdp_rd;
+  logic fdp_cpl_valid;
+  logic fdp_cpl_ready;
+  hal_be_cpl_t fdp_cpl;
 
   // bar paths
   logic db_valid;
@@ -569,7 +592,11 @@ module hal_top
     .walk_o         (dec_walk),
     .admin_valid_o  (adm_cmd_valid),
     .admin_ready_i  (adm_cmd_ready),
-    .admin_o        (adm_cmd)
+    .admin_o        (adm_cmd),
+    .fdp_cfg_i      (fdp_cfg),
+    .fdp_rows_i     (fdp_rows),
+    .fdp_evt_valid_o(fdp_pid_evt_valid),
+    .fdp_evt_o      (fdp_pid_evt)
   );
 
   hal_tag_ctx u_tag_ctx (
@@ -758,6 +785,9 @@ module hal_top
     .feat_reg_rdata_i  (feat_reg_rdata),
     .pwr_reg_o         (pwr_reg),
     .pwr_reg_rdata_i   (pwr_reg_rdata),
+    .fdp_reg_o         (fdp_reg),
+    .fdp_reg_rdata_i   (fdp_reg_rdata),
+    .fdp_cfg_error_i   (fdp_cfg_error),
     .move_req_valid_o  (move_req_valid),
     .move_req_ready_i  (move_req_ready),
     .move_req_o        (move_req),
@@ -864,6 +894,33 @@ module hal_top
     .evt_valid_o     (evt_valid[EVT_SRC_POWER]),
     .evt_ready_i     (evt_ready[EVT_SRC_POWER]),
     .evt_o           (evt[EVT_SRC_POWER])
+  );
+
+  hal_fdp u_fdp (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .reg_i          (fdp_reg),
+    .reg_rdata_o    (fdp_reg_rdata),
+    .cfg_error_o    (fdp_cfg_error),
+    .cfg_o          (fdp_cfg),
+    .rows_o         (fdp_rows),
+    .pid_evt_valid_i(fdp_pid_evt_valid),
+    .pid_evt_i      (fdp_pid_evt),
+    .evt_valid_o    (evt_valid[EVT_SRC_FDP]),
+    .evt_ready_i    (evt_ready[EVT_SRC_FDP]),
+    .evt_o          (evt[EVT_SRC_FDP]),
+    .ruh_valid_i    (be_ruh_valid_i),
+    .ruh_ready_o    (be_ruh_ready_o),
+    .ruh_i          (be_ruh_i),
+    .job_valid_i    (fdp_job_valid),
+    .job_ready_o    (fdp_job_ready),
+    .job_i          (fdp_job),
+    .rd_valid_o     (fdp_rd_valid),
+    .rd_ready_i     (fdp_rd_ready),
+    .rd_o           (fdp_rd),
+    .cpl_valid_o    (fdp_cpl_valid),
+    .cpl_ready_i    (fdp_cpl_ready),
+    .cpl_o          (fdp_cpl)
   );
 
   hal_prp_sgl u_prp_sgl (
@@ -1016,7 +1073,16 @@ module hal_top
     .fn_h2d_busy_i     (fn_h2d_busy),
     .fn_quiesce_i      (fn_quiesce),
     .pcie_bme_i        (pcie_bme_i),
-    .rd_limit_i        (rd_limit)
+    .rd_limit_i        (rd_limit),
+    .fdp_job_valid_o   (fdp_job_valid),
+    .fdp_job_ready_i   (fdp_job_ready),
+    .fdp_job_o         (fdp_job),
+    .fdp_rd_valid_i    (fdp_rd_valid),
+    .fdp_rd_ready_o    (fdp_rd_ready),
+    .fdp_rd_i          (fdp_rd),
+    .fdp_cpl_valid_i   (fdp_cpl_valid),
+    .fdp_cpl_ready_o   (fdp_cpl_ready),
+    .fdp_cpl_i         (fdp_cpl)
   );
 
   hal_dma u_dma (

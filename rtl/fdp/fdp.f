@@ -1,0 +1,1 @@
+rtl/fdp/hal_fdp.sv
