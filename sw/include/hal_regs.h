@@ -184,6 +184,8 @@
 #define HAL_FW_CFG_ERROR_SEG_ORDER_WIDTH  1u
 #define HAL_FW_CFG_ERROR_CPL_TAG_SHIFT    7u
 #define HAL_FW_CFG_ERROR_CPL_TAG_WIDTH    1u
+#define HAL_FW_CFG_ERROR_FDP_SHIFT        8u
+#define HAL_FW_CFG_ERROR_FDP_WIDTH        1u
 
 #define HAL_FW_US_PRESCALE_VALUE_SHIFT    0u
 #define HAL_FW_US_PRESCALE_VALUE_WIDTH    16u
@@ -331,6 +333,71 @@
 #define HAL_FW_PWR_TEMP_SEEN_SHIFT        31u
 #define HAL_FW_PWR_TEMP_SEEN_WIDTH        1u
 
+/* firmware port: flexible data placement, rows of namespace index + 1 */
+#define HAL_FW_FDP_BASE           0x1100u
+#define HAL_FW_FDP_END            0x11FFu
+#define HAL_FW_FDP_CONFIG         0x1100u
+#define HAL_FW_FDP_MAXPIDS        0x1104u
+#define HAL_FW_FDP_STAGE_NPH      0x1108u
+#define HAL_FW_FDP_STAGE_RUHID    0x110Cu
+#define HAL_FW_FDP_COMMIT         0x1110u
+#define HAL_FW_FDP_LOST_EVENTS    0x1114u
+#define HAL_FW_FDP_ROW_BASE       0x1180u
+#define HAL_FW_FDP_ROW_STRIDE     0x8u
+#define HAL_FW_FDP_ROW(index, reg) \
+  (HAL_FW_FDP_ROW_BASE + HAL_FW_FDP_ROW_STRIDE * (unsigned)(index) + (unsigned)(reg))
+#define HAL_FW_FDP_ROW_NPH        0x0u
+#define HAL_FW_FDP_ROW_RUHID      0x4u
+
+#define HAL_FW_FDP_ENABLE_SHIFT           0u
+#define HAL_FW_FDP_ENABLE_WIDTH           1u
+#define HAL_FW_FDP_NRG_SHIFT              8u
+#define HAL_FW_FDP_NRG_WIDTH              3u
+#define HAL_FW_FDP_RGIF_SHIFT             16u
+#define HAL_FW_FDP_RGIF_WIDTH             4u
+#define HAL_FW_FDP_MAXPIDS_VALUE_SHIFT    0u
+#define HAL_FW_FDP_MAXPIDS_VALUE_WIDTH    16u
+#define HAL_FW_FDP_NPH_SHIFT              0u
+#define HAL_FW_FDP_NPH_WIDTH              4u
+#define HAL_FW_FDP_COMMIT_NS_SHIFT        0u
+#define HAL_FW_FDP_COMMIT_NS_WIDTH        4u
+#define HAL_FW_FDP_LOST_EVENTS_MAX        0xFFFFFFFFu
+
+/* staged and row RUHIDs: the field of placement handle h sits h strides up */
+#define HAL_FW_FDP_RUHID_SHIFT            0u
+#define HAL_FW_FDP_RUHID_WIDTH            4u
+#define HAL_FW_FDP_RUHID_STRIDE           4u
+#define HAL_FW_FDP_RUHID_PUT(handle, ruhid) \
+  (HAL_FIELD_PUT(HAL_FW_FDP_RUHID, ruhid) << (HAL_FW_FDP_RUHID_STRIDE * (unsigned)(handle)))
+
+/* placement limits and identifiers: the reclaim group sits in the top RGIF bits */
+#define HAL_FDP_GROUPS            4u
+#define HAL_FDP_RUHS              16u
+#define HAL_FDP_NS_HANDLES        8u
+#define HAL_FDP_RGIF_MAX          13u
+#define HAL_FDP_PID_BITS          16u
+#define HAL_FDP_PID(group, handle, rgif) \
+  (((unsigned)(group) << (HAL_FDP_PID_BITS - (unsigned)(rgif))) | (unsigned)(handle))
+
+/* RUH Update identifiers as the back end receives them */
+#define HAL_RUH_XLATE_RUHID_SHIFT         0u
+#define HAL_RUH_XLATE_RUHID_WIDTH         4u
+#define HAL_RUH_XLATE_GROUP_SHIFT         4u
+#define HAL_RUH_XLATE_GROUP_WIDTH         2u
+#define HAL_RUH_XLATE_VALID_SHIFT         15u
+#define HAL_RUH_XLATE_VALID_WIDTH         1u
+
+/* Reclaim Unit Handle Status data, byte offsets */
+#define HAL_RUHS_NRUHSD           14u
+#define HAL_RUHS_HEADER_BYTES     16u
+#define HAL_RUHS_DESC_BYTES       32u
+#define HAL_RUHS_DESC(k) \
+  (HAL_RUHS_HEADER_BYTES + HAL_RUHS_DESC_BYTES * (unsigned)(k))
+#define HAL_RUHS_DESC_PID         0u
+#define HAL_RUHS_DESC_RUHID       2u
+#define HAL_RUHS_DESC_EARUTR      4u
+#define HAL_RUHS_DESC_RUAMW       8u
+
 /* firmware port: mailbox and data moves */
 #define HAL_FW_MBX_STATUS         0x2000u
 #define HAL_FW_MBX_CMD_POP        0x2004u
@@ -412,6 +479,7 @@
 #define HAL_EVT_FEATURE_SAVE      0x09u
 #define HAL_EVT_THERMAL_STAGE     0x0Au
 #define HAL_EVT_POWER_STATE       0x0Bu
+#define HAL_EVT_FDP_INVALID_PID   0x0Cu
 
 /* reasons of HAL_EVT_BAD_DOORBELL */
 #define HAL_DB_NO_QUEUE           0x01u

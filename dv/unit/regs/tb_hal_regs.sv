@@ -224,6 +224,8 @@ module tb_hal_regs;
     spec_field("HAL_FW_CFG_ERROR_SEG_SUM", 5, 1);
     spec_field("HAL_FW_CFG_ERROR_SEG_ORDER", 6, 1);
     spec_field("HAL_FW_CFG_ERROR_CPL_TAG", 7, 1);
+    pkg("HAL_FW_CFG_ERROR_FDP_SHIFT", CFG_ERROR_FDP);
+    spec("HAL_FW_CFG_ERROR_FDP_WIDTH", 1);
 
     spec_shift_pkg_width("HAL_FW_US_PRESCALE_VALUE", 0, PRESCALE_W);
     spec("HAL_FW_US_PRESCALE_RESET", 359);
@@ -352,6 +354,64 @@ module tb_hal_regs;
     spec_field("HAL_FW_PWR_TEMP_SEEN", 31, 1);
   endfunction
 
+  function automatic void check_fw_placement();
+    hal_fdp_cfg_t   fdp_config;
+    hal_fdp_row_t   row;
+    hal_ruh_xlate_t xlate;
+
+    pkg("HAL_FW_FDP_BASE", FW_FDP_BASE);
+    pkg("HAL_FW_FDP_END", FW_FDP_END);
+    pkg("HAL_FW_FDP_CONFIG", FW_FDP_BASE + FW_FDP_CONFIG);
+    pkg("HAL_FW_FDP_MAXPIDS", FW_FDP_BASE + FW_FDP_MAXPIDS);
+    pkg("HAL_FW_FDP_STAGE_NPH", FW_FDP_BASE + FW_FDP_STAGE_NPH);
+    pkg("HAL_FW_FDP_STAGE_RUHID", FW_FDP_BASE + FW_FDP_STAGE_RUHID);
+    pkg("HAL_FW_FDP_COMMIT", FW_FDP_BASE + FW_FDP_COMMIT);
+    pkg("HAL_FW_FDP_LOST_EVENTS", FW_FDP_BASE + FW_FDP_LOST_EVENTS);
+    pkg("HAL_FW_FDP_ROW_BASE", FW_FDP_BASE + FW_FDP_ROW_BASE);
+    pkg("HAL_FW_FDP_ROW_STRIDE", FW_FDP_ROW_STRIDE);
+    pkg("HAL_FW_FDP_ROW_NPH", FW_FDP_ROW_NPH);
+    pkg("HAL_FW_FDP_ROW_RUHID", FW_FDP_ROW_RUHID);
+    pkg("HAL_FW_FDP_ROW(3, HAL_FW_FDP_ROW_RUHID)",
+        FW_FDP_BASE + FW_FDP_ROW_BASE + 3 * FW_FDP_ROW_STRIDE + FW_FDP_ROW_RUHID);
+
+    spec_shift_pkg_width("HAL_FW_FDP_ENABLE", 0, $bits(fdp_config.enable));
+    spec_shift_pkg_width("HAL_FW_FDP_NRG", 8, $bits(fdp_config.nrg));
+    spec_shift_pkg_width("HAL_FW_FDP_RGIF", 16, $bits(fdp_config.rgif));
+    spec_shift_pkg_width("HAL_FW_FDP_MAXPIDS_VALUE", 0, $bits(fdp_config.maxpids));
+    spec_shift_pkg_width("HAL_FW_FDP_NPH", 0, $bits(row.nph));
+    spec_shift_pkg_width("HAL_FW_FDP_COMMIT_NS", 0, NS_IDX_W);
+    spec("HAL_FW_FDP_LOST_EVENTS_MAX", 'hFFFF_FFFF);
+    spec_shift_pkg_width("HAL_FW_FDP_RUHID", 0, $bits(row.ruhid[0]));
+    spec("HAL_FW_FDP_RUHID_STRIDE", 4);
+    spec("HAL_FW_FDP_RUHID_PUT(5, 0xA)", 'hA << 20);
+
+    pkg("HAL_FDP_GROUPS", FDP_GROUPS);
+    pkg("HAL_FDP_RUHS", FDP_RUHS);
+    pkg("HAL_FDP_NS_HANDLES", FDP_NS_HANDLES);
+    spec("HAL_FDP_RGIF_MAX", 13);
+    pkg("HAL_FDP_PID_BITS", PID_W);
+    spec("HAL_FDP_PID(3, 5, 2)", (3 << 14) | 5);
+
+    xlate = '0;
+    xlate.ruhid = '1;
+    pkg_field("HAL_RUH_XLATE_RUHID", 128'(xlate));
+    xlate = '0;
+    xlate.group = '1;
+    pkg_field("HAL_RUH_XLATE_GROUP", 128'(xlate));
+    xlate = '0;
+    xlate.valid = '1;
+    pkg_field("HAL_RUH_XLATE_VALID", 128'(xlate));
+
+    spec("HAL_RUHS_NRUHSD", 14);
+    pkg("HAL_RUHS_HEADER_BYTES", FDP_HEADER_BYTES);
+    pkg("HAL_RUHS_DESC_BYTES", FDP_DESC_BYTES);
+    spec("HAL_RUHS_DESC(3)", 16 + 32 * 3);
+    spec("HAL_RUHS_DESC_PID", 0);
+    spec("HAL_RUHS_DESC_RUHID", 2);
+    spec("HAL_RUHS_DESC_EARUTR", 4);
+    spec("HAL_RUHS_DESC_RUAMW", 8);
+  endfunction
+
   function automatic void check_fw_mailbox();
     hal_status_t status;
     hal_move_req_t move;
@@ -434,6 +494,7 @@ module tb_hal_regs;
     pkg("HAL_EVT_FEATURE_SAVE", EVT_FEATURE_SAVE);
     pkg("HAL_EVT_THERMAL_STAGE", EVT_THERMAL_STAGE);
     pkg("HAL_EVT_POWER_STATE", EVT_POWER_STATE);
+    pkg("HAL_EVT_FDP_INVALID_PID", EVT_FDP_INVALID_PID);
 
     pkg("HAL_DB_NO_QUEUE", DB_NO_QUEUE);
     pkg("HAL_DB_TAIL_RANGE", DB_TAIL_RANGE);
@@ -468,6 +529,7 @@ module tb_hal_regs;
     check_fw_function();
     check_fw_namespace_features();
     check_fw_power();
+    check_fw_placement();
     check_fw_mailbox();
     check_fw_events();
 
