@@ -35,6 +35,7 @@ module hal_admin_evt
   hal_event_t head;
   logic [CountWidth-1:0] count;
   logic overflow_q;
+  logic [EVT_SOURCES-1:0] request;
 
   // no source is taken while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -50,7 +51,7 @@ module hal_admin_evt
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (evt_valid_i & {EVT_SOURCES{active_q}}),
+      .request_i    (request),
       .advance_i    (1'b1),
       .grant_o      (grant),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -60,7 +61,15 @@ module hal_admin_evt
       .grant_valid_o(grant_valid)
   );
 
-  // a granted event is always taken, and dropped when the fifo is full
+  // placement events wait for room, because their own queue counts what it
+  // loses; a granted event of another source is taken and dropped when full
+  always_comb begin
+    request = evt_valid_i & {EVT_SOURCES{active_q}};
+    if (!in_ready) begin
+      request[EVT_SRC_FDP] = 1'b0;
+    end
+  end
+
   assign evt_ready_o = grant;
   always_comb begin
     granted = '0;
@@ -137,6 +146,7 @@ module hal_admin_evt
   `HAL_ASSERT(ready_only_valid_a, (evt_ready_o & ~evt_valid_i) == '0)
   `HAL_ASSERT(overflow_when_full_a, grant_valid && !in_ready |=> overflow_q)
   `HAL_ASSERT(count_range_a, 32'(count) <= Depth)
+  `HAL_ASSERT(placement_waits_a, grant[EVT_SRC_FDP] |-> in_ready)
   `HAL_ASSERT_KNOWN(ready_known_a, evt_ready_o)
   `HAL_COVER(overflow_c, grant_valid && !in_ready)
   `HAL_COVER(two_sources_c, $countones(evt_valid_i) > 1)
