@@ -43,11 +43,36 @@ Block diagram
                      |          |                 | movers     |
                      |          |                 +--+------+--+
                      |          |                    |      | packets
-              +------v----------v--------------------v--+ +-v--------+
-              |                   dma                   | | be_port  |
-              +--------------------+--------------------+ +----+-----+
-                                   |                           |
-                            host AXI4 master            back-end ports
+              +------v----------v--------------------v--+ +-v--------+     +-----+
+              |                   dma                   | | be_port  |<--->| fdp |
+              +--------------------+--------------------+ +----+-----+     +--+--+
+                                   |                           |              |
+                            host AXI4 master            back-end ports     be_ruh
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i``. Signals, payload types and rules are
+given in the interface specification (section Ports).
+
+========================= ======= =====================================================
+group                     dir     content
+========================= ======= =====================================================
+``clk_i``, ``rst_ni``     in      clock and asynchronous active-low reset
+``s_bar_*``               in      AXI4-Lite BAR slave, function in address bits 17:14
+``s_fw_*``, ``fw_irq_o``  in, out AXI4-Lite firmware slave and its level interrupt
+``m_host_*``              out     AXI4 host master, 512-bit data, AxUSER the function
+``pcie_*``                in      bus master enable, MSI-X enable and mask per function
+``flr_i``, ``flr_done_o`` in, out function-level reset request and its end
+``be_cmd_*``              out     back-end commands (``hal_be_cmd_t``)
+``be_cpl_*``              in      back-end completions in any order
+``be_wr_t*``              out     AXI4-Stream write data, TID the tag
+``be_rd_t*``              in      AXI4-Stream read data, TID the tag
+``be_credit_*``           in      write-buffer credits
+``be_ruh_*``              in      reclaim unit handle status (``hal_ruh_update_t``)
+``pm_*``                  out, in power state request and acknowledge
+``temp_*``                in      thermal sensor samples
+========================= ======= =====================================================
 
 Units
 -----
@@ -63,13 +88,14 @@ hal_arb         function-level weighted round robin, SQ-level round robin or
                 weighted round robin with urgent class, throttle gating
 hal_sq_fetch    fetch reads, 256-entry prefetch memory, in-order delivery per SQ
 hal_decode      opcode, namespace, LBA range, size and data pointer checks,
-                context write and routing
+                placement lookup, context write and routing
 hal_tag_ctx     free list, quotas and reservations, command context copies,
                 completion join
 hal_prp_sgl     PRP and SGL walking into segment slots, host-to-device mover,
                 device-to-host chunker and staging, admin data moves
 hal_dma         AXI4 master, 128 read slots with a landing buffer, write path
-hal_be_port     command dispatch, completion intake, both data streams
+hal_be_port     command dispatch, completion intake, both data streams, merge
+                of placement status data, translation of update data
 hal_cq          CQ posting pipeline, park lists, SQ head reporting
 hal_msix        MSI-X table and PBA, coalescing, masking
 hal_admin       queue create and delete, feature dispatch, firmware mailbox,
@@ -77,6 +103,8 @@ hal_admin       queue create and delete, feature dispatch, firmware mailbox,
 hal_features    current, default and saved feature values
 hal_power       tick prescaler, power states, power manager handshake, thermal
                 stages and SMART counters
+hal_fdp         placement registers and namespace rows, reclaim unit handle
+                status memory, status data source, placement event queue
 hal_top         wiring only
 =============== ==================================================================
 
@@ -242,3 +270,176 @@ buffer, addressed in 64-byte rows starting at ``buf_row``. prp_sgl reads the
 command's data pointers through its walker context port, reads PRP list
 entries as needed, and accesses the buffer row by row through the ``buf_rd``
 and ``buf_wr`` ports of hal_admin, which routes them to the selected buffer.
+
+Flexible Data Placement
+-----------------------
+
+Placement adds the unit ``hal_fdp`` (``rtl/fdp``) and extends ``hal_decode``,
+``hal_be_port``, ``hal_admin`` and ``hal_top``. Firmware owns the placement
+features, log pages, Identify fields and namespace management, and writes
+their outcome into the placement region of the firmware interface. The
+hardware places every write, answers I/O Management Receive with the Reclaim
+Unit Handle Status data, and translates the identifiers of I/O Management
+Send for the back end. The behaviour at the ports is given in the interface
+specification (sections Flexible Data Placement and Firmware interface).
+
+Placement unit
+~~~~~~~~~~~~~~
+
+The register block serves the placement region, which ``hal_admin``
+forwards on ``fdp_reg_o`` in the same way as the features and power regions.
+Read data returns one cycle after the access. The block holds the
+configuration (enable, NRG, RGIF, MAXPIDS), the two staging registers, the 16
+namespace rows and the lost-event count. A commit copies both staging
+registers into one row in a single cycle, so no command sees a row half
+written. A write that breaks a rule of the region changes nothing and pulses
+``cfg_error_o``, and ``hal_admin`` then sets ``CFG_ERROR_FDP`` in
+``FW_CFG_ERROR``. The configuration and the rows go to the decoder straight
+from their flops (``cfg_o``, ``rows_o``).
+
+The status memory holds the last RUAMW and EARUTR that the back end reported
+for each of the 16 handles of the four reclaim groups, 96 bits per handle.
+It is built as four banks of flops, one per reclaim group, reset to zero.
+Together the banks take one write per cycle from ``be_ruh_*`` and give two
+reads per cycle to the status source. A bank holds 1,536 bits, below the
+size at which the RAM wrapper maps an array to a macro, and a single-port
+macro could not serve the two reads and the write of one cycle.
+
+The status source takes RUH Status jobs from dispatch (``hal_fdp_job_t``
+with tag, function, transfer length and namespace copy) and forms their data
+as back-end read packets. Packets are 512 bytes except the last of a
+transfer, and beats leave at one per cycle while ``rd_ready_i`` is high.
+Because the header is 16 bytes and a descriptor 32, beat n carries the
+non-zero half of descriptors 2n and 2n + 1 in lanes 16 to 31 and 48 to 63.
+Beat 0 also carries the header in lanes 0 to 15, and every other byte is
+zero. Two reads of the status memory per beat therefore give each descriptor
+its EARUTR and RUAMW from a single read, and an update is seen by a
+descriptor whole or not at all. NRUHSD and every identifier come from the
+job's copy, and descriptors beyond NRUHSD read as zero. The completion
+(success, DW0 0) is presented no earlier than the cycle after the handshake
+of the transfer's last beat.
+
+The event queue takes the decoder's reports of invalid identifiers
+(``pid_evt_*``), which are never back-pressured, and holds four of them for
+the event source ``EVT_SRC_FDP`` of ``hal_admin``. Each leaves as
+``EVT_FDP_INVALID_PID`` with its function, the PID in arg0, the NSID in
+arg1 and reason 0. A report that finds the queue full adds one to
+``FW_FDP_LOST_EVENTS``, which saturates.
+
+Decoder lookup
+~~~~~~~~~~~~~~
+
+``hal_decode`` reads the configuration and the rows from ``hal_fdp`` and
+needs no table of its own. For Write and Write Zeroes with placement enabled it
+reads DTYPE. DTYPE 0 resolves to handle 0 of reclaim group 0 without reading
+DSPEC. For DTYPE 2 the PID in DSPEC is split at RGIF into reclaim group and
+handle, the two are compared with NRG and with the namespace's NPH, and the
+handle selects a RUHID from the row. An invalid PID resolves as DTYPE 0 does,
+and for a command that passes its checks it gives one pulse on
+``fdp_evt_valid_o``. The result goes into the back-end context as ``place``
+(``hal_place_t``). Every command also copies NRG, RGIF and its namespace row
+into the context field ``fdp`` (``hal_fdp_copy_t``), which only I/O
+Management Receive and Send read later. The checks of DTYPE, MO and NPID
+take places 7 to 9 in the order of checks. The lookup is a shift, two
+compares and an eight-way multiplexer, and it must fit in the decoder's
+stages without lowering its rate of one entry every two cycles.
+
+Back-end port
+~~~~~~~~~~~~~
+
+Dispatch sends the context's ``place`` with every ``BE_CMD_IO``. An I/O
+Management Receive with MO 1h and a transfer is picked like a Read, in its
+function's order and under its function's read limit, but it goes to
+``hal_fdp`` as a job on ``fdp_job_*`` instead of to the back end. Its tag is
+recorded as for a Read that is sent.
+
+The status packets are merged into the read stream input at packet
+boundaries, and the status completions into the completion input, ahead of
+the drop decision, the tag record and the join events. A status transfer of
+a function under reset or with bus master enable clear is therefore dropped
+like back-end data. Beyond the merge, the chunker, the DMA, the join and the
+completion engine treat the command as a Read.
+
+The translation stage ``hal_fdp_xlate`` sits on the write stream. It holds
+``FDP_UPDATE_ROWS`` (16) rows of tag and namespace copy in flops. A row is
+loaded when dispatch sends an I/O Management Send with MO 1h and a transfer,
+and freed when the back end's completion of that tag is accepted. The row is
+in place before the first data beat, because write data of a tag starts
+only after the back end has accepted its command. With every row taken, a
+further update command waits at dispatch. The tag of each beat is compared
+with every row at once, and on a hit each 16-bit lane pair is replaced by
+its ``hal_ruh_xlate_t`` (valid, reclaim group and RUHID, or zero for an
+invalid PID). Beats of other tags pass unchanged. Since lane i holds the
+transfer byte at offset i mod 64 and the identifiers are 2 bytes at even
+offsets, every identifier sits whole in one lane pair. The stage keeps the
+stream at one beat per cycle.
+
+Context fields
+~~~~~~~~~~~~~~
+
+============ ================== ==== ======================================
+field        type               bits use
+============ ================== ==== ======================================
+``be.place`` ``hal_place_t``    8    resolved placement of Write and Write
+                                     Zeroes, zero for every other command
+``be.fdp``   ``hal_fdp_copy_t`` 43   NRG, RGIF and namespace row at decode,
+                                     read for opcodes 12h and 1Dh
+============ ================== ==== ======================================
+
+Both sit in ``hal_ctx_be_t``. The back-end context grows from 192 to 243
+bits per tag, and ``hal_tag_ctx`` needs no change of its own. At that width
+the RAM wrapper tiles it with 32 register-file macros of 128 x 64 bits
+instead of 24.
+
+Resets
+~~~~~~
+
+``rst_ni`` clears the configuration, the rows, the lost-event count, the
+status memory, the event queue and the translation table, and
+``be_ruh_ready_o`` is low in reset and for the two cycles after it. A reset
+of one function needs no step of its own. The quiesce already waits until
+the function holds no tag, ``hal_fdp`` completes every job it holds, and the
+merge drops their data while the function is quiesced. An update command is
+a host-to-device command. Its data is discarded or sent poisoned as for a
+Write, and the function's ``BE_CMD_ABORT_FN`` covers it.
+
+Budgets
+~~~~~~~
+
+========================================== =============================================
+path                                       requirement
+========================================== =============================================
+``be_ruh_*``                               one update per cycle
+status memory                              one write and two reads per cycle
+status data                                one beat per cycle, two descriptors per beat
+decode with every write placed             one entry every two cycles
+write stream through the translation stage one beat per cycle
+128 KiB sequential writes, every write     at least 40 bytes per cycle
+placed, 400-cycle host reads               (``perf_seq_write_placed``)
+========================================== =============================================
+
+Memories
+--------
+
+An array of more than 4,096 bits sits behind the RAM wrapper and maps to
+ASAP7 macros. Smaller arrays are flops. The table lists the main memories,
+and each unit document gives the full list of its unit.
+
+================================= ============ ==================== ================
+memory                            unit         size                 kind
+================================= ============ ==================== ================
+queue configuration               hal_qstate   272 entries per kind ``hal_ram_1r1w``
+SQ prefetch                       hal_sq_fetch 256 x 512 b          ``hal_ram_1r1w``
+free list and command contexts    hal_tag_ctx  1,024 entries each   ``hal_ram_1r1w``
+segment memory                    hal_prp_sgl  2,048 x 128 b        ``hal_ram_1p``
+device-to-host chunk buffers      hal_prp_sgl  4 x 512 bytes        flops
+landing buffer                    hal_dma      1,024 x 512 b        ``hal_ram_1r1w``
+dispatch links and tag record     hal_be_port  1,024 entries each   ``hal_ram_1r1w``
+CQ park, retire and posting state hal_cq       1,024 entries each   ``hal_ram_1r1w``
+MSI-X table                       hal_msix     272 x 96 b           ``hal_ram_1r1w``
+mailbox buffer                    hal_admin    64 x 512 b           ``hal_ram_1r1w``
+namespace rows and staging        hal_fdp      17 x 36 b            flops
+reclaim unit handle status        hal_fdp      4 banks of 16 x 96 b flops
+placement event queue             hal_fdp      4 x 24 b             flops
+update translation table          hal_be_port  16 x 53 b            flops
+================================= ============ ==================== ================
