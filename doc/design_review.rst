@@ -191,6 +191,79 @@ Second review
        returns exactly one credit per packet, poisoned ones included.
      - ``unaligned_write_credits``
 
+Flexible Data Placement
+-----------------------
+
+The placement section of the plan was reviewed before its RTL was written.
+The review was independent of the writing of the section and had only the
+requirements and the whole plan. Cases were worked through the section, and
+each fault below was shown with its failing case and fixed in the plan. The tests of this table had not been
+run when it was written, so the statement above that every named test
+passes does not yet hold for these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FDP1
+     - An RUH Update names placement identifiers 0 to 3 (CDW10 =
+       0003_0001h). With NPID taken from CDW11 the command moves 2 bytes and
+       one handle and completes with success, and a later RUH Status shows
+       three handles unmoved. The limit check compared against a count that
+       firmware never writes.
+     - high
+     - NPID is CDW10 bits 31:16, the transfer is (NPID + 1) x 2 bytes, and
+       NPID + 1 is checked against ``FW_FDP_MAXPIDS``.
+     - ``fdp_update_round_trip``
+   * - FDP2
+     - Namespace 5 (RGIF 1, NRG 2, handles on RUH 7 and RUH 12) gets an RUH
+       Update with PID 8001h. The back end receives the namespace-relative
+       identifier without the handle list and cannot find RUH 12. A copy of
+       the list kept elsewhere can differ in time from the decoder's.
+     - high
+     - Each identifier is translated on the write stream to a valid bit, a
+       reclaim group and a RUHID from the namespace row that the command
+       copied at decode. The back end deals only in handles.
+     - ``fdp_update_round_trip``
+   * - FDP3
+     - A host that does not use placement writes with DTYPE 0 and a nonzero
+       DSPEC. Reading the DSPEC places the write by it and can raise a false
+       event. With NPH 0 every ordinary write would raise an event, up to one
+       per decode, and a full event queue would stall the shared decoder.
+     - medium
+     - DTYPE 0 takes handle 0 of reclaim group 0 without reading DSPEC and
+       raises no event. NPH is 1 to 8 while placement is enabled. The
+       decoder never waits for the event queue, and an event that finds it
+       full is counted in ``FW_FDP_LOST_EVENTS``.
+     - ``fdp_place_dtype0_dspec``, ``fdp_event_flood``
+   * - FDP4
+     - The status memory of 6,144 bits comes under the macro rule and would
+       get one port, yet it needs two descriptor reads per beat and one
+       update per cycle. A status read after reset and before the back end
+       reports returns unknown data, which also breaks the start of the
+       netlist from an unknown state.
+     - medium
+     - Four banks of flops, one per reclaim group, reset to zero, with one
+       write and two reads per cycle.
+     - ``fdp_ruh_first_cycle``; the reset-from-unknown check of
+       ``make gate-test``
+   * - FDP5
+     - A status read of namespace 2 (NPH 4, NRG 2) sends its header with
+       NRUHSD 8, and a firmware commit sets NPH 2 during the transfer. The
+       later descriptors follow the new row, so two are missing and four
+       read as PID 0. A 36-bit row written through a 32-bit port can also be
+       seen half old and half new.
+     - medium
+     - The command copies its namespace row, NRG and RGIF at decode and
+       builds every byte from the copy. A row is written into staging
+       registers and committed with one write.
+     - ``fdp_commit_during_status``
+
 Protocol model
 --------------
 
