@@ -557,6 +557,181 @@ bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at
 400-cycle host write responses
 ============================================ ================================ ==============
 
+Flexible Data Placement
+-----------------------
+
+The tests of this section are planned with the placement RTL. None of them
+had been run when it was written, and their results are added under `Runs`_
+once runs exist. The top-level tests are in ``dv/tests/fdp.list`` and
+``dv/tests/fdp_stress.list`` and run in both simulators like the others.
+
+The back-end model gains the update side of placement. It sends
+``be_ruh_*`` updates of random handles at random times, and for an RUH
+Update it moves every valid handle to a new reclaim unit, reports the new
+RUAMW on ``be_ruh_*`` before it completes the command, and completes with
+Invalid Field in Command when any identifier is invalid. Firmware writes the
+placement region and commits the rows before it enables placement.
+
+================================ ======================================================= =================
+test                             stimulus and expected result                            covers
+================================ ======================================================= =================
+``fdp_place_rgif_nrg``           placed Writes and Write Zeroes under every RGIF from 0  interface spec
+                                 to 13 with each NRG it allows up to 4, on namespaces of
+                                 1 to 8 handles with different RUHIDs, where every valid
+                                 PID gives valid 1, host_pid 1 and the group and RUHID
+                                 of its row in the back-end command
+``fdp_place_invalid``            PIDs with the group at or above NRG, the handle at or   interface spec
+                                 above NPH, or both, whose writes complete with handle 0
+                                 of group 0 and host_pid 0 in the back-end command and
+                                 one ``EVT_FDP_INVALID_PID`` each with function, PID,
+                                 NSID and reason 0
+``fdp_place_dtype0_dspec``       DTYPE 0 writes with random nonzero DSPEC give handle 0  FDP3
+                                 of group 0 with host_pid 0 and no event while placement
+                                 is enabled, and a zero ``place`` while it is disabled
+``fdp_place_dtype_errors``       DTYPE 1 and 3 to Fh, and DTYPE 2 with placement         interface spec
+                                 disabled, give Invalid Field in Command with no host
+                                 access and no back-end command, and a command that also
+                                 fails an earlier check gets that check's status
+``fdp_io_mgmt_mo``               I/O Management Receive and Send with MO 0h complete     interface spec
+                                 with success and no transfer, other MO values give
+                                 Invalid Field in Command and MO 1h with placement
+                                 disabled FDP Disabled, and a Send with NPID + 1 equal
+                                 to ``FW_FDP_MAXPIDS`` passes while one above fails
+``fdp_status_lengths``           RUH Status of 4 bytes up to 128 KiB for NRG x NPH from  interface spec
+                                 1 to 32, shorter than, equal to and longer than the
+                                 data structure, with zero bytes beyond it, and one
+                                 above MDTS failing with Invalid Field in Command
+``fdp_status_prp_list``          RUH Status over PRP1 alone, PRP1 and PRP2, and PRP      interface spec
+                                 lists at page offsets 0, 200h and 4h, across pages
+``fdp_status_sgl``               RUH Status over one SGL data block and over lists of    interface spec
+                                 several blocks in segments, with guard bytes around
+                                 every block
+``fdp_update_round_trip``        RUH Update with NPID from 0 to MAXPIDS - 1 (CDW10 =     FDP1, FDP2
+                                 0003_0001h among them) under several RGIF and NRG
+                                 settings, with valid and invalid identifiers, then RUH
+                                 Status, which shows every handle that the back end
+                                 moved, and Invalid Field in Command for a list with an
+                                 invalid identifier
+``fdp_cfg_rules``                every write that the placement region rejects sets      interface spec
+                                 ``CFG_ERROR_FDP`` and changes nothing, accepted writes
+                                 and commits read back through the row registers, and a
+                                 write to ``FW_FDP_LOST_EVENTS`` clears it
+``fdp_status_during_update``     ``be_ruh_*`` updates of the handles of a RUH Status in  interface spec
+                                 every cycle of its transfer, with each descriptor's
+                                 EARUTR and RUAMW from one update
+``fdp_commit_during_status``     a commit of the namespace's row and a ``FW_FDP_CONFIG`` FDP5
+                                 write during a RUH Status, whose NRUHSD and descriptors
+                                 all come from the row at decode
+``fdp_commit_during_write``      commits of a namespace's row at random points of a      interface spec
+                                 stream of placed writes to it, where a write fetched
+                                 after the commit's write response uses the new row, one
+                                 decoded before it the old, and one in between either
+                                 row whole
+``fdp_event_flood``              writes with invalid PIDs at the decoder's full rate     FDP3
+                                 while other event sources are busy and firmware drains
+                                 the event FIFO slowly, then not at all, with the
+                                 decoder at its rate throughout
+``fdp_reset_status``             FLR, CC.EN clear and bus master enable clear of a       interface spec
+                                 function during its RUH Status, whose data is dropped
+                                 and which completes as a Read of that function would,
+                                 while other functions run on
+``fdp_reset_update``             the same resets during an RUH Update, whose data is     interface spec
+                                 discarded or sent poisoned under the function's abort,
+                                 and 16 later updates that each find a translation row
+``fdp_ruh_first_cycle``          ``be_ruh_*`` offered from the first cycle after         FDP4
+                                 ``rst_ni`` rises and taken from the third, and a RUH
+                                 Status before any update reading zero, after the first
+                                 reset and after one in mid-traffic
+``perf_seq_write_placed``        ``perf_seq_write`` with every write placed: bytes per   requirements
+                                 cycle
+``fdp_status_rate``              RUH Status transfers of 128 KiB at page offset 0: host  interface spec
+                                 write beats per cycle in steady state
+``random_mixed``                 gains placed writes, RUH Status and RUH Update on       requirements
+                                 namespaces with random rows, firmware commits and
+                                 ``be_ruh_*`` updates at random times, with every check
+                                 of the model
+================================ ======================================================= =================
+
+The reference model resolves the placement of every write from the rows and
+the configuration that it keeps from the firmware writes, and makes the
+checks below in every test.
+
+======================== ==============================================================
+check                    how
+======================== ==============================================================
+placement                the ``place`` field of every ``BE_CMD_IO`` equals the model's
+                         resolution from the row and configuration at decode, and
+                         around a commit that of either row
+translated identifiers   every 16-bit lane pair of an update's write data equals
+                         ``hal_ruh_xlate_t`` of the host's identifier under the
+                         command's row
+RUH Status bytes         header and identifiers come from the command's row, and each
+                         descriptor's EARUTR and RUAMW equal one ``be_ruh_*`` update of
+                         that handle (zero before any), no older than the last one
+                         accepted before the command was fetched and no newer than the
+                         descriptor's host write
+placement events         every ``EVT_FDP_INVALID_PID`` matches an invalid-PID write of
+                         its function in decode order, with PID, NSID and reason 0
+lost count               events delivered plus ``FW_FDP_LOST_EVENTS`` equal the
+                         invalid-PID writes while the event FIFO has not overflowed,
+                         and stay below them once it has
+======================== ==============================================================
+
+Note that ``hal_admin`` takes a granted event in every cycle and drops it
+when its FIFO is full. The queue of four in ``hal_fdp`` therefore fills
+only while other event sources win the arbitration, and events lost at a
+full FIFO show only in its overflow flag. ``fdp_event_flood`` keeps other
+sources busy for that reason, but at the decoder's rate of one event every
+two cycles the queue may never fill at the top level. The unit tests of
+``hal_fdp`` fill it by holding ``evt_ready_i`` low.
+
+The unit testbenches of ``hal_decode`` and ``hal_be_port`` gain placement
+cases, and ``hal_fdp`` has a testbench of its own in ``dv/unit/fdp``. Their
+expected values come from the unit models, written from the interface
+specification.
+
+================ ======================================================================
+unit             checks
+================ ======================================================================
+``hal_fdp``      rules of the register block with read data one cycle after the access,
+                 commits in one cycle and one ``cfg_error_o`` pulse per rejected write,
+                 status memory writes in every cycle beside two reads, packets of 512
+                 bytes with the transfer offset on every beat, lanes and TKEEP, one
+                 beat per cycle under ``rd_ready_i`` back-pressure, the completion
+                 after the last beat's handshake, the event queue of four with the lost
+                 count, and ready low in reset and the two cycles after it
+``hal_decode``   placement lookup for every RGIF, NRG, NPH and PID against the decode
+                 model, the DTYPE, MO and NPID checks in their order, the ``fdp`` copy
+                 of every command, an event pulse only for a command that passes its
+                 checks, and one entry every two cycles with every write placed
+``hal_be_port``  jobs to ``hal_fdp`` under the read limit, ``place`` on every command,
+                 status packets merged at packet boundaries between interleaved
+                 back-end packets, status data dropped under quiesce and bus master
+                 enable clear, the completion merge, translated update beats beside
+                 unchanged beats of other tags, and dispatch waiting while 16 rows are
+                 taken until a completion frees one
+================ ======================================================================
+
+The merge of status packets into the read stream of ``hal_be_port`` gets a
+proof with SymbiYosys at a small size, with back-end and status packets of
+several tags as free inputs under the stream rules. It shows that the beats of each packet
+leave whole and contiguous and that the packets of each tag leave in
+offset order. The property is also written as concurrent SVA in the unit
+and runs in every unit test of ``hal_be_port``. Its size and depth are
+recorded in the document Formal proofs once it runs.
+
+The placement tests that measure print ``measure:`` lines like the others
+and fail when a target is missed.
+
+============================================ ============================ ==============
+measurement                                  test                         target
+============================================ ============================ ==============
+bytes per cycle, 128 KiB sequential writes,  ``perf_seq_write_placed``    at least 40
+every write placed, 400-cycle host reads
+host write beats per cycle of RUH Status     ``fdp_status_rate``          one per cycle
+data in steady state
+============================================ ============================ ==============
+
 Runs
 ----
 
