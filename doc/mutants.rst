@@ -1,10 +1,11 @@
 Mutation testing
 ================
 
-Thirty one-line faults are planted, one at a time, in copies of the unit RTL,
-and each copy is run against a unit test. These are deliberate test bugs. They
-are never applied to the product sources, and no switch in the RTL enables
-them. A fault that makes its test fail is killed. A fault that every test of
+Thirty-four one-line faults are planted, one at a time, in copies of the
+unit RTL, and each copy is run against a unit test. Thirty are drawn across
+the units of the first release and four in ``hal_fdp``. These are
+deliberate test bugs. They are never applied to the product sources, and no
+switch in the RTL enables them. A fault that makes its test fail is killed. A fault that every test of
 its unit lets pass has survived and shows a gap in the tests.
 
 Drawing the table
@@ -19,8 +20,10 @@ line is control when it holds a condition (``if``, ``case``, ``?``, a
 comparison or ``&&``/``||``) or assigns a valid, ready, state, count, enable,
 request or grant signal. Every other candidate is data.
 
-Each unit has a fixed share of the 30 rows, and half of the rows are control
-lines.
+Each unit has a fixed share of the rows, and half of the rows are control
+lines. The first seven units share 30 rows. The script had no share for a
+unit added later, so ``fdp`` was given 4 rows, half of them control, and
+later units get the same.
 
 ======== ====== =======
 unit     rows   control
@@ -32,6 +35,7 @@ dma      4      2
 cq       4      2
 arb      4      2
 decode   4      2
+fdp      4      2
 ======== ====== =======
 
 The random source of ``shuf`` is a byte stream made from a fixed seed and the
@@ -151,12 +155,19 @@ after an abort (3 in one simulator, 4 in the other).
 Results
 -------
 
-The table below is the run of ``python3 dv/mutants/run.py --enabled --jobs 2``
-with the default simulator on the current RTL. Every unit is enabled. It
-ended with 30 passed and 0 failed and took 5 minutes 39 seconds. Row 22 is
-waived and counts as passed. The four ``cq`` rows were run again with
-``--unit cq`` after assertions were added to ``hal_cq_store``, with the same
-results.
+Rows 1 to 36 of the table below are the run of ``python3 dv/mutants/run.py
+--enabled --jobs 2`` with the default simulator on the RTL of the first
+release, with its seven units enabled. It ended with 30 passed and 0 failed
+and took 5 minutes 39 seconds. Row 22 is waived and counts as passed. The
+four ``cq`` rows were run again with ``--unit cq`` after assertions were
+added to ``hal_cq_store``, with the same results.
+
+Rows 37 to 40 were run with ``python3 dv/mutants/run.py --unit fdp --jobs 2``
+in the default simulator, on a tree with ``hal_fdp`` and its unit tests in
+which all 18 tests of ``dv/unit/fdp`` had passed in both simulators. The run
+ended with 4 passed and 0 failed in 15 seconds, and ``fdp`` was then added
+to ``dv/mutants/enabled.list``. The rows of the other units were not run
+again on that tree.
 
 == ======= ===================== ======= ===================== ====== ======================
 id unit    file                  kind    operator              status caught by
@@ -191,6 +202,10 @@ id unit    file                  kind    operator              status caught by
 34 decode  hal_decode.sv:116     data    zero-to-one           killed decode_reset_handshake
 35 decode  hal_tag_quota.sv:59   data    next-to-current       killed tags_traffic
 36 ctrl    hal_qstate.sv:445     control eq-to-ne              killed ctrl_doorbell
+37 fdp     hal_fdp_source.sv:293 control invert-if             killed fdp_shapes
+38 fdp     hal_fdp_source.sv:313 control or-to-and             killed fdp_shapes
+39 fdp     hal_fdp_source.sv:170 data    one-to-zero           killed fdp_shapes
+40 fdp     hal_fdp_regs.sv:193   data    one-to-zero           killed fdp_registers_random
 == ======= ===================== ======= ===================== ====== ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
@@ -213,3 +228,16 @@ owed before the first clock after reset, so no port can differ.
 
 Rows 11 (no build), 14, 21, 29, 30 and 31 (lines gone) left the table and
 were replaced by rows 32 to 36.
+
+The drawn test of rows 37 to 39, ``fdp_registers_random``, passed on each of
+them, because it starts no status job. ``fdp_shapes`` failed on all three.
+Row 37 clears the kept lanes of each status beat instead of the others, so
+header and descriptor bytes read zero. Row 38 makes the output register
+take a beat only while it is empty and ``rd_ready_i`` is high, and the test
+saw beats outside a job and a completion ahead of its last beat. Row 39
+loads a job without its first-beat flag, and NRUHSD read zero.
+
+Row 40 changes the expression of the assertion ``rows_bounded_a`` in
+``hal_fdp_regs`` itself, so the assertion fails in the first cycle of any
+test. It is killed by that assertion and says nothing about the checks of
+the outputs.
