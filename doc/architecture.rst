@@ -69,7 +69,8 @@ hal_tag_ctx     free list, quotas and reservations, command context copies,
 hal_prp_sgl     PRP and SGL walking into segment slots, host-to-device mover,
                 device-to-host chunker and staging, admin data moves
 hal_dma         AXI4 master, 128 read slots with a landing buffer, write path
-hal_be_port     command dispatch, completion intake, both data streams
+hal_be_port     command dispatch, completion intake, both data streams, merge of
+                status data, translation of update identifiers
 hal_cq          CQ posting pipeline, park lists, SQ head reporting
 hal_msix        MSI-X table and PBA, coalescing, masking
 hal_admin       queue create and delete, feature dispatch, firmware mailbox,

@@ -88,7 +88,7 @@ hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
-hal_be_port    48,240   72.8         ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_be_port    59,100   129.0        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
@@ -148,10 +148,12 @@ write request through the room check and the accept to the AW buffer, and
 four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_tag_ctx=decode hal_be_port=dma"`` on the RTL with the
-dispatch and quota changes described under Whole design. Its worst path runs
-from a unit input port to a unit output port, which a unit run times against
-40% of the period.
+``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with flexible data placement
+(status jobs, the merges of status packets and completions, and the
+translation stage), with 12,962.7 um2. The same target on the RTL before
+those changes gave 48,237 cells, 11,537.0 um2 and 169.0 ps on the same path.
+Its worst path runs from a unit input port to a unit output port, which a
+unit run times against 40% of the period.
 
 The row of ``hal_cq`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged

@@ -109,8 +109,10 @@ takes the last beat, a write when its response is given.
 Back-end port
 -------------
 
-``hal_be_port`` holds the completion path and both streams, and
-``hal_be_dispatch`` the dispatch lists, the read limit and the abort.
+``hal_be_port`` holds the completion path, both streams and the translation
+of update data (``hal_fdp_xlate``). ``hal_be_dispatch`` holds the dispatch
+lists, with the read limit (``hal_be_read_limit``) and the abort
+(``hal_be_abort``) beside it. Both merges use ``hal_be_merge``.
 
 Dispatch
 ~~~~~~~~
@@ -128,7 +130,23 @@ head. An append in the cycle of the pointer read is forwarded to the head. A
 function can be picked again three cycles after a pick, while different
 functions can be picked in consecutive cycles. The command queue to the back
 end holds 4 entries, and a pick needs room there for itself and for the
-commands picked in the two cycles before.
+commands picked in the two cycles before, status jobs included.
+
+Two placement commands are recognised from the context. An I/O Management
+Receive (12h) with a transfer (direction device to host, length not zero) is
+a status job. It is not sent to the back end but pushed into a two-entry
+queue to the placement unit (``fdp_job_*``) as ``hal_fdp_job_t``, with the
+tag, function, length and the context's copy of the namespace row. It is
+picked, recorded and counted against the read limit as a Read is, and under
+a function reset it is dropped from its list as a Read is. An I/O Management
+Send (1Dh) with a transfer goes to the back end as usual and, in the cycle
+it is queued, loads a row with its tag and copy into the translation table,
+so the row is in place before the back end can accept the command.
+
+When the send stage finds the job queue full, or every row of the table
+taken, the command stays at the head of its list as a Read over its limit
+does. Its function is not picked again until the queue or the table has
+room, and the other functions keep their turns.
 
 The read limit counts each function's Reads sent and not yet completed by
 the back end, in units of ceil(length / 512). A Read of f is sent only if
@@ -150,6 +168,7 @@ slba             cdw11:cdw10 for Read, Write and Write Zeroes, otherwise 0
 nlb              cdw12[15:0] for Read, Write and Write Zeroes, otherwise 0
 length           transfer length from the context
 cdw10 to cdw13   as in the context
+place            from the context
 ================ ===========================================================
 
 ``h2d_start`` (tag, fn) is sent one cycle after the back end accepts a
@@ -171,9 +190,9 @@ and a quiesced function is picked only while that FIFO has room.
 Aborts are served one at a time. After ``abort_valid_i`` the unit waits
 until f's list is empty, no command of f is in the dispatch pipeline and
 ``fn_h2d_busy_i[f]`` is low. It then waits until every beat that was in the
-write stream buffer at that moment has left, and queues BE_CMD_ABORT_FN with
-fn (all other fields zero) behind the commands already queued, once no
-command picked before is still waiting to be sent.
+translation stage or the write stream buffer at that moment has left, and
+queues BE_CMD_ABORT_FN with fn (all other fields zero) behind the commands
+already queued, once no command picked before is still waiting to be sent.
 ``abort_ready_o`` is a one-cycle pulse in the cycle after the back end accepts
 it.
 
@@ -182,26 +201,53 @@ Completions and read stream
 
 A per-tag record (function, host-to-device flag, read units, 1,024 x 15 bits
 in a RAM, with a copy of the function in flops for the read stream) is
-written when a command is sent. A back-end completion is passed to ``cpl_o`` one cycle
-after it is accepted. A status with non-zero SCT or SC marks the tag as
+written when a command is sent or handed to the placement unit. Completions
+of the back end and of the placement unit (``fdp_cpl_*``) are merged round
+robin, so when both wait they are taken in turn. Each ready looks at the
+other source's valid, never at its own. A completion is passed to ``cpl_o``
+one cycle after it is accepted. A status with non-zero SCT or SC marks the tag as
 errored, returns its read units and, for a host-to-device command, sends
 ``h2d_abort`` in the same cycle. Sending the tag again clears the mark.
 
-Read beats are registered and go to ``rd_beat_o`` through a 4-beat buffer,
-unchanged except that poison is 0. TUSER (the offset) is passed on every
-beat as received. The beats of one packet must be contiguous on the stream.
+The back end's read stream and the status packets of the placement unit
+(``fdp_rd_*``) are merged at packet boundaries. At a boundary the source
+whose turn it is goes first when it is valid, otherwise the other one, and
+the turn passes to the other source at every packet start. Inside a packet
+only the source of that packet is ready. A ready depends on the room in the
+read buffer and on the other source's valid, so ``be_rd_tready_o`` does not
+depend on ``be_rd_tvalid_i`` but does on ``fdp_rd_valid_i``. The merge
+takes one beat per cycle from either source with no gap between packets.
+
+Merged beats are registered and go to ``rd_beat_o`` through a 4-beat buffer,
+unchanged except that poison is 0 for back-end beats. TUSER (the offset) is
+passed on every beat as received. The beats of one packet must be contiguous
+on each source.
 The fate of a packet is decided in the cycle after its first beat is
 accepted, from the tag's errored mark and the function's ``pcie_bme_i`` and
-``fn_quiesce_i`` in that cycle. A forwarded packet gives ``data_inc`` and a
-dropped one ``be_data_err``, once, in that cycle. A dropped packet also marks
+``fn_quiesce_i`` in that cycle, for status packets as for back-end packets.
+A forwarded packet gives ``data_inc`` and a dropped one ``be_data_err``,
+once, in that cycle. A dropped packet also marks
 its tag as errored, so the rest of the tag's data is dropped after bus master
 enable is set again. The chunker keeps a tag's position only from packets that
 reach it, and a later packet would start from a position never written. Since the back end
 completes a tag only after its last beat, ``cpl_o`` of a tag always comes
 after the data events of its packets.
 
-The write stream is a 2-beat buffer from ``wr_beat_i`` to ``be_wr_*`` with
-TUSER = {poison, offset}.
+The write stream runs from ``wr_beat_i`` through the translation stage and
+a 2-beat buffer to ``be_wr_*`` with TUSER = {poison, offset}. The stage takes
+a beat whenever it is empty or its beat moves on, so the stream keeps one
+beat per cycle.
+
+The translation table holds ``FDP_UPDATE_ROWS`` (16) rows of tag and
+namespace copy in flops. A row is loaded into the lowest free entry and is
+freed one cycle after the back end's completion of its tag is accepted. The
+stage compares the tag of each incoming beat with the 16 row tags and
+registers the beat with the copy of the row it hits. On the way out of the
+stage, every two-byte lane of a beat that hit is replaced by its translated
+identifier (``hal_ruh_xlate_t``), computed from the registered copy by the
+rules of the Halimede-NVMe interface specification, section Reclaim unit
+handle update. Other beats pass unchanged. A beat in the stage counts as a
+beat of the write stream for the function abort, so the abort waits for it.
 
 Verification
 ------------

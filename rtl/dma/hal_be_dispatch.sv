@@ -25,6 +25,16 @@ module hal_be_dispatch
     output logic         h2d_start_valid_o,
     output hal_tag_msg_t h2d_start_o,
 
+    // ruh status jobs for the placement unit
+    output logic         fdp_job_valid_o,
+    input  logic         fdp_job_ready_i,
+    output hal_fdp_job_t fdp_job_o,
+
+    // translation rows of ruh update commands
+    output logic               row_valid_o,
+    input  logic               row_ready_i,
+    output hal_fdp_xlate_row_t row_o,
+
     // function abort
     input  logic              abort_valid_i,
     output logic              abort_ready_o,
@@ -40,6 +50,7 @@ module hal_be_dispatch
     output tag_t                                    record_tag_o,
     output fn_t                                     record_fn_o,
     output logic                                    record_h2d_o,
+    output logic                                    record_job_o,
     output logic [XFER_LEN_W-$clog2(CHUNK_BYTES):0] record_units_o,
 
     // queued commands dropped by a function reset, announced a cycle ahead
@@ -60,12 +71,11 @@ module hal_be_dispatch
   `include "hal_assert.svh"
 
   localparam int unsigned UnitWidth = XFER_LEN_W - $clog2(CHUNK_BYTES) + 1;
-  localparam int unsigned OutstandingWidth = UnitWidth + TAG_W;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned CmdCountWidth = $clog2(CmdDepth + 1);
+  localparam int unsigned JobDepth = 2;
 
   typedef logic [UnitWidth-1:0] units_t;
-  typedef logic [OutstandingWidth-1:0] outstanding_t;
   typedef logic [TAG_CNT_W-1:0] count_t;
   typedef logic [CmdCountWidth-1:0] cmd_count_t;
 
@@ -73,15 +83,6 @@ module hal_be_dispatch
     hal_be_cmd_t cmd;
     logic        h2d;
   } cmd_entry_t;
-
-  typedef enum logic [2:0] {
-    AbortIdle,
-    AbortDrain,
-    AbortStream,
-    AbortSend,
-    AbortWait,
-    AbortDone
-  } abort_state_e;
 
   logic running_q;
 
@@ -128,6 +129,10 @@ module hal_be_dispatch
   fn_t s2_fn_q;
   tag_t s2_tag_q;
   logic s2_drop_q;
+  logic s1_job;
+  logic s1_update;
+  logic s2_job_q;
+  logic s2_update_q;
   logic s2_pop;
   logic s2_send;
   logic s2_block;
@@ -181,12 +186,13 @@ module hal_be_dispatch
   end
 
   // read data outstanding per function, in 512-byte units
-  outstanding_t [NUM_FN-1:0] outstanding_q;
-  units_t [NUM_FN-1:0] room_q;
-  logic [NUM_FN-1:0] unlimited_q;
-  logic [NUM_FN-1:0] idle_q;
+  units_t [NUM_FN-1:0] rd_room;
+  logic [NUM_FN-1:0] rd_unlimited;
+  logic [NUM_FN-1:0] rd_idle;
   units_t [NUM_FN-1:0] need_q;
   logic [NUM_FN-1:0] need_known_q;
+  logic [NUM_FN-1:0] wait_job_q;
+  logic [NUM_FN-1:0] wait_row_q;
   units_t s1_units;
   units_t s1_need;
   units_t s2_need_q;
@@ -200,73 +206,37 @@ module hal_be_dispatch
   // the count two cycles before the send. This is safe because a function
   // sends at most every third cycle and completions only make the room
   // larger.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_q <= '0;
-      unlimited_q <= '1;
-      idle_q <= '1;
-    end else begin
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        outstanding_t limit;
-        limit = outstanding_t'(rd_limit_i[f]);
-        unlimited_q[f] <= rd_limit_i[f] == '0;
-        idle_q[f] <= outstanding_q[f] == '0;
-        if (limit <= outstanding_q[f]) begin
-          room_q[f] <= '0;
-        end else if (limit - outstanding_q[f] > outstanding_t'({UnitWidth{1'b1}})) begin
-          room_q[f] <= '1;
-        end else begin
-          room_q[f] <= units_t'(limit - outstanding_q[f]);
-        end
-      end
-    end
-  end
+  hal_be_read_limit u_read_limit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_limit_i     (rd_limit_i),
+      .send_valid_i   (s2_send),
+      .send_fn_i      (s2_fn_q),
+      .send_units_i   (s2_need_q),
+      .release_valid_i(release_valid_i),
+      .release_fn_i   (release_fn_i),
+      .release_units_i(release_units_i),
+      .room_o         (rd_room),
+      .unlimited_o    (rd_unlimited),
+      .idle_o         (rd_idle)
+  );
 
-  // A completion's function and units come late from the record RAM, so
-  // they are registered before the count update. A late release only keeps
-  // the count high for a cycle longer.
-  logic release_valid_q;
-  fn_t release_fn_q;
-  units_t release_units_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_fn_q <= '0;
-      release_units_q <= '0;
-    end else begin
-      release_valid_q <= release_valid_i;
-      release_fn_q <= release_fn_i;
-      release_units_q <= release_units_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else begin
-      for (int unsigned f = 0; f < NUM_FN; f++) begin
-        outstanding_t released;
-        outstanding_t kept;
-        outstanding_t grown;
-        released = (release_valid_q && release_fn_q == fn_t'(f)) ?
-            outstanding_t'(release_units_q) : '0;
-        kept = outstanding_q[f] - released;
-        grown = kept + outstanding_t'(s2_need_q);
-        outstanding_q[f] <= (s2_send && s2_fn_q == fn_t'(f)) ? grown : kept;
-      end
-    end
-  end
-
+  // a blocked head waits for room in the limit, the job queue or the table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_q <= '0;
       need_known_q <= '0;
+      wait_job_q <= '0;
+      wait_row_q <= '0;
     end else if (s2_pop) begin
       need_known_q[s2_fn_q] <= 1'b0;
+      wait_job_q[s2_fn_q]   <= 1'b0;
+      wait_row_q[s2_fn_q]   <= 1'b0;
     end else if (s2_block) begin
       need_q[s2_fn_q] <= s2_need_q;
       need_known_q[s2_fn_q] <= 1'b1;
+      wait_job_q[s2_fn_q] <= s2_job_q;
+      wait_row_q[s2_fn_q] <= s2_update_q;
     end
   end
 
@@ -280,6 +250,7 @@ module hal_be_dispatch
   logic abort_hold;
   cmd_count_t cmd_count;
   logic cmd_space;
+  logic job_push_ready;
 
   assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) +
       32'(s2_valid_q && !s2_drop_q) < CmdDepth;
@@ -303,8 +274,8 @@ module hal_be_dispatch
     assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
         ((fn_quiesce_i[f] && drop_space) || (cmd_space && !abort_hold &&
         (!need_known_q[f] || fits(
-        need_q[f], room_q[f], unlimited_q[f], idle_q[f]
-    ))));
+        need_q[f], rd_room[f], rd_unlimited[f], rd_idle[f]
+    )) && (!wait_job_q[f] || job_push_ready) && (!wait_row_q[f] || row_ready_i)));
   end
 
   hal_rr_arb #(
@@ -335,6 +306,8 @@ module hal_be_dispatch
       s2_tag_q <= '0;
       s2_drop_q <= 1'b0;
       s2_fits_q <= 1'b0;
+      s2_job_q <= 1'b0;
+      s2_update_q <= 1'b0;
       s2_link_q <= 1'b0;
       s2_link_tag_q <= '0;
     end else begin
@@ -350,8 +323,10 @@ module hal_be_dispatch
         s2_tag_q <= s1_tag_q;
         s2_drop_q <= s1_drop_q;
         s2_fits_q <= s1_drop_q || fits(
-            s1_need, room_q[s1_fn_q], unlimited_q[s1_fn_q], idle_q[s1_fn_q]
+            s1_need, rd_room[s1_fn_q], rd_unlimited[s1_fn_q], rd_idle[s1_fn_q]
         );
+        s2_job_q <= s1_job;
+        s2_update_q <= s1_update;
         s2_link_q <= append_fire && append.fn == s1_fn_q && count_q[s1_fn_q] == count_t'(1);
         s2_link_tag_q <= append.tag;
       end
@@ -359,7 +334,8 @@ module hal_be_dispatch
   end
 
   // The context comes late from the RAM macro, so it is registered with its
-  // read units before the limit check and the count update use it.
+  // read units and its kind before the limit check and the count update use
+  // it. A status job counts against the read limit like a Read.
   hal_ctx_be_t s2_ctx_q;
   logic s2_h2d;
 
@@ -368,7 +344,9 @@ module hal_be_dispatch
   )) + units_t'(ctx_i.length[$clog2(
       CHUNK_BYTES
   )-1:0] != '0);
-  assign s1_need = (ctx_i.opcode == OPC_IO_READ) ? s1_units : '0;
+  assign s1_job = ctx_i.opcode == OPC_IO_MGMT_RECV && ctx_i.dir == DIR_D2H && ctx_i.length != '0;
+  assign s1_update = ctx_i.opcode == OPC_IO_MGMT_SEND && ctx_i.dir == DIR_H2D && ctx_i.length != '0;
+  assign s1_need = (ctx_i.opcode == OPC_IO_READ || s1_job) ? s1_units : '0;
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
@@ -377,14 +355,19 @@ module hal_be_dispatch
     end
   end
 
-  // check the limit and send
+  // check the limit and the room for a job or a row, and send
   logic s2_lba;
+  logic s2_room;
+  logic s2_be_send;
+  logic job_push;
   hal_be_cmd_t s2_cmd;
 
   assign s2_h2d = s2_ctx_q.dir == DIR_H2D && s2_ctx_q.length != '0;
-  assign s2_pop = s2_valid_q && s2_fits_q;
+  assign s2_room = s2_drop_q || ((!s2_job_q || job_push_ready) && (!s2_update_q || row_ready_i));
+  assign s2_pop = s2_valid_q && s2_fits_q && s2_room;
   assign s2_send = s2_pop && !s2_drop_q;
-  assign s2_block = s2_valid_q && !s2_fits_q;
+  assign s2_be_send = s2_send && !s2_job_q;
+  assign s2_block = s2_valid_q && !(s2_fits_q && s2_room);
   assign s2_lba = s2_ctx_q.opcode == OPC_IO_READ || s2_ctx_q.opcode == OPC_IO_WRITE ||
       s2_ctx_q.opcode == OPC_IO_WRITE_ZEROES;
 
@@ -402,94 +385,89 @@ module hal_be_dispatch
     s2_cmd.cdw11 = s2_ctx_q.cdw11;
     s2_cmd.cdw12 = s2_ctx_q.cdw12;
     s2_cmd.cdw13 = s2_ctx_q.cdw13;
+    s2_cmd.place = s2_ctx_q.place;
   end
 
   assign record_valid_o = s2_send;
   assign record_tag_o = s2_tag_q;
   assign record_fn_o = s2_fn_q;
   assign record_h2d_o = s2_h2d;
+  assign record_job_o = s2_job_q;
   assign record_units_o = s2_need_q;
 
   assign drop_valid_o = s2_valid_q && s2_drop_q;
   assign drop_tag_o = s2_tag_q;
 
+  // status jobs go to the placement unit instead of the back end
+  assign job_push = s2_send && s2_job_q;
+
+  hal_fifo #(
+      .data_t(hal_fdp_job_t),
+      .DEPTH (JobDepth)
+  ) u_job (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (job_push),
+      .in_ready_o (job_push_ready),
+      .in_data_i  ('{tag: s2_tag_q, fn: s2_fn_q, length: s2_ctx_q.length, copy: s2_ctx_q.fdp}),
+      .out_valid_o(fdp_job_valid_o),
+      .out_ready_i(fdp_job_ready_i),
+      .out_data_o (fdp_job_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the send waits on in_ready, the occupancy is not needed
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // an update's row is in the table before the back end can take its command
+  assign row_valid_o = s2_send && s2_update_q;
+  assign row_o = '{tag: s2_tag_q, copy: s2_ctx_q.fdp};
+
   // function abort
-  abort_state_e abort_state_q;
-  fn_t abort_fn_q;
-  logic [1:0] stream_left_q;
+  fn_t abort_fn;
+  logic [NUM_FN-1:0] fn_drained;
   logic abort_push;
   logic cmd_push;
   logic cmd_push_ready;
   cmd_entry_t cmd_push_entry;
   cmd_entry_t cmd_entry;
 
-  assign abort_hold = abort_state_q == AbortSend;
-  // the abort waits for the sends already picked, which the pick counted
-  // against the queue space but an abort push does not
-  assign abort_push = abort_hold && !(s1_valid_q && !s1_drop_q) && !(s2_valid_q && !s2_drop_q) &&
-      cmd_push_ready;
-  assign abort_ready_o = abort_state_q == AbortDone;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_state_q <= AbortIdle;
-      abort_fn_q <= '0;
-      stream_left_q <= '0;
-    end else begin
-      unique case (abort_state_q)
-        AbortIdle: begin
-          if (running_q && abort_valid_i) begin
-            abort_fn_q <= abort_fn_i;
-            abort_state_q <= AbortDrain;
-          end
-        end
-        AbortDrain: begin
-          // beats already past the mover may still sit in the write stream
-          if (count_q[abort_fn_q] == '0 && !busy[abort_fn_q] && !fn_h2d_busy_i[abort_fn_q]) begin
-            stream_left_q <= stream_count_i - 2'(stream_pop_i);
-            abort_state_q <= AbortStream;
-          end
-        end
-        AbortStream: begin
-          if (stream_left_q == '0) begin
-            abort_state_q <= AbortSend;
-          end else if (stream_pop_i) begin
-            stream_left_q <= stream_left_q - 2'd1;
-          end
-        end
-        AbortSend: begin
-          if (abort_push) begin
-            abort_state_q <= AbortWait;
-          end
-        end
-        AbortWait: begin
-          if (be_cmd_valid_o && be_cmd_ready_i && be_cmd_o.kind == BE_CMD_ABORT_FN) begin
-            abort_state_q <= AbortDone;
-          end
-        end
-        AbortDone: begin
-          abort_state_q <= AbortIdle;
-        end
-        default: begin
-          abort_state_q <= AbortIdle;
-        end
-      endcase
-    end
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_drained
+    assign fn_drained[f] = count_q[f] == '0 && !busy[f];
   end
+
+  hal_be_abort u_abort (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_valid_i (abort_valid_i),
+      .abort_ready_o (abort_ready_o),
+      .abort_fn_i    (abort_fn_i),
+      .fn_drained_i  (fn_drained),
+      .fn_h2d_busy_i (fn_h2d_busy_i),
+      .stream_count_i(stream_count_i),
+      .stream_pop_i  (stream_pop_i),
+      .picked_send_i ((s1_valid_q && !s1_drop_q) || (s2_valid_q && !s2_drop_q)),
+      .cmd_ready_i   (cmd_push_ready),
+      .cmd_sent_i    (be_cmd_valid_o && be_cmd_ready_i && be_cmd_o.kind == BE_CMD_ABORT_FN),
+      .hold_o        (abort_hold),
+      .push_o        (abort_push),
+      .fn_o          (abort_fn)
+  );
 
   // command queue to the back end
   always_comb begin
     cmd_push_entry = '0;
-    if (s2_send) begin
+    if (s2_be_send) begin
       cmd_push_entry.cmd = s2_cmd;
       cmd_push_entry.h2d = record_h2d_o;
     end else begin
       cmd_push_entry.cmd.kind = BE_CMD_ABORT_FN;
-      cmd_push_entry.cmd.fn   = abort_fn_q;
+      cmd_push_entry.cmd.fn   = abort_fn;
     end
   end
 
-  assign cmd_push = s2_send || abort_push;
+  assign cmd_push = s2_be_send || abort_push;
 
   hal_fifo #(
       .data_t(cmd_entry_t),
@@ -569,11 +547,13 @@ module hal_be_dispatch
   `HAL_ASSERT(ctx_fn_a, s2_send |-> s2_ctx_q.fn == s2_fn_q)
   `HAL_ASSERT(cmd_no_overflow_a, cmd_push |-> cmd_push_ready)
   `HAL_ASSERT(one_push_a, !(s2_send && abort_push))
-  `HAL_ASSERT(release_no_underflow_a,
-              release_valid_q |-> outstanding_q[release_fn_q] >= outstanding_t'(release_units_q))
-  `HAL_ASSERT(abort_fn_stable_a, abort_state_q != AbortIdle |-> abort_fn_i == abort_fn_q)
-  `HAL_ASSERT(abort_held_a, abort_state_q != AbortIdle |-> abort_valid_i)
-  `HAL_ASSERT(stream_count_a, stream_count_i <= 2'd2)
+  `HAL_ASSERT(job_no_overflow_a, job_push |-> job_push_ready)
+  `HAL_ASSERT(row_no_overflow_a, row_valid_o |-> row_ready_i)
+  `HAL_ASSERT(job_kind_a, s2_send && s2_job_q |-> s2_ctx_q.opcode == OPC_IO_MGMT_RECV && !s2_h2d)
+  `HAL_ASSERT(update_kind_a,
+              s2_send && s2_update_q |-> s2_ctx_q.opcode == OPC_IO_MGMT_SEND && s2_h2d)
+  `HAL_ASSERT(job_stable_a, fdp_job_valid_o && !fdp_job_ready_i |=> fdp_job_valid_o && $stable
+                            (fdp_job_o))
   `HAL_ASSERT(dec_stable_a, dec_disp_valid_i && !dec_disp_ready_o |=> dec_disp_valid_i && $stable
                             (dec_disp_i))
   `HAL_ASSERT(walk_stable_a,
@@ -585,16 +565,12 @@ module hal_be_dispatch
   `HAL_ASSERT_KNOWN(h2d_start_known_a, h2d_start_valid_o)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_checks
     `HAL_ASSERT(count_range_a, 32'(count_q[f]) <= NUM_TAGS)
-    `HAL_ASSERT(limit_held_a,
-                s2_send && s2_fn_q == fn_t'(f) && s2_need_q != '0 && rd_limit_i[f] != '0 &&
-                outstanding_q[f] != '0 && $stable(
-                    rd_limit_i[f]
-                ) |-> outstanding_q[f] + outstanding_t'(s2_need_q) <= outstanding_t'(rd_limit_i[f]))
   end
   `HAL_COVER(blocked_c, s2_block)
+  `HAL_COVER(job_wait_c, s2_block && s2_job_q && s2_fits_q)
+  `HAL_COVER(row_wait_c, s2_block && s2_update_q && s2_fits_q)
   `HAL_COVER(drop_c, drop_valid_o)
   `HAL_COVER(drop_start_c, drop_start_push)
   `HAL_ASSERT(drop_start_room_a, drop_start_push |-> drop_start_ready)
-  `HAL_COVER(abort_c, abort_ready_o)
 
 endmodule

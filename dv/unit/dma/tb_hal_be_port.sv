@@ -63,6 +63,15 @@ module tb_hal_be_port;
   logic [TAG_W-1:0] be_rd_tid;
   hal_be_rd_user_t be_rd_tuser;
   logic be_rd_tlast;
+  logic fdp_job_valid;
+  logic fdp_job_ready;
+  hal_fdp_job_t fdp_job;
+  logic fdp_rd_valid;
+  logic fdp_rd_ready;
+  hal_be_beat_t fdp_rd;
+  logic fdp_cpl_valid;
+  logic fdp_cpl_ready;
+  hal_be_cpl_t fdp_cpl;
   logic cpl_valid;
   hal_be_cpl_t cpl;
   logic data_inc_valid;
@@ -119,6 +128,15 @@ module tb_hal_be_port;
       .be_rd_tid_i      (be_rd_tid),
       .be_rd_tuser_i    (be_rd_tuser),
       .be_rd_tlast_i    (be_rd_tlast),
+      .fdp_job_valid_o  (fdp_job_valid),
+      .fdp_job_ready_i  (fdp_job_ready),
+      .fdp_job_o        (fdp_job),
+      .fdp_rd_valid_i   (fdp_rd_valid),
+      .fdp_rd_ready_o   (fdp_rd_ready),
+      .fdp_rd_i         (fdp_rd),
+      .fdp_cpl_valid_i  (fdp_cpl_valid),
+      .fdp_cpl_ready_o  (fdp_cpl_ready),
+      .fdp_cpl_i        (fdp_cpl),
       .cpl_valid_o      (cpl_valid),
       .cpl_o            (cpl),
       .data_inc_valid_o (data_inc_valid),
@@ -147,6 +165,15 @@ module tb_hal_be_port;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // no placement traffic
+  initial begin
+    fdp_job_ready = 1'b0;
+    fdp_rd_valid = 1'b0;
+    fdp_rd = '0;
+    fdp_cpl_valid = 1'b0;
+    fdp_cpl = '0;
   end
 
   function automatic bit chance(int percent);
