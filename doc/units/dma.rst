@@ -256,14 +256,31 @@ The testbenches in ``dv/unit/dma`` model a host (latency up to 400 cycles,
 reordering and interleaving across IDs, slave errors on chosen lines,
 back-pressure on every channel, a byte-exact memory compare), the DMA
 clients, the context port, a back end with interleaved packets and error
-completions, the mover's write stream and function resets.
+completions, the mover's write stream and function resets. For placement,
+the back-end port testbench models the placement unit (status jobs, status
+packets interleaved between jobs, completions after the last beat) and
+sends update data whose identifiers lie near the edges of each row. The
+translated lanes are predicted by the testbench's own rules. The
+``be_port_fdp`` tests check the merges (one beat per cycle, packets whole,
+turns at packet starts), the drop of status packets under bus master enable
+clear and function reset, every row shape (RGIF 0 to 15, NRG 0 to 7, NPH 0
+to 8), a full table and function aborts after translated beats.
 
-===================== ===================================== ==================
-test                  measure                               result (seed 1)
-===================== ===================================== ==================
-dma_read_rate         read beats per cycle, latency 400     1.000
-dma_write_rate        write beats per cycle, B latency 400  1.000
-dma_read_slots        most reads on the bus, latency 400    128
-be_port_read_limit    longest wait of a QD1 read behind a   4 cycles
-                      flooding function (limit 64 units)
-===================== ===================================== ==================
+========================= ===================================== ==================
+test                      measure                               result (seed 1)
+========================= ===================================== ==================
+dma_read_rate             read beats per cycle, latency 400     1.000
+dma_write_rate            write beats per cycle, B latency 400  1.000
+dma_read_slots            most reads on the bus, latency 400    128
+be_port_read_limit        longest wait of a QD1 read behind a   4 cycles
+                          flooding function (limit 64 units)
+be_port_fdp_merge_rate    merged read beats per cycle while a   1.000
+                          source is valid, no gaps in either
+be_port_fdp_table_full    cycles with 16 updates at the back    4,526 and 669
+                          end, commands of other functions
+                          sent in them
+========================= ===================================== ==================
+
+The results of the two ``be_port_fdp`` tests are from the simulator.
+Verilator draws other random numbers from the same seed and gave 1.000 for
+the first and 5,232 and 763 for the second.

@@ -32,6 +32,15 @@ module tb_hal_be_port;
   int reset_at;
   int flood_fn;
   int probe_fn;
+  int job_percent;
+  int update_percent;
+  int update_fn;
+  int job_bytes_max;
+  int update_npid_min;
+  int fdp_gap_percent;
+  int fdp_job_ready_percent;
+  bit shape_sweep;
+  bit merge_rate;
 
   // dut ports
   logic dec_disp_valid;
@@ -167,14 +176,6 @@ module tb_hal_be_port;
     forever #5 clk = ~clk;
   end
 
-  // no placement traffic
-  initial begin
-    fdp_job_ready = 1'b0;
-    fdp_rd_valid = 1'b0;
-    fdp_rd = '0;
-    fdp_cpl_valid = 1'b0;
-    fdp_cpl = '0;
-  end
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -200,6 +201,11 @@ module tb_hal_be_port;
   bit tag_drop_start_due[NUM_TAGS];
   bit tag_h2d[NUM_TAGS];
   bit tag_read[NUM_TAGS];
+  bit tag_job[NUM_TAGS];
+  bit tag_update[NUM_TAGS];
+  int update_left[NUM_TAGS];
+  int update_offset[NUM_TAGS];
+  int update_in_stream[NUM_TAGS];
   int tag_units[NUM_TAGS];
   int tag_packets[NUM_TAGS];
   int tag_data_events[NUM_TAGS];
@@ -255,7 +261,102 @@ module tb_hal_be_port;
         end
       endcase
     end
+    if (job_percent + update_percent != 0) begin
+      c.place = hal_place_t'($urandom);
+      c.fdp = make_copy(1'b0);
+      kind = $urandom_range(99);
+      if (update_fn >= 0) begin
+        kind = f == update_fn ? job_percent : 100;
+      end
+      if (kind < job_percent) begin
+        int numd;
+        // ruh status: NUMD in cdw11, (NUMD + 1) * 4 bytes
+        numd = chance(30) ? $urandom_range(31) : $urandom_range(job_bytes_max / 4 - 1);
+        c.opcode = OPC_IO_MGMT_RECV;
+        c.dir = DIR_D2H;
+        c.cdw10 = {c.cdw10[31:8], IO_MGMT_MO_RUH};
+        c.cdw11 = 32'(numd);
+        c.length = XFER_LEN_W'((numd + 1) * 4);
+      end else if (kind < job_percent + update_percent) begin
+        int npid;
+        // ruh update: NPID in cdw10 bits 31:16, (NPID + 1) * 2 bytes
+        npid = shape_sweep || chance(50) ?
+            $urandom_range(63) : (chance(80) ? $urandom_range(255) : $urandom_range(1023));
+        if (npid < update_npid_min) npid = update_npid_min + $urandom_range(255);
+        c.opcode = OPC_IO_MGMT_SEND;
+        c.dir = DIR_H2D;
+        c.fdp = make_copy(shape_sweep);
+        c.cdw10 = {16'(npid), c.cdw10[15:8], IO_MGMT_MO_RUH};
+        c.length = XFER_LEN_W'((npid + 1) * 2);
+      end
+    end
     return c;
+  endfunction
+
+  // namespace rows of the placement commands
+  typedef struct {
+    int rgif;
+    int nrg;
+    int nph;
+  } shape_t;
+
+  shape_t shapes[$];
+  int shape_next;
+
+  function automatic hal_fdp_copy_t make_copy(bit sweep);
+    hal_fdp_copy_t copy;
+    copy = '0;
+    for (int h = 0; h < FDP_NS_HANDLES; h++) copy.row.ruhid[h] = RUHID_W'($urandom);
+    if (sweep) begin
+      shape_t shape;
+      shape = shapes[shape_next%shapes.size()];
+      shape_next++;
+      copy.rgif = RGIF_W'(shape.rgif);
+      copy.nrg = NRG_W'(shape.nrg);
+      copy.row.nph = NPH_W'(shape.nph);
+    end else begin
+      copy.rgif = RGIF_W'(chance(80) ? $urandom_range(13) : $urandom_range(15));
+      copy.nrg = NRG_W'(chance(80) ? 1 + $urandom_range(3) : $urandom_range(7));
+      copy.row.nph = NPH_W'(chance(90) ? 1 + $urandom_range(7) : $urandom_range(8));
+    end
+    return copy;
+  endfunction
+
+  // translated identifier, from the placement identifier rules
+  function automatic logic [15:0] expect_xlate(logic [15:0] pid, hal_fdp_copy_t copy);
+    int group;
+    int handle;
+    if (copy.rgif == 0) begin
+      group  = 0;
+      handle = int'(pid);
+    end else begin
+      group  = int'(pid) >> (16 - int'(copy.rgif));
+      handle = int'(pid) % (1 << (16 - int'(copy.rgif)));
+    end
+    if (group < int'(copy.nrg) && handle < int'(copy.row.nph)) begin
+      return 16'h8000 | 16'((group % 4) * 16) | 16'(copy.row.ruhid[handle]);
+    end
+    return 16'h0000;
+  endfunction
+
+  // identifiers near the edges of the row, valid or not
+  function automatic logic [15:0] make_pid(hal_fdp_copy_t copy);
+    int handle_bits;
+    int group;
+    int handle;
+    handle_bits = 16 - int'(copy.rgif);
+    if (chance(20)) return 16'($urandom);
+    if (chance(50)) begin
+      group  = $urandom_range(int'(copy.nrg));
+      handle = $urandom_range(int'(copy.row.nph));
+    end else begin
+      group  = copy.nrg == 0 ? 0 : $urandom_range(int'(copy.nrg) - 1);
+      handle = copy.row.nph == 0 ? 0 : $urandom_range(int'(copy.row.nph) - 1);
+    end
+    if (copy.rgif == 0) group = 0;
+    else if (group >= (1 << int'(copy.rgif))) group = (1 << int'(copy.rgif)) - 1;
+    if (handle >= (1 << handle_bits)) handle = (1 << handle_bits) - 1;
+    return 16'((group << handle_bits) | handle);
   endfunction
 
   // context read port, one cycle
@@ -316,7 +417,14 @@ module tb_hal_be_port;
             tag_h2d_aborted[t] = 1'b0;
             tag_h2d[t] = ctx_memory[t].dir == DIR_H2D && ctx_memory[t].length != 0;
             tag_read[t] = ctx_memory[t].opcode == OPC_IO_READ;
-            tag_units[t] = tag_read[t] ? (int'(ctx_memory[t].length) + 511) / 512 : 0;
+            tag_job[t] = ctx_memory[t].opcode == OPC_IO_MGMT_RECV && ctx_memory[t].dir == DIR_D2H &&
+                ctx_memory[t].length != 0;
+            tag_update[t] = ctx_memory[t].opcode == OPC_IO_MGMT_SEND &&
+                ctx_memory[t].dir == DIR_H2D && ctx_memory[t].length != 0;
+            tag_units[t] = tag_read[t] || tag_job[t] ? (int'(ctx_memory[t].length) + 511) / 512 : 0;
+            update_left[t] = tag_update[t] ? int'(ctx_memory[t].length) : 0;
+            update_offset[t] = 0;
+            update_in_stream[t] = 0;
             tag_packets[t] = 0;
             tag_data_events[t] = 0;
             tag_strays[t] = 0;
@@ -389,6 +497,37 @@ module tb_hal_be_port;
   int current_drop;
   int resumed_after_loss;
 
+  // placement state seen by the back end and the merge checks
+  int live_updates;
+  int table_full_cycles;
+  int other_sends_while_full;
+  bit fdp_in_packet;
+  bit first_is_job;
+  int fdp_forwards;
+  int fdp_drops;
+  int fdp_completions;
+  int start_source;
+  bit start_other_waited;
+  int contended_starts;
+  int contended_completions;
+  longint unsigned rate_cycles;
+  longint unsigned rate_beats;
+
+  // bookkeeping of one beat taken from the merged read stream
+  task automatic take_read_beat(hal_be_beat_t b, bit first);
+    if (first) begin
+      tag_packets[b.tag]++;
+      first_beat_tag = int'(b.tag);
+      first_beat_pending = 1'b1;
+      pending_open = 1'b0;
+    end
+    if (pending_open) begin
+      if (!current_drop) expect_forward.push_back(b);
+    end else begin
+      pending_beats.push_back(b);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       be_cmd_ready <= 1'b0;
@@ -406,6 +545,10 @@ module tb_hal_be_port;
         t = first_beat_tag;
         current_drop = tag_error[t] || !bme[tag_fn[t]] || quiesce[tag_fn[t]];
         if (lost_packet[t] && bme[tag_fn[t]] && !quiesce[tag_fn[t]]) resumed_after_loss++;
+        if (tag_job[t]) begin
+          if (current_drop) fdp_drops++;
+          else fdp_forwards++;
+        end
         if (current_drop) begin
           expected_drops++;
           // the rest of a tag's data goes after one of its packets is dropped
@@ -443,12 +586,14 @@ module tb_hal_be_port;
             errors++;
           end
           for (int u = 0; u < NUM_TAGS; u++) begin
-            if (tag_before_abort[u] && tag_state[u] == Queued) begin
+            if (tag_before_abort[u] && tag_state[u] == Queued && !tag_job[u]) begin
               $error("abort of function %0d ahead of its queued tag %0d", f, u);
               errors++;
             end
           end
           abort_sent_for[f] = 1'b1;
+          if (stream_xlate_in_reset[f] != 0) aborts_after_xlate++;
+          stream_xlate_in_reset[f] = 0;
           // the back end returns every tag of the function
           foreach (backend_tags[i]) begin
             int u;
@@ -468,6 +613,7 @@ module tb_hal_be_port;
           if (tag_state[t] != Queued || f != tag_fn[t] || be_cmd.opcode != c.opcode ||
               be_cmd.nsid != c.nsid || be_cmd.length != c.length || be_cmd.cdw10 != c.cdw10 ||
               be_cmd.cdw11 != c.cdw11 || be_cmd.cdw12 != c.cdw12 || be_cmd.cdw13 != c.cdw13 ||
+              be_cmd.place != c.place || tag_job[t] ||
               be_cmd.slba != (lba ? {c.cdw11, c.cdw10} : 64'd0) ||
               be_cmd.nlb != (lba ? c.cdw12[15:0] : 16'd0)) begin
             $error("command of tag %0d state %0d differs from its context", t, tag_state[t]);
@@ -492,6 +638,16 @@ module tb_hal_be_port;
           queued_count[f]--;
           tag_state[t] = AtBackEnd;
           backend_tags.push_back(t);
+          if (tag_update[t]) begin
+            if (live_updates >= FDP_UPDATE_ROWS) begin
+              $error("update of tag %0d beyond %0d rows", t, FDP_UPDATE_ROWS);
+              errors++;
+            end
+            live_updates++;
+            update_open.push_back(t);
+          end else if (live_updates == FDP_UPDATE_ROWS) begin
+            other_sends_while_full++;
+          end
           data_left[t] = tag_read[t] ? int'(c.length) : 0;
           data_offset[t] = 0;
           ready_at[t] = int'(cycle) + $urandom_range(cpl_delay_max);
@@ -500,7 +656,13 @@ module tb_hal_be_port;
       end
       be_cmd_ready <= chance(cmd_ready_percent);
 
-      // read stream
+      // read stream, merged with the status packets
+      if (live_updates == FDP_UPDATE_ROWS) table_full_cycles++;
+      check_read_merge();
+      if (fdp_rd_valid && fdp_rd_ready) begin
+        take_read_beat(fdp_rd, !fdp_in_packet);
+        fdp_in_packet = !fdp_rd.last;
+      end
       if (be_rd_tvalid && be_rd_tready) begin
         hal_be_beat_t b;
         b = '{
@@ -511,17 +673,7 @@ module tb_hal_be_port;
             poison: 1'b0,
             last: be_rd_tlast
         };
-        if (packet_beat == 0) begin
-          tag_packets[packet.tag]++;
-          first_beat_tag = packet.tag;
-          first_beat_pending = 1'b1;
-          pending_open = 1'b0;
-        end
-        if (pending_open) begin
-          if (!current_drop) expect_forward.push_back(b);
-        end else begin
-          pending_beats.push_back(b);
-        end
+        take_read_beat(b, packet_beat == 0);
         packet_beat++;
         if (packet_beat == packet.beats) begin
           packet_active = 1'b0;
@@ -566,12 +718,34 @@ module tb_hal_be_port;
         end
       end
 
-      // completions
+      // completions of both sources
+      if (be_cpl_valid && be_cpl_ready && fdp_cpl_valid && fdp_cpl_ready) begin
+        $error("two completions taken in one cycle");
+        errors++;
+      end
+      if (be_cpl_valid && fdp_cpl_valid && (be_cpl_ready || fdp_cpl_ready)) contended_completions++;
+      if (fdp_cpl_valid && fdp_cpl_ready) begin
+        int t;
+        t = int'(fdp_cpl.tag);
+        if (!tag_job[t] || tag_state[t] != AtBackEnd || fdp_cpl.status != STATUS_SUCCESS) begin
+          $error("status completion of tag %0d not expected", t);
+          errors++;
+        end
+        tag_packets_at_cpl[t] = tag_packets[t];
+        outstanding_units[tag_fn[t]] -= tag_units[t];
+        fdp_completions++;
+      end
       if (be_cpl_valid && be_cpl_ready) begin
         int t;
         t = int'(be_cpl.tag);
+        if (tag_update[t]) live_updates--;
         tag_packets_at_cpl[t] = tag_packets[t];
         if (tag_read[t]) outstanding_units[tag_fn[t]] -= tag_units[t];
+        if (tag_update[t] && !tag_be_abort[t] && (update_left[t] != 0 || update_in_stream[t] != 0))
+        begin
+          $error("update of tag %0d completed before its data", t);
+          errors++;
+        end
         if ({be_cpl.status.sct, be_cpl.status.sc} != 0) begin
           tag_error[t] = 1'b1;
           if (tag_read[t] && chance(stray_percent)) begin
@@ -597,7 +771,9 @@ module tb_hal_be_port;
           int t;
           t = backend_tags[i];
           if (data_left[t] == 0 && ready_at[t] <= int'(cycle) &&
-              !(packet_active && packet.tag == t) && !(be_cpl_valid && int'(be_cpl.tag) == t))
+              !(packet_active && packet.tag == t) && !(be_cpl_valid && int'(be_cpl.tag) == t) &&
+              !(tag_update[t] && !tag_be_abort[t] && (update_left[t] != 0 ||
+              update_in_stream[t] != 0 || !tag_h2d_started[t])))
           begin
             candidates.push_back(t);
           end
@@ -627,6 +803,9 @@ module tb_hal_be_port;
   always @(posedge clk) begin
     if (be_cpl_valid && be_cpl_ready) begin
       cpl_expect[be_cpl.tag] <= be_cpl;
+    end
+    if (fdp_cpl_valid && fdp_cpl_ready) begin
+      cpl_expect[fdp_cpl.tag] <= fdp_cpl;
     end
   end
 
@@ -764,6 +943,52 @@ module tb_hal_be_port;
   int mover_hold[NUM_FN];
   int late_fn;
   bit winding_down;
+  bit wr_update;
+  int wr_tag;
+  int wr_offset;
+  int wr_bytes;
+  bit wr_beat_update;
+  bit wr_expect_update[$];
+  int update_open[$];
+  int shape_seen[int];
+  int lanes_valid;
+  int lanes_invalid;
+  int stream_xlate_in_reset[NUM_FN];
+  int aborts_after_xlate;
+
+  function automatic int shape_key(hal_fdp_copy_t copy);
+    return int'(copy.rgif) * 72 + int'(copy.nrg) * 9 + int'(copy.row.nph);
+  endfunction
+
+  // next update tag with data to send, or -1
+  function automatic int pick_update(int f);
+    int found[$];
+    for (int i = update_open.size() - 1; i >= 0; i--) begin
+      int t;
+      t = update_open[i];
+      if (tag_state[t] != AtBackEnd || update_left[t] == 0) begin
+        update_open.delete(i);
+      end else if (tag_h2d_started[t] && (f >= 0 ? tag_fn[t] == f : !quiesce[tag_fn[t]])) begin
+        found.push_back(t);
+      end
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1)];
+  endfunction
+
+  task automatic start_update_packet(int t);
+    int bytes;
+    bytes = update_left[t] > 512 ? 512 : update_left[t];
+    wr_update = 1'b1;
+    wr_tag = t;
+    wr_fn = tag_fn[t];
+    wr_offset = update_offset[t];
+    wr_bytes = bytes;
+    wr_left = (bytes + 63) / 64;
+    update_left[t] -= bytes;
+    update_offset[t] += bytes;
+    update_in_stream[t] += wr_left;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -773,11 +998,26 @@ module tb_hal_be_port;
       h2d_busy <= '0;
       wr_expect.delete();
       wr_packet_fn.delete();
-      late_fn = -1;
+      wr_expect_update.delete();
+      wr_update = 1'b0;
+      late_fn   = -1;
       for (int f = 0; f < NUM_FN; f++) mover_hold[f] = 0;
     end else begin
       if (wr_beat_valid && wr_beat_ready) begin
-        wr_expect.push_back(wr_beat);
+        hal_be_beat_t want;
+        want = wr_beat;
+        if (wr_beat_update) begin
+          hal_fdp_copy_t copy;
+          copy = ctx_memory[wr_beat.tag].fdp;
+          for (int i = 0; i < HOST_DATA_W / 16; i++) begin
+            want.data[i*16+:16] = expect_xlate(wr_beat.data[i*16+:16], copy);
+            if (want.data[i*16+15]) lanes_valid++;
+            else lanes_invalid++;
+          end
+          shape_seen[shape_key(copy)] = 1;
+        end
+        wr_expect.push_back(want);
+        wr_expect_update.push_back(wr_beat_update);
         wr_packet_fn.push_back(wr_fn);
         wr_beats_in[wr_fn]++;
         wr_left--;
@@ -788,6 +1028,10 @@ module tb_hal_be_port;
         want = wr_expect.pop_front();
         f = wr_packet_fn.pop_front();
         wr_beats_out[f]++;
+        if (wr_expect_update.pop_front()) begin
+          update_in_stream[want.tag]--;
+          if (abort_requested[f] && !abort_sent_for[f]) stream_xlate_in_reset[f]++;
+        end
         if (be_wr_tdata != want.data || be_wr_tkeep != want.keep || be_wr_tid != want.tag ||
             be_wr_tuser.poison != want.poison || be_wr_tuser.offset != want.offset ||
             be_wr_tlast != want.last) begin
@@ -797,28 +1041,60 @@ module tb_hal_be_port;
       end
       be_wr_tready <= chance(wr_ready_percent);
       if (!wr_beat_valid || wr_beat_ready) begin
+        if (wr_left == 0) wr_update = 1'b0;
         if (wr_left == 0 && late_fn >= 0 && mover_hold[late_fn] <= 8) begin
-          // the last packet the mover started before the reset
-          wr_fn   = late_fn;
-          wr_left = 1 + $urandom_range(7);
-          late_fn = -1;
-        end else if (wr_left == 0 && !winding_down && chance(wr_percent)) begin
-          int f;
-          f = $urandom_range(functions_used - 1);
-          if (!quiesce[f]) begin
-            wr_fn = f;
+          int t;
+          // the last packet the mover started before the reset, an update's when it has one
+          t = pick_update(late_fn);
+          if (t >= 0) begin
+            start_update_packet(t);
+          end else begin
+            wr_fn   = late_fn;
             wr_left = 1 + $urandom_range(7);
-            busy_tail[f] = $urandom_range(6);
+          end
+          late_fn = -1;
+        end else if (wr_left == 0) begin
+          int t;
+          t = chance(60) ? pick_update(-1) : -1;
+          if (t >= 0) begin
+            start_update_packet(t);
+            busy_tail[wr_fn] = $urandom_range(6);
+          end else if (!winding_down && chance(wr_percent)) begin
+            int f;
+            f = $urandom_range(functions_used - 1);
+            if (!quiesce[f]) begin
+              wr_fn = f;
+              wr_left = 1 + $urandom_range(7);
+              busy_tail[f] = $urandom_range(6);
+            end
           end
         end
-        if (wr_left != 0) begin
+        if (wr_left != 0 && wr_update) begin
+          hal_be_beat_t b;
+          int bytes;
+          bytes = wr_bytes > 64 ? 64 : wr_bytes;
+          b = '0;
+          for (int i = 0; i < HOST_DATA_W / 16; i++) begin
+            b.data[i*16+:16] = make_pid(ctx_memory[wr_tag].fdp);
+          end
+          b.keep = bytes == 64 ? '1 : (64'(1) << bytes) - 64'(1);
+          b.tag = tag_t'(wr_tag);
+          b.offset = XFER_OFF_W'(wr_offset);
+          b.last = wr_left == 1;
+          wr_bytes -= bytes;
+          wr_beat_valid <= 1'b1;
+          wr_beat <= b;
+          wr_beat_update <= 1'b1;
+        end else if (wr_left != 0) begin
           wr_beat_valid <= 1'b1;
           for (int i = 0; i < 16; i++) wr_beat.data[i*32+:32] <= $urandom();
           wr_beat.keep <= {$urandom(), $urandom()};
-          wr_beat.tag <= tag_t'($urandom_range(NUM_TAGS - 1));
+          // tags of the upper half never belong to a command
+          wr_beat.tag <= tag_t'(NUM_TAGS / 2 + $urandom_range(NUM_TAGS / 2 - 1));
           wr_beat.offset <= XFER_OFF_W'($urandom());
           wr_beat.poison <= chance(10);
           wr_beat.last <= wr_left == 1;
+          wr_beat_update <= 1'b0;
         end else begin
           wr_beat_valid <= 1'b0;
         end
@@ -836,6 +1112,163 @@ module tb_hal_be_port;
       end
     end
   end
+
+  // placement unit model: takes status jobs, sends their packets and completes them
+  typedef struct {
+    int tag;
+    int left;
+    int offset;
+  } job_work_t;
+
+  typedef struct {
+    int tag;
+    longint unsigned at;
+  } job_done_t;
+
+  job_work_t jobs_open[$];
+  job_done_t jobs_done[$];
+  bit fdp_open;
+  bit fdp_final;
+  int fdp_tag;
+  int fdp_offset;
+  int fdp_bytes;
+  int fdp_beats_left;
+  int jobs_taken;
+
+  task automatic take_job();
+    int t;
+    int f;
+    hal_ctx_be_t c;
+    t = int'(fdp_job.tag);
+    f = tag_fn[t];
+    c = ctx_memory[t];
+    if (tag_state[t] != Queued || !tag_job[t] || int'(fdp_job.fn) != f ||
+        fdp_job.length != c.length || fdp_job.copy != c.fdp) begin
+      $error("status job of tag %0d state %0d differs from its context", t, tag_state[t]);
+      errors++;
+    end
+    if (rd_limit[f] != 0 && outstanding_units[f] != 0 &&
+        outstanding_units[f] + tag_units[t] > int'(rd_limit[f])) begin
+      $error("function %0d read limit %0d passed by a status job: %0d + %0d", f, rd_limit[f],
+             outstanding_units[f], tag_units[t]);
+      errors++;
+    end
+    outstanding_units[f] += tag_units[t];
+    queued_count[f]--;
+    tag_state[t] = AtBackEnd;
+    jobs_open.push_back('{tag: t, left: int'(c.length), offset: 0});
+    jobs_taken++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fdp_job_ready <= 1'b0;
+      fdp_rd_valid  <= 1'b0;
+      fdp_cpl_valid <= 1'b0;
+      jobs_open.delete();
+      jobs_done.delete();
+      fdp_open = 1'b0;
+    end else begin
+      if (fdp_job_valid && fdp_job_ready) take_job();
+      fdp_job_ready <= chance(fdp_job_ready_percent);
+
+      // status packets, 512 bytes except the transfer's last
+      if (fdp_rd_valid && fdp_rd_ready) begin
+        fdp_beats_left--;
+        if (fdp_beats_left == 0) begin
+          fdp_open = 1'b0;
+          if (fdp_final) begin
+            jobs_done.push_back(
+                '{tag: fdp_tag,
+                at: cycle + longint'($urandom_range(3) == 0 ? 0 : $urandom_range(20))});
+          end
+        end
+      end
+      if (!fdp_rd_valid || fdp_rd_ready) begin
+        if (!fdp_open && jobs_open.size() != 0) begin
+          int i;
+          i = $urandom_range(jobs_open.size() - 1);
+          fdp_tag = jobs_open[i].tag;
+          fdp_offset = jobs_open[i].offset;
+          fdp_bytes = jobs_open[i].left > 512 ? 512 : jobs_open[i].left;
+          fdp_beats_left = (fdp_bytes + 63) / 64;
+          jobs_open[i].left -= fdp_bytes;
+          jobs_open[i].offset += fdp_bytes;
+          fdp_final = jobs_open[i].left == 0;
+          if (fdp_final) jobs_open.delete(i);
+          fdp_open = 1'b1;
+        end
+        if (fdp_open && !chance(fdp_gap_percent)) begin
+          hal_be_beat_t b;
+          int bytes;
+          bytes = fdp_bytes > 64 ? 64 : fdp_bytes;
+          b = '0;
+          for (int i = 0; i < 16; i++) b.data[i*32+:32] = $urandom();
+          b.keep = bytes == 64 ? '1 : (64'(1) << bytes) - 64'(1);
+          b.tag = tag_t'(fdp_tag);
+          b.offset = XFER_OFF_W'(fdp_offset);
+          b.last = fdp_beats_left == 1;
+          fdp_bytes -= bytes;
+          fdp_rd_valid <= 1'b1;
+          fdp_rd <= b;
+        end else begin
+          fdp_rd_valid <= 1'b0;
+        end
+      end
+
+      // completions, no earlier than the cycle after the last beat
+      if (!fdp_cpl_valid || fdp_cpl_ready) begin
+        int due[$];
+        due = jobs_done.find_index(x) with (x.at <= cycle);
+        if (due.size() != 0) begin
+          int i;
+          i = due[$urandom_range(due.size()-1)];
+          fdp_cpl_valid <= 1'b1;
+          fdp_cpl <= '{tag: tag_t'(jobs_done[i].tag), status: STATUS_SUCCESS, dw0: '0};
+          jobs_done.delete(i);
+        end else begin
+          fdp_cpl_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // merge checks: one beat per cycle, packets whole, round robin at packet starts
+  task automatic check_read_merge();
+    bit be_take;
+    bit fdp_take;
+    be_take  = be_rd_tvalid && be_rd_tready;
+    fdp_take = fdp_rd_valid && fdp_rd_ready;
+    if (be_take && fdp_take) begin
+      $error("two read beats taken in one cycle");
+      errors++;
+    end
+    if (fdp_take && packet_active && packet_beat != 0) begin
+      $error("status beat of tag %0d inside a back-end packet", fdp_rd.tag);
+      errors++;
+    end
+    if (be_take && fdp_in_packet) begin
+      $error("back-end beat of tag %0d inside a status packet", be_rd_tid);
+      errors++;
+    end
+    if ((be_take && packet_beat == 0) || (fdp_take && !fdp_in_packet)) begin
+      int source;
+      bit other_waits;
+      source = fdp_take ? 1 : 0;
+      other_waits = fdp_take ? be_rd_tvalid : fdp_rd_valid;
+      if (other_waits && start_other_waited && start_source == source) begin
+        $error("read source %0d passed over twice", 1 - source);
+        errors++;
+      end
+      if (other_waits) contended_starts++;
+      start_source = source;
+      start_other_waited = other_waits;
+    end
+    if (merge_rate && cycle > 1000 && (be_rd_tvalid || fdp_rd_valid)) begin
+      rate_cycles++;
+      if (be_take || fdp_take) rate_beats++;
+    end
+  endtask
 
   // function resets and bus master enable
   int abort_phase;
@@ -860,8 +1293,11 @@ module tb_hal_be_port;
       end
       case (abort_phase)
         0: begin
-          if (aborts && cycle % 2000 == 1000) begin
-            abort_target = $urandom_range(functions_used - 1);
+          int t;
+          // preferably a function with an update part-way through its data
+          t = aborts && update_percent != 0 && cycle % 2000 >= 1000 ? pick_update(-1) : -1;
+          if (aborts && (cycle % 2000 == (update_percent != 0 ? 1999 : 1000) || t >= 0)) begin
+            abort_target = t >= 0 ? tag_fn[t] : $urandom_range(functions_used - 1);
             quiesce[abort_target] <= 1'b1;
             abort_phase = 1;
           end
@@ -954,8 +1390,11 @@ module tb_hal_be_port;
   task automatic model_reset();
     tag_free.delete();
     for (int t = 0; t < NUM_TAGS; t++) begin
-      tag_free.push_back(t);
+      // commands use the lower half of the tags
+      if (t < NUM_TAGS / 2) tag_free.push_back(t);
       tag_state[t] = 0;
+      update_left[t] = 0;
+      update_in_stream[t] = 0;
       tag_fn[t] = -1;
       tag_packets[t] = 0;
       tag_data_events[t] = 0;
@@ -971,7 +1410,13 @@ module tb_hal_be_port;
       last_pick[f] = 0;
       waiting_since[f] = 0;
       unpicked[f] = 0;
+      stream_xlate_in_reset[f] = 0;
     end
+    update_open.delete();
+    live_updates = 0;
+    fdp_in_packet = 1'b0;
+    start_source = 0;
+    start_other_waited = 1'b0;
     pending_beats.delete();
     pending_open = 1'b1;
     current_drop = 0;
@@ -1017,6 +1462,29 @@ module tb_hal_be_port;
     probe_latency_max = 0;
     probe_count = 0;
     rd_limit = '0;
+    job_percent = 0;
+    update_percent = 0;
+    update_fn = -1;
+    job_bytes_max = 16384;
+    update_npid_min = 0;
+    fdp_gap_percent = 20;
+    fdp_job_ready_percent = 70;
+    shape_sweep = 1'b0;
+    merge_rate = 1'b0;
+    shape_next = 0;
+    table_full_cycles = 0;
+    other_sends_while_full = 0;
+    fdp_forwards = 0;
+    fdp_drops = 0;
+    fdp_completions = 0;
+    contended_starts = 0;
+    contended_completions = 0;
+    rate_cycles = 0;
+    rate_beats = 0;
+    jobs_taken = 0;
+    lanes_valid = 0;
+    lanes_invalid = 0;
+    aborts_after_xlate = 0;
     case (scenario)
       "random": begin
         toggle_bme = 1'b1;
@@ -1059,6 +1527,74 @@ module tb_hal_be_port;
         max_nlb = 63;
         error_percent = 0;
         aborts = 1'b0;
+      end
+      "fdp_random": begin
+        // status jobs and updates among reads and writes, bus master enable toggling
+        toggle_bme = 1'b1;
+        job_percent = 20;
+        update_percent = 20;
+        for (int f = 0; f < NUM_FN; f++) rd_limit[f] = BE_RD_LIMIT_W'($urandom_range(64));
+      end
+      "fdp_merge": begin
+        // both read sources busy, back-pressure from the chunker
+        commands_total = 2000;
+        disp_percent = 100;
+        read_percent = 100;
+        job_percent = 45;
+        job_bytes_max = 4096;
+        rd_gap_percent = 30;
+        fdp_gap_percent = 30;
+        rd_ready_percent = 50;
+        cpl_delay_max = 20;
+        error_percent = 5;
+      end
+      "fdp_merge_rate": begin
+        // both read sources stream without gaps into a chunker that is always ready
+        commands_total = 800;
+        disp_percent = 100;
+        cmd_ready_percent = 100;
+        read_percent = 100;
+        max_nlb = 63;
+        job_percent = 50;
+        job_bytes_max = 32768;
+        rd_gap_percent = 0;
+        fdp_gap_percent = 0;
+        rd_ready_percent = 100;
+        fdp_job_ready_percent = 100;
+        error_percent = 0;
+        merge_rate = 1'b1;
+      end
+      "fdp_xlate": begin
+        // every row shape: RGIF 0 to 15, NRG 0 to 7, NPH 0 to 8
+        commands_total = 2000;
+        update_percent = 80;
+        error_percent = 5;
+        shape_sweep = 1'b1;
+        for (int rgif = 0; rgif < 16; rgif++) begin
+          for (int nrg = 0; nrg < 8; nrg++) begin
+            for (int nph = 0; nph <= FDP_NS_HANDLES; nph++) shapes.push_back('{rgif, nrg, nph});
+          end
+        end
+        shapes.shuffle();
+      end
+      "fdp_table_full": begin
+        // function 0 sends only updates to a slow back end, the others keep reading and writing
+        commands_total = 2000;
+        disp_percent = 100;
+        functions_used = 4;
+        update_fn = 0;
+        update_percent = 100;
+        cpl_delay_max = 600;
+        wr_ready_percent = 90;
+      end
+      "fdp_abort": begin
+        aborts = 1'b1;
+        cmd_ready_percent = 40;
+        wr_percent = 60;
+        job_percent = 25;
+        update_percent = 30;
+        update_npid_min = 256;
+        for (int f = 0; f < NUM_FN; f++) rd_limit[f] = BE_RD_LIMIT_W'($urandom_range(64));
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
@@ -1104,6 +1640,58 @@ module tb_hal_be_port;
     for (int f = 0; f < NUM_FN; f++) begin
       if (wr_beats_in[f] != wr_beats_out[f]) begin
         $error("function %0d: %0d write beats in, %0d out", f, wr_beats_in[f], wr_beats_out[f]);
+        errors++;
+      end
+    end
+    if (job_percent + update_percent != 0) begin
+      $display("status jobs %0d, completions %0d, packets %0d forwarded and %0d dropped",
+               jobs_taken, fdp_completions, fdp_forwards, fdp_drops);
+      $display("read packet starts with both sources waiting %0d, completions meeting %0d",
+               contended_starts, contended_completions);
+      $display("translated lanes %0d valid and %0d not, %0d row shapes", lanes_valid,
+               lanes_invalid, shape_seen.num());
+    end
+    if (job_percent != 0 && (jobs_taken == 0 || fdp_completions != jobs_taken)) begin
+      $error("status jobs: %0d taken, %0d completed", jobs_taken, fdp_completions);
+      errors++;
+    end
+    if ((scenario == "fdp_random" || scenario == "fdp_abort") && fdp_drops == 0) begin
+      $error("no status packet was dropped");
+      errors++;
+    end
+    if (scenario == "fdp_merge" && (contended_starts == 0 || contended_completions == 0)) begin
+      $error("the two sources never met");
+      errors++;
+    end
+    if (merge_rate) begin
+      $display("merged read beats per cycle with a source valid: %0.3f over %0d cycles",
+               real'(rate_beats) / real'(rate_cycles), rate_cycles);
+      if (rate_beats != rate_cycles || rate_cycles < 10000) begin
+        $error("merged read rate below one beat per cycle (%0d beats in %0d cycles)", rate_beats,
+               rate_cycles);
+        errors++;
+      end
+    end
+    if (update_percent != 0 && (lanes_valid == 0 || lanes_invalid == 0)) begin
+      $error("translation saw no valid or no invalid identifier");
+      errors++;
+    end
+    if (shape_sweep && shape_seen.num() != shapes.size()) begin
+      $error("%0d of %0d row shapes translated", shape_seen.num(), shapes.size());
+      errors++;
+    end
+    if (update_fn >= 0) begin
+      $display("cycles with the table full %0d, other commands sent meanwhile %0d",
+               table_full_cycles, other_sends_while_full);
+      if (table_full_cycles == 0 || other_sends_while_full == 0) begin
+        $error("the table never filled, or other functions waited behind it");
+        errors++;
+      end
+    end
+    if (scenario == "fdp_abort") begin
+      $display("aborts after translated beats of the function %0d", aborts_after_xlate);
+      if (aborts_after_xlate == 0) begin
+        $error("no abort followed translated beats");
         errors++;
       end
     end
