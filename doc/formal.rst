@@ -7,7 +7,8 @@ the queue (``hal_fifo``), the round-robin arbiters (``hal_rr_arb`` and
 linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``),
 completion posting (``hal_cq_post`` with ``hal_cq_store``), tag ownership
 (``hal_tag_ctx`` with ``hal_tag_quota``), the prefetch blocks of
-``hal_sq_fetch`` and the weighted rounds of ``hal_arb``. Each block is
+``hal_sq_fetch``, the weighted rounds of ``hal_arb`` and the packet merge of
+the back-end port (``hal_be_merge``). Each block is
 instantiated small inside a wrapper in ``formal/`` next to a reference model
 written from the block's contract, and the wrapper compares the two every
 cycle. ``make formal`` runs ``formal/run_formal.py``, which runs every
@@ -24,10 +25,11 @@ index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``.
 
 Every property is written twice. The wrapper's ``FORMAL`` branch states it as
 an immediate assertion on a named signal, the form the proof reads. For the
-first five blocks the wrapper's other branch states it as concurrent SVA,
-which ``tb_formal`` runs in the simulator and in Verilator through
-``formal/tests.list`` with constrained random stimulus, and the environment
-constraints are concurrent ``assume property`` checks there. For the last four
+first five blocks and the packet merge the wrapper's other branch states it
+as concurrent SVA, which ``tb_formal`` (``tb_merge_formal`` for the merge)
+runs in the simulator and in Verilator through ``formal/tests.list`` with
+constrained random stimulus, and the environment constraints are concurrent
+``assume property`` checks there. For the last four
 the concurrent form sits in the unit itself, behind ``ifndef SYNTHESIS`` with
 the other shadow checks, and runs in every unit test of that unit in both
 simulators. Those unit assertions compare against shadow state of their own,
@@ -117,6 +119,24 @@ Properties
      - with one queue backlogged in each weighted class, no class gets more
        entries in a round than its weight, a round being complete when every
        class has had its weight
+   * - ``hal_be_merge``
+     - each transfer takes exactly one source, only while ``out_ready_i`` is
+       asserted, and carries that source's beat
+   * - ``hal_be_merge``
+     - ``out_first_o`` is asserted exactly on the first beat of each packet
+       of the merged stream
+   * - ``hal_be_merge``
+     - every later beat of a merged packet has the tag and offset of its
+       first beat and comes from the same source, so packets are whole
+   * - ``hal_be_merge``
+     - the packets of each tag leave in rising offset order
+   * - ``hal_be_merge``
+     - a source that is valid at a packet start and passed over gets the
+       next packet start
+   * - ``hal_be_merge``
+     - a beat is taken in every cycle in which ``out_ready_i`` is asserted and
+       a source that may send is valid (either source at a packet boundary,
+       the packet's own source inside it)
 
 The list environments append a tag only while it is on no list, or in the
 cycle it is popped, so each tag has exactly one owner. A pop is issued only
@@ -168,6 +188,15 @@ The arbitration environment gives one function three pool SQs, one in each
 weighted class, that never run empty, with weights of 1 to 4 entries per
 class, an arbitration burst of 1 or 2 and a function weight of 1 to 3, held
 for the run. The urgent class and the admin SQ are empty.
+
+The merge environment has two sources of 8 tags with 4-bit offsets. Each
+source holds a beat until it is taken, keeps its packets whole (the same tag
+and offset on every beat up to the last) and sends each of its tags in
+rising offset order. The tags are split between the sources by an input held
+for the run, and a restart input lets a tag begin its offsets again while no
+packet of it is open or waiting, as when a tag is reused. Beat data are
+reduced to the tag and offset, which is sound because the merge only selects
+its data. ``tb_merge_formal`` drives 16 tags with 16-bit offsets.
 
 The RAM-backed queue is checked with sequence numbers in place of free data.
 Each push carries the count of earlier pushes and each pop must return the
@@ -250,6 +279,11 @@ Results
      - smtbmc bitwuzla
      - no failure in 30 cycles
      - 136 s
+   * - ``be_merge``
+     - ``TAG_BITS`` 3, ``OFFSET_BITS`` 4
+     - abc pdr
+     - proved
+     - 2 s
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -258,11 +292,12 @@ is from a later run of that proof alone (``--only cq_post``), on the
 completion engine with its per-function write order, while the machine was
 heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. The ``arb_staged`` times are from a run of those two proofs alone
-(``--only arb_staged``). Earlier runs of
-single proofs on the same machine took up to twice as long under load.
+(``--only arb_staged``), and the ``be_merge`` time from a run of that proof
+alone (``--only be_merge``). Earlier runs of single proofs on the same
+machine took up to twice as long under load.
 
-The flop queue and the two arbiters are proved for all depths of execution.
-The other nine are bounded. The bounded runs slow by about a factor of two with
+The flop queue, the two arbiters and the packet merge are proved for all
+depths of execution. The other nine are bounded. The bounded runs slow by about a factor of two with
 every cycle added, so their depths were set to keep the whole run within
 about eight minutes on two cores. At 15 cycles the RAM queue never fills, so
 its full condition is left to simulation, where ``tb_formal`` holds it full
@@ -286,7 +321,11 @@ was before entries were numbered per function, where a request retired at
 acceptance lets the next entry of its CQ reach host memory first. The
 staged arbiter proof ``arb_staged_8`` fails at step 4 on a copy whose
 search after a grant keeps the granted candidate, so that it is granted
-twice.
+twice. The merge proof fails on each of five copies: one that lets the other
+source in during a packet, one whose turn never passes, one that holds back
+a source at a boundary while the other is idle, one that ends packets on the
+wrong source's last flag and one that selects the data by the packet's
+owner instead of the source taken.
 
 Limits
 ------
@@ -328,6 +367,12 @@ The new bounded proofs leave these out:
   in the bound several times, while a round of the largest weights (12
   entries at a burst of 1) is checked only over its first part. Weights are
   held constant.
+
+The merge proof keeps each tag with one source for the whole run. In the
+product a tag passes between the back end and the placement unit when it is
+reused, and the proof covers reuse (a restart) only within one source. That
+a ready never depends on its own source's valid is not a property of the
+proof. It follows from the ready expressions of ``hal_be_merge``.
 
 When an ``abc pdr`` run fails, SymbiYosys cannot convert its counterexample
 into a trace for these wrappers and ends in ERROR, which ``make formal``
