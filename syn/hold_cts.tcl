@@ -2,6 +2,6 @@
 # wide input ports feed registers and macros directly. The repair is run
 # again with a higher cap, only at the ends that still miss hold.
 estimate_parasitics -placement
-repair_timing -hold -hold_margin 0 -hold_missed_only -max_buffer_percent 60 -verbose
+repair_timing -hold -hold_margin $::env(HOLD_REPAIR_MARGIN) -hold_missed_only -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose
