@@ -115,6 +115,11 @@ module hal_tb;
   logic be_rd_tlast;
   logic be_credit_valid;
   logic [BE_CREDIT_W-1:0] be_credit_count;
+  logic be_ruh_valid;
+  logic be_ruh_ready;
+  hal_ruh_update_t be_ruh;
+
+  assign be_ruh_ready = 1'b0;
 
   // power and thermal
   logic pm_req;
@@ -354,6 +359,9 @@ module hal_tb;
     .rd_tlast_o    (be_rd_tlast),
     .credit_valid_o(be_credit_valid),
     .credit_count_o(be_credit_count),
+    .ruh_valid_o   (be_ruh_valid),
+    .ruh_ready_i   (be_ruh_ready),
+    .ruh_o         (be_ruh),
     .flr_done_i    (pcie_flr_done)
   );
 

@@ -26,6 +26,9 @@ module hal_tb_backend
   output logic                   rd_tlast_o,
   output logic                   credit_valid_o,
   output logic [BE_CREDIT_W-1:0] credit_count_o,
+  output logic                   ruh_valid_o,
+  input  logic                   ruh_ready_i,
+  output hal_ruh_update_t        ruh_o,
   input  logic [     NUM_FN-1:0] flr_done_i
 );
 
@@ -53,7 +56,15 @@ module hal_tb_backend
     longint unsigned ready_cycle;
     longint unsigned accept_cycle;
     bit aborted;
+    int ruh_pending;
+    hal_tb_cmd update;
+    logic [7:0] update_bytes[int];
   } tag_t_;
+
+  typedef struct {
+    hal_ruh_update_t update;
+    int tag;
+  } ruh_item_t;
 
   hal_tb_media media;
 
@@ -78,6 +89,15 @@ module hal_tb_backend
   bit seen_slba[u64];
   // cdw13 of each completion accepted by the block, in order
   logic [31:0] cpl_order[$];
+  // reclaim units: a unit starts with ru_size blocks and an EARUTR of
+  // earutr_start, which falls by one every earutr_period cycles
+  longint unsigned ru_size = 4096;
+  int unsigned earutr_start = 100000;
+  int unsigned earutr_period = 1000;
+  // gaps in be_ruh_valid, and a report of a random handle every
+  // ruh_report_period cycles (0 = none)
+  int unsigned ruh_gap_pct = 0;
+  int unsigned ruh_report_period = 0;
 
   // statistics
   longint unsigned commands;
@@ -104,6 +124,77 @@ module hal_tb_backend
   int send_end;
   int busy[$];
   int tags_busy;
+  logic [RUAMW_W-1:0] ru_ruamw[FDP_HANDLES];
+  logic [EARUTR_W-1:0] ru_earutr[FDP_HANDLES];
+  ruh_item_t ruh_queue[$];
+  longint unsigned ruh_offered;
+  longint unsigned ruh_moves;
+  longint unsigned ruh_invalid;
+
+  // an update for a test to inject; queued updates go out back to back in
+  // order, and those queued during reset from the first cycle after it, so
+  // the first is accepted in the first cycle the block is ready
+  function automatic void ruh_inject(int group, int ruhid, logic [RUAMW_W-1:0] ruamw,
+                                     logic [EARUTR_W-1:0] earutr);
+    ruh_item_t item;
+    item.update.group = FDP_GROUP_W'(group);
+    item.update.ruhid = RUHID_W'(ruhid);
+    item.update.ruamw = ruamw;
+    item.update.earutr = earutr;
+    item.tag = -1;
+    ruh_queue.push_back(item);
+  endfunction
+
+  function automatic int ruh_pending_count();
+    return ruh_queue.size();
+  endfunction
+
+  // the back end's own state of a handle, reported on behalf of a tag
+  function automatic void ruh_report(int handle, int tag);
+    ruh_item_t item;
+    item.update.group = FDP_GROUP_W'(handle / FDP_RUHS);
+    item.update.ruhid = RUHID_W'(handle % FDP_RUHS);
+    item.update.ruamw = ru_ruamw[handle];
+    item.update.earutr = ru_earutr[handle];
+    item.tag = tag;
+    if (tag >= 0) tags[tag].ruh_pending++;
+    ruh_queue.push_back(item);
+  endfunction
+
+  function automatic void ru_new_unit(int handle);
+    ru_ruamw[handle] = ru_size;
+    ru_earutr[handle] = earutr_start;
+  endfunction
+
+  // a placed write lowers RUAMW by its blocks, starting new units as they fill
+  function automatic void ru_write(int handle, longint unsigned blocks);
+    while (blocks >= ru_ruamw[handle]) begin
+      blocks -= ru_ruamw[handle];
+      ru_new_unit(handle);
+    end
+    ru_ruamw[handle] -= blocks;
+  endfunction
+
+  // the translated identifiers of an update, once all its data is in
+  function automatic void update_done(int tag);
+    bit invalid = 0;
+    for (int lane = 0; 2 * lane + 1 < tags[tag].length; lane++) begin
+      hal_ruh_xlate_t value = {tags[tag].update_bytes[2*lane+1], tags[tag].update_bytes[2*lane]};
+      if (!value.valid) invalid = 1;
+      else begin
+        int handle = int'(value.group) * FDP_RUHS + int'(value.ruhid);
+        ruh_moves++;
+        ru_new_unit(handle);
+        ruh_report(handle, tag);
+      end
+    end
+    model.fdp.updates++;
+    if (invalid) begin
+      ruh_invalid++;
+      model.fdp.update_invalid++;
+      tags[tag].status = status_generic(SC_INVALID_FIELD);
+    end
+  endfunction
 
   function automatic u64 error_key(int ns, u64 slba);
     return (u64'(ns) << 56) ^ slba;
@@ -143,6 +234,9 @@ module hal_tb_backend
     end
     commands++;
     seen_slba[error_key(cmd.nsid - 1, cmd.slba)] = 1;
+    tags[tag].update = model.fdp_check_be(cmd);
+    tags[tag].update_bytes.delete();
+    tags[tag].ruh_pending = 0;
     if (!(tags[tag].state inside {TS_FREE, TS_DRAIN}))
       tb_error($sformatf("back end: tag %0d reused while busy", tag));
     tags[tag].state = TS_FREE;
@@ -177,7 +271,7 @@ module hal_tb_backend
           tb_error($sformatf("back end: read tag %0d length %0d for nlb %0d", tag, cmd.length,
                              cmd.nlb));
       end
-      OPC_IO_WRITE, OPC_IO_DSM: begin
+      OPC_IO_WRITE, OPC_IO_DSM, OPC_IO_MGMT_SEND: begin
         tags[tag].state = TS_RECEIVE;
         if (tags[tag].limit == 0) begin
           tags[tag].state = TS_COMPLETE;
@@ -185,8 +279,30 @@ module hal_tb_backend
       end
       default: tags[tag].state = TS_WAIT;
     endcase
+    if (cmd.place.valid && cmd.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
+      automatic int handle = int'(cmd.place.group) * FDP_RUHS + int'(cmd.place.ruhid);
+      ru_write(handle, longint'(cmd.nlb) + 1);
+      ruh_report(handle, tag);
+    end
     tb_debug($sformatf("back end: tag %0d fn %0d opc %02h slba %0d length %0d", tag, cmd.fn,
                        cmd.opcode, cmd.slba, cmd.length));
+  endfunction
+
+  // bytes of an update beat; each complete identifier is checked against
+  // the model unless the packet is poisoned
+  function automatic void update_beat(int tag, int line_start);
+    for (int i = 0; i < 64; i++) begin
+      int offset = line_start + i;
+      if (!wr_tkeep_i[i]) continue;
+      tags[tag].update_bytes[offset] = wr_tdata_i[8*i+:8];
+      if (wr_tuser_i.poison || tags[tag].update == null) continue;
+      if (offset % 2 == 1 && tags[tag].update_bytes.exists(offset - 1))
+        model.fdp_check_xlate(tags[tag].update, offset / 2,
+                              {wr_tdata_i[8*i+:8], tags[tag].update_bytes[offset-1]});
+      else if (offset % 2 == 0 && tags[tag].update_bytes.exists(offset + 1))
+        model.fdp_check_xlate(tags[tag].update, offset / 2,
+                              {tags[tag].update_bytes[offset+1], wr_tdata_i[8*i+:8]});
+    end
   endfunction
 
   function automatic void receive_beat();
@@ -202,7 +318,7 @@ module hal_tb_backend
       credits_at_block--;
       if (tags[tag].state == TS_FREE)
         tb_error($sformatf("back end: write packet for idle tag %0d", tag));
-      else if (!(tags[tag].cmd.opcode inside {OPC_IO_WRITE, OPC_IO_DSM}))
+      else if (!(tags[tag].cmd.opcode inside {OPC_IO_WRITE, OPC_IO_DSM, OPC_IO_MGMT_SEND}))
         tb_error($sformatf("back end: write packet for tag %0d opcode %02h", tag,
                            tags[tag].cmd.opcode));
       if (tags[tag].state inside {TS_RECEIVE, TS_COMPLETE} && tags[tag].aborted == 0 &&
@@ -232,6 +348,8 @@ module hal_tb_backend
         if (i > 63 || !wr_tkeep_i[i]) tb_error("back end: TKEEP not contiguous");
     end
     if (wr_tuser_i.poison) tags[tag].poisoned = 1;
+    if (tags[tag].state == TS_RECEIVE && tags[tag].cmd.opcode == OPC_IO_MGMT_SEND)
+      update_beat(tag, packet_cursor - packet_cursor % 64);
     if (tags[tag].state == TS_RECEIVE) begin
       for (int i = 0; i < 64; i++)
         if (wr_tkeep_i[i] && !wr_tuser_i.poison && tags[tag].cmd.opcode == OPC_IO_WRITE)
@@ -255,6 +373,8 @@ module hal_tb_backend
         if (tags[tag].offset >= tags[tag].limit) begin
           tags[tag].state = TS_COMPLETE;
           if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
+          if (tags[tag].cmd.opcode == OPC_IO_MGMT_SEND && !tags[tag].poisoned && !tags[tag].aborted)
+            update_done(tag);
         end
       end
     end
@@ -288,8 +408,49 @@ module hal_tb_backend
     rd_tlast_o = 0;
     credit_valid_o = 0;
     credit_count_o = '0;
+    ruh_valid_o = 0;
+    ruh_o = '0;
     send_tag = -1;
     media = new();
+    foreach (ru_ruamw[h]) ru_new_unit(h);
+  end
+
+  // be_ruh_*: valid and data held until ready; every accepted update goes
+  // to the model as sampled at the port
+  bit ruh_in_reset;
+  longint unsigned ruh_tick;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ruh_valid_o <= 0;
+      if (!ruh_in_reset) begin
+        ruh_queue = ruh_queue.find(x) with (x.tag < 0);
+        model.fdp.reset_all();
+      end
+      ruh_in_reset = 1;
+    end else begin
+      ruh_in_reset = 0;
+      if (ruh_valid_o && ruh_ready_i) begin
+        automatic ruh_item_t item = ruh_queue.pop_front();
+        model.fdp.ruh_accepted(ruh_o);
+        if (item.update != ruh_o) tb_error("back end: be_ruh data is not the queued update");
+        if (item.tag >= 0 && tags[item.tag].ruh_pending > 0) tags[item.tag].ruh_pending--;
+        ruh_valid_o <= 0;
+      end
+      if ((!ruh_valid_o || ruh_ready_i) && ruh_queue.size() > 0 &&
+          (ruh_gap_pct == 0 || $urandom_range(99) >= ruh_gap_pct)) begin
+        ruh_valid_o <= 1;
+        ruh_o <= ruh_queue[0].update;
+        ruh_offered++;
+      end
+
+      // reclaim unit time and the optional periodic report
+      ruh_tick++;
+      if (earutr_period > 0 && ruh_tick % earutr_period == 0)
+        foreach (ru_earutr[h]) if (ru_earutr[h] > 0) ru_earutr[h]--;
+      if (ruh_report_period > 0 && ruh_tick % ruh_report_period == 0)
+        ruh_report($urandom_range(FDP_HANDLES - 1), -1);
+    end
   end
 
   int reset_cycles;
@@ -416,7 +577,8 @@ module hal_tb_backend
         foreach (busy[i]) begin
           automatic int t = busy[i];
           if (tags[t].state == TS_WAIT && tags[t].ready_cycle <= cycle) tags[t].state = TS_COMPLETE;
-          if (tags[t].state == TS_COMPLETE && tags[t].ready_cycle <= cycle && t != send_tag)
+          if (tags[t].state == TS_COMPLETE && tags[t].ready_cycle <= cycle && t != send_tag &&
+              tags[t].ruh_pending == 0)
             ready.push_back(t);
         end
         if (ready.size() > 0) begin

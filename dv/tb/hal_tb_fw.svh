@@ -116,6 +116,120 @@
       status = value[7:0];
     endtask
 
+    // placement region
+
+    // a write at offset from FW_FDP_BASE, predicted by the model; check reads
+    // FW_CFG_ERROR, compares bit 8 with the prediction and clears it
+    task fdp_reg_write(logic [7:0] offset, logic [31:0] data, bit check = 1);
+      bit rejected = model.fdp.write_reg(offset, data);
+      fw_bus.write_wait(FW_FDP_BASE + FW_ADDR_W'(offset), data);
+      model.fdp.write_done();
+      if (check) fdp_check_cfg_error(rejected, $sformatf("placement write %h at %02h", data, offset));
+    endtask
+
+    task fdp_check_cfg_error(bit expected, string what);
+      logic [31:0] value;
+      read(FW_CFG_ERROR, value);
+      tb_check(value[CFG_ERROR_FDP] == expected,
+               $sformatf("%s: FW_CFG_ERROR %h, the model %s it", what, value,
+                         expected ? "rejects" : "accepts"));
+      if (value[CFG_ERROR_FDP]) write(FW_CFG_ERROR, 32'h1 << CFG_ERROR_FDP);
+    endtask
+
+    task fdp_configure(bit enable, int nrg, int rgif, int maxpids = 16'hFFFF, bit check = 1);
+      fdp_reg_write(FW_FDP_MAXPIDS, maxpids, check);
+      fdp_reg_write(FW_FDP_CONFIG, (rgif << 16) | (nrg << 8) | enable, check);
+    endtask
+
+    // handle h of the row in ruhids bits 4h + 3 to 4h
+    task fdp_stage(int nph, logic [31:0] ruhids, bit check = 1);
+      fdp_reg_write(FW_FDP_STAGE_NPH, nph, check);
+      fdp_reg_write(FW_FDP_STAGE_RUHID, ruhids, check);
+    endtask
+
+    // ns is the namespace index (NSID - 1)
+    task fdp_commit_staged(int ns, bit check = 1);
+      fdp_reg_write(FW_FDP_COMMIT, ns, check);
+    endtask
+
+    task fdp_commit(int ns, int nph, logic [31:0] ruhids, bit check = 1);
+      fdp_stage(nph, ruhids, check);
+      fdp_commit_staged(ns, check);
+    endtask
+
+    // every row committed with NPH 1 + ns % 8 and RUHID (ns + 3h) % 16 of
+    // handle h, then placement enabled
+    task fdp_standard(int nrg = FDP_GROUPS, int rgif = 4, int maxpids = 64);
+      for (int ns = 0; ns < NUM_NS; ns++) fdp_commit(ns, 1 + ns % 8, standard_ruhids(ns));
+      fdp_configure(1, nrg, rgif, maxpids);
+    endtask
+
+    static function logic [31:0] standard_ruhids(int ns);
+      logic [31:0] value;
+      for (int h = 0; h < FDP_NS_HANDLES; h++) value[4*h+:4] = 4'((ns + 3 * h) % FDP_RUHS);
+      return value;
+    endfunction
+
+    task fdp_lost_events(output logic [31:0] value);
+      read(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_LOST_EVENTS), value);
+    endtask
+
+    task fdp_read_row(int ns, output logic [3:0] nph, output logic [31:0] ruhids);
+      logic [FW_ADDR_W-1:0] base = FW_FDP_BASE + FW_ADDR_W'(FW_FDP_ROW_BASE) +
+          FW_ADDR_W'(ns * FW_FDP_ROW_STRIDE);
+      logic [31:0] value;
+      read(base + FW_ADDR_W'(FW_FDP_ROW_NPH), value);
+      nph = value[3:0];
+      read(base + FW_ADDR_W'(FW_FDP_ROW_RUHID), ruhids);
+    endtask
+
+    // configuration, staging and every row read back as the model has them
+    task fdp_check_readback();
+      hal_tb_fdp_ver ver = model.fdp.current();
+      logic [31:0] value;
+      logic [3:0] nph;
+      read(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_CONFIG), value);
+      tb_check(value == ver.config_word(), $sformatf("FW_FDP_CONFIG reads %h, expected %h", value,
+                                                      ver.config_word()));
+      read(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_MAXPIDS), value);
+      tb_check(value == ver.maxpids, $sformatf("FW_FDP_MAXPIDS reads %h, expected %h", value,
+                                               ver.maxpids));
+      read(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_STAGE_NPH), value);
+      tb_check(value == model.fdp.staged_nph, $sformatf("FW_FDP_STAGE_NPH reads %h, expected %h",
+                                                        value, model.fdp.staged_nph));
+      read(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_STAGE_RUHID), value);
+      tb_check(value == model.fdp.staged_ruhid, $sformatf("FW_FDP_STAGE_RUHID reads %h, expected %h",
+                                                          value, model.fdp.staged_ruhid));
+      for (int ns = 0; ns < NUM_NS; ns++) begin
+        fdp_read_row(ns, nph, value);
+        tb_check(nph == ver.nph[ns] && value == ver.ruhid[ns],
+                 $sformatf("row %0d reads nph %0d ruhids %h, expected %0d %h", ns, nph, value,
+                           ver.nph[ns], ver.ruhid[ns]));
+      end
+    endtask
+
+    // invalid identifier events against the placed writes since the last
+    // check, then FW_FDP_LOST_EVENTS is cleared; the event fifo must have
+    // been served, so the check runs only with service on
+    task fdp_check_events(bit no_loss = 0, int limit = 20000);
+      logic [31:0] value;
+      int waited = 0;
+      if (!service_on) begin
+        tb_error("placement event check with the firmware service off");
+        return;
+      end
+      repeat (200) @(posedge clk);
+      do begin
+        read(FW_EVT_STATUS, value);
+        if (value[5:0] != 0) repeat (50) @(posedge clk);
+        waited += 50;
+      end while (value[5:0] != 0 && waited < limit);
+      tb_check(value[5:0] == 0, "event fifo not empty at the placement event check");
+      fdp_lost_events(value);
+      model.fdp_check_events(value, no_loss || model.fdp.no_loss);
+      write(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_LOST_EVENTS), 0);
+    endtask
+
     // mailbox
 
     task complete(int tag, logic [31:0] dw0, hal_status_t status);
@@ -185,6 +299,7 @@
       tb_debug($sformatf("firmware: event %s fn %0d reason %0d arg0 %h arg1 %h", evt.kind.name(),
                          evt.fn, evt.reason, evt.arg0, evt.arg1));
       case (evt.kind)
+        EVT_FDP_INVALID_PID: model.fdp.event_seen(evt);
         EVT_SHUTDOWN: if (auto_shutdown_ack) fn_write(evt.fn, FW_FN_SHN_ACK, 1);
         EVT_CTRL_RESET, EVT_FLR: release_held(evt.fn, status_generic(SC_ABORT_REQUESTED));
         EVT_BAD_DOORBELL, EVT_FATAL_FETCH, EVT_FATAL_CQ_WRITE, EVT_MSIX_WRITE_ERROR:

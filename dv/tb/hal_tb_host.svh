@@ -173,6 +173,7 @@
       if (f.outstanding.exists(key) && f.outstanding[key] == cmd) f.outstanding.delete(key);
       cmd.expect_no_cqe = 1;
       cmd.done = 1;
+      model.fdp.unregister(cmd);
       dropped++;
       release_cmd(cmd);
     endfunction
@@ -327,15 +328,7 @@
 
     // expectation of an i/o command from the model
     function void expect_io(hal_tb_cmd cmd);
-      hal_tb_fn f = fns[cmd.fn];
-      cmd.exp_status = model.io_check(cmd.fn, f.mps, cmd.sqe);
-      cmd.exp_dw0_valid = 0;
-      cmd.exp_status_known = 1;
-      cmd.no_host_access = (cmd.exp_status != STATUS_SUCCESS);
-      if (cmd.exp_status == STATUS_SUCCESS) begin
-        cmd.exp_dw0 = be_dw0(cmd.sqe.cdw0.opc, {cmd.sqe.cdw11, cmd.sqe.cdw10});
-        cmd.exp_dw0_valid = 1;
-      end
+      model.expect_cmd(cmd, fns[cmd.fn].mps, model.fdp.current());
     endfunction
 
     task submit(hal_tb_cmd cmd, bit ring = 1);
@@ -366,6 +359,7 @@
       cmd.sq_slot = sq.tail;
       cmd.sq_seq = sq.tail_abs;
       cmd.submit_cycle = cycle;
+      model.fdp.register(cmd);
       host_memory.put_entry(sq.base + u64'(64 * sq.tail), cmd.sqe, 64);
       if (sq.slots[sq.tail] != null) host_memory.remove(sq.slots[sq.tail]);
       sq.slots[sq.tail] = host_memory.add(sq.base + u64'(64 * sq.tail), 64, RG_SQE, cmd.fn,
@@ -468,6 +462,25 @@
       endcase
     endfunction
 
+    // a placed command that succeeded reached the back end, and a status
+    // transfer put exactly its length into the host buffer
+    function void check_placement(hal_tb_cmd cmd);
+      logic [7:0] opc = cmd.sqe.cdw0.opc;
+      bit ruh = (cmd.sqe.cdw10[7:0] == IO_MGMT_MO_RUH);
+      model.fdp.unregister(cmd);
+      if (cmd.cqe.status != STATUS_SUCCESS) return;
+      if (opc inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} || (opc == OPC_IO_MGMT_SEND && ruh))
+        tb_check(cmd.fdp_be_seen, $sformatf("%s: completed with success but never reached the back end",
+                                            cmd.describe()));
+      if (opc == OPC_IO_MGMT_RECV && ruh) begin
+        u64 written = 0;
+        foreach (cmd.data_regions[i]) written += cmd.data_regions[i].bytes_written;
+        tb_check(written == u64'(cmd.length), $sformatf("%s: %0d bytes written for a transfer of %0d",
+                                                        cmd.describe(), written, cmd.length));
+        model.fdp_check_status_data(cmd);
+      end
+    endfunction
+
     function void process_entry(hal_tb_cq cq, hal_cqe_t cqe);
       hal_tb_fn f = fns[cq.fn];
       int key = (int'(cqe.sqid) << 16) | cqe.cid;
@@ -490,6 +503,7 @@
       tb_check(cmd.cqid == cq.qid, $sformatf("%s completed on cq %0d, expected cq %0d",
                                              cmd.describe(), cq.qid, cmd.cqid));
       if (cmd.expect_no_cqe) tb_error($sformatf("%s: completion not expected", cmd.describe()));
+      model.fdp_settle(cmd);
       if (!cmd.exp_status_any && cmd.exp_status_known)
         tb_check(cqe.status == cmd.exp_status || (cmd.exp_alt_valid && cqe.status == cmd.exp_status_alt),
                  $sformatf("%s: status %s, expected %s", cmd.describe(),
@@ -533,6 +547,7 @@
       end
       if (cmd.dir == DIR_D2H) cmd.data = buffer_bytes(cmd);
       check_data(cmd);
+      if (cmd.fdp_track) check_placement(cmd);
       release_cmd(cmd);
     endfunction
 
@@ -934,6 +949,93 @@
       submit(cmd);
       if (wait_) wait_done(cmd);
       last_cmd = cmd;
+    endtask
+
+    // placement: writes with a directive, status reads and handle updates
+
+    // write or write zeroes with DTYPE (cdw12 bits 23:20) and DSPEC (cdw13
+    // bits 31:16)
+    function hal_tb_cmd placed_cmd(int fn, int sqid, logic [7:0] opcode, u64 slba, int nlb,
+                                   logic [3:0] dtype = DTYPE_PLACEMENT, logic [15:0] dspec = 0,
+                                   int nsid = 1, int offset = 0,
+                                   data_form_e form = FORM_AUTO_PRP);
+      hal_tb_cmd cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form,
+                              8 * $urandom_range(511));
+      cmd.sqe.cdw12[23:20] = dtype;
+      cmd.sqe.cdw13[31:16] = dspec;
+      cmd.name = $sformatf("io %02h lba %0d dtype %0d pid %h", opcode, slba, dtype, dspec);
+      expect_io(cmd);
+      return cmd;
+    endfunction
+
+    task placed_io(int fn, int sqid, logic [7:0] opcode, u64 slba, int nlb,
+                   logic [3:0] dtype = DTYPE_PLACEMENT, logic [15:0] dspec = 0, int nsid = 1,
+                   int offset = 0, data_form_e form = FORM_AUTO_PRP, bit wait_ = 1);
+      hal_tb_cmd cmd = placed_cmd(fn, sqid, opcode, slba, nlb, dtype, dspec, nsid, offset, form);
+      submit(cmd);
+      if (wait_) wait_done(cmd);
+      last_cmd = cmd;
+    endtask
+
+    // i/o management receive; MO 1h reads (numd + 1) * 4 bytes of reclaim
+    // unit handle status into a buffer of the given form
+    function hal_tb_cmd ruh_status_cmd(int fn, int sqid, int nsid, logic [31:0] numd,
+                                       logic [7:0] mo = IO_MGMT_MO_RUH,
+                                       data_form_e form = FORM_AUTO_PRP, int offset = 0,
+                                       int list_offset = 0);
+      hal_tb_cmd cmd = new_cmd(fn, sqid, OPC_IO_MGMT_RECV, $sformatf("ruh status nsid %0d mo %0h numd %0d",
+                                                                     nsid, mo, numd));
+      int length;
+      cmd.sqe.nsid = nsid;
+      cmd.nsid = nsid;
+      cmd.sqe.cdw10 = {24'h0, mo};
+      cmd.sqe.cdw11 = numd;
+      length = model.transfer_length(cmd.sqe);
+      if (length <= MDTS_BYTES) build_data(cmd, length, DIR_D2H, offset, form, list_offset);
+      expect_io(cmd);
+      return cmd;
+    endfunction
+
+    task io_mgmt_recv(int fn, int sqid, int nsid, logic [7:0] mo, logic [31:0] numd,
+                      data_form_e form = FORM_AUTO_PRP, int offset = 0, output byte_q_t data,
+                      output hal_status_t status);
+      hal_tb_cmd cmd = ruh_status_cmd(fn, sqid, nsid, numd, mo, form, offset);
+      run(cmd);
+      data = cmd.data;
+      status = cmd.cqe.status;
+    endtask
+
+    // i/o management send; MO 1h carries npid + 1 identifiers (npid -1
+    // sends the list as given, a short list is padded with zero)
+    function hal_tb_cmd ruh_update_cmd(int fn, int sqid, int nsid, pid_q_t pids,
+                                       logic [7:0] mo = IO_MGMT_MO_RUH, int npid = -1,
+                                       data_form_e form = FORM_AUTO_PRP, int offset = 0);
+      hal_tb_cmd cmd = new_cmd(fn, sqid, OPC_IO_MGMT_SEND, "");
+      int index = 0;
+      if (npid < 0) npid = pids.size() - 1;
+      cmd.name = $sformatf("ruh update nsid %0d mo %0h npid %0d", nsid, mo, npid);
+      cmd.sqe.nsid = nsid;
+      cmd.nsid = nsid;
+      cmd.sqe.cdw10 = {16'(npid), 8'h00, mo};
+      build_data(cmd, model.transfer_length(cmd.sqe), DIR_H2D, offset, form, 0, 0);
+      cmd.data.delete();
+      foreach (cmd.data_regions[r])
+        for (u64 a = 0; a < cmd.data_regions[r].size; a++) begin
+          logic [15:0] pid = (index / 2 < pids.size()) ? pids[index/2] : '0;
+          host_memory.put_byte(cmd.data_regions[r].base + a, pid[8*(index%2)+:8]);
+          cmd.data.push_back(pid[8*(index%2)+:8]);
+          index++;
+        end
+      expect_io(cmd);
+      return cmd;
+    endfunction
+
+    task io_mgmt_send(int fn, int sqid, int nsid, logic [7:0] mo, pid_q_t pids, int npid = -1,
+                      data_form_e form = FORM_AUTO_PRP, int offset = 0,
+                      output hal_status_t status);
+      hal_tb_cmd cmd = ruh_update_cmd(fn, sqid, nsid, pids, mo, npid, form, offset);
+      run(cmd);
+      status = cmd.cqe.status;
     endtask
 
   endclass

@@ -356,6 +356,14 @@ package hal_tb_pkg;
     u64 guard_base[$];
     int guard_len[$];
     bit walk_error;
+    // placement: the configuration versions the command may have read
+    bit fdp_track;
+    int fdp_epoch;
+    int fdp_first;
+    bit fdp_excluded[int];
+    bit fdp_be_seen;
+    hal_status_t fdp_status;
+    int fdp_mps;
 
     function string describe();
       return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
@@ -426,6 +434,8 @@ package hal_tb_pkg;
     hal_tb_region msix_region[int];
   endclass
 
+  `include "hal_tb_fdp.svh"
+
   // reference model: configuration, feature values and the checks of the
   // command path, written from the interface specification
   class hal_tb_model;
@@ -438,12 +448,14 @@ package hal_tb_pkg;
     bit ps_nonop[NUM_PS];
     logic [63:0] apst_cur[32];
     hal_tb_media golden;
+    hal_tb_fdp_model fdp;
     bit unknown[u64];
     bit numq_set[NUM_FN];
     bit cur_known[NUM_FN][256];
 
     function new();
       golden = new();
+      fdp = new();
       npss = 0;
       foreach (fc[f]) begin
         fc[f].tag_max = NUM_TAGS;
@@ -478,18 +490,30 @@ package hal_tb_pkg;
       endcase
     endfunction
 
+    // a length above MDTS is returned as MDTS + 4, enough for check 6
     function int transfer_length(hal_sqe_t s);
       int nsid = s.nsid;
       int lbads = (nsid >= 1 && nsid <= NUM_NS) ? ns[nsid-1].lbads : 9;
+      u64 numd_bytes = (u64'(s.cdw11) + 1) * 4;
+      bit ruh = (s.cdw10[7:0] == IO_MGMT_MO_RUH);
       case (s.cdw0.opc)
         OPC_IO_READ, OPC_IO_WRITE: return (int'(s.cdw12[15:0]) + 1) << lbads;
         OPC_IO_DSM: return (int'(s.cdw10[7:0]) + 1) * 16;
+        OPC_IO_MGMT_RECV:
+        if (ruh) return (numd_bytes > MDTS_BYTES) ? MDTS_BYTES + 4 : int'(numd_bytes);
+        OPC_IO_MGMT_SEND: if (ruh) return (int'(s.cdw10[31:16]) + 1) * 2;
         default: return 0;
       endcase
+      return 0;
     endfunction
 
-    // decode checks of an i/o command, in the specification's order
     function hal_status_t io_check(int fn, int mps, hal_sqe_t s);
+      return io_check_at(fn, mps, s, fdp.current(), 1);
+    endfunction
+
+    // decode checks of an i/o command, in the specification's order, under
+    // one placement version; walk adds the sgl list walk
+    function hal_status_t io_check_at(int fn, int mps, hal_sqe_t s, hal_tb_fdp_ver ver, bit walk);
       logic [7:0] opc = s.cdw0.opc;
       int nsid = s.nsid;
       int length;
@@ -497,7 +521,8 @@ package hal_tb_pkg;
       u64 nlb = s.cdw12[15:0];
       u64 page = u64'(4096) << mps;
       if (s.cdw0.fuse != 0) return status_generic(SC_INVALID_FIELD);
-      if (!(opc inside {OPC_IO_FLUSH, OPC_IO_WRITE, OPC_IO_READ, OPC_IO_WRITE_ZEROES, OPC_IO_DSM}))
+      if (!(opc inside {OPC_IO_FLUSH, OPC_IO_WRITE, OPC_IO_READ, OPC_IO_WRITE_ZEROES, OPC_IO_DSM,
+                        OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND}))
         return status_generic(SC_INVALID_OPCODE);
       if (!(opc == OPC_IO_FLUSH && s.nsid == 32'hFFFF_FFFF)) begin
         if (s.nsid == 0 || s.nsid > NUM_NS) return status_generic(SC_INVALID_NAMESPACE);
@@ -507,6 +532,21 @@ package hal_tb_pkg;
       if (opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
         u64 last = slba + nlb + 1;
         if (last < slba || last > ns[nsid-1].nsze) return status_generic(SC_LBA_OUT_OF_RANGE);
+      end
+      length = transfer_length(s);
+      if (length > MDTS_BYTES) return status_generic(SC_INVALID_FIELD);
+      if (opc inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
+        logic [3:0] dtype = s.cdw12[23:20];
+        if (!(dtype inside {DTYPE_NONE, DTYPE_PLACEMENT}) || (dtype == DTYPE_PLACEMENT && !ver.enable))
+          return status_generic(SC_INVALID_FIELD);
+      end
+      if (opc inside {OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND}) begin
+        logic [7:0] mo = s.cdw10[7:0];
+        if (!(mo inside {IO_MGMT_MO_NONE, IO_MGMT_MO_RUH})) return status_generic(SC_INVALID_FIELD);
+        if (mo == IO_MGMT_MO_RUH && !ver.enable) return status_generic(SC_FDP_DISABLED);
+        if (opc == OPC_IO_MGMT_SEND && mo == IO_MGMT_MO_RUH &&
+            int'(s.cdw10[31:16]) + 1 > ver.maxpids)
+          return status_generic(SC_INVALID_FIELD);
       end
       length = transfer_length(s);
       if (length > MDTS_BYTES) return status_generic(SC_INVALID_FIELD);
@@ -520,7 +560,7 @@ package hal_tb_pkg;
         if (!(kind inside {SGL_TYPE_DATA_BLOCK, SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT}) ||
             subtype != 0)
           return status_generic(SC_SGL_TYPE_INVALID);
-        if (kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
+        if (walk && kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
       end else begin
         u64 first = page - (s.dptr1 % page);
         if (s.dptr1[1:0] != 0) return status_generic(SC_PRP_OFFSET_INVALID);
@@ -710,6 +750,263 @@ package hal_tb_pkg;
     function void golden_known(int ns_index, u64 byte_address, u64 length);
       for (u64 a = byte_address & ~u64'(63); a < byte_address + length; a += 64)
         unknown.delete(hal_tb_media::key(ns_index, a));
+    endfunction
+
+    // placement
+
+    // identifiers of an update command as the host wrote them
+    static function logic [PID_W-1:0] sent_pid(hal_tb_cmd cmd, int lane);
+      if (2 * lane + 1 >= cmd.data.size()) return '0;
+      return {cmd.data[2*lane+1], cmd.data[2*lane]};
+    endfunction
+
+    function bit fdp_pids_valid(hal_tb_cmd cmd, hal_tb_fdp_ver ver);
+      hal_fdp_copy_t copy = ver.copy(int'(cmd.sqe.nsid) - 1);
+      for (int lane = 0; lane <= int'(cmd.sqe.cdw10[31:16]); lane++) begin
+        logic [FDP_GROUP_W-1:0] group;
+        logic [RUHID_W-1:0] ruhid;
+        if (!hal_tb_fdp_model::pid_valid(copy, sent_pid(cmd, lane), group, ruhid)) return 0;
+      end
+      return 1;
+    endfunction
+
+    // final status under a version: the decode checks, then for an update
+    // the back-end model's rule (Invalid Field in Command on any invalid
+    // identifier)
+    function hal_status_t fdp_cmd_status(hal_tb_cmd cmd, int mps, hal_tb_fdp_ver ver);
+      hal_status_t status = io_check_at(cmd.fn, mps, cmd.sqe, ver, 1);
+      if (status == STATUS_SUCCESS && cmd.sqe.cdw0.opc == OPC_IO_MGMT_SEND &&
+          cmd.sqe.cdw10[7:0] == IO_MGMT_MO_RUH && !fdp_pids_valid(cmd, ver))
+        status = status_generic(SC_INVALID_FIELD);
+      return status;
+    endfunction
+
+    // expectation of an i/o command under a placement version: status,
+    // host access and dw0
+    function void expect_cmd(hal_tb_cmd cmd, int mps, hal_tb_fdp_ver ver);
+      hal_status_t decode = io_check_at(cmd.fn, mps, cmd.sqe, ver, 1);
+      logic [7:0] opc = cmd.sqe.cdw0.opc;
+      bit ruh = (cmd.sqe.cdw10[7:0] == IO_MGMT_MO_RUH);
+      cmd.exp_status = fdp_cmd_status(cmd, mps, ver);
+      cmd.exp_status_known = 1;
+      cmd.no_host_access = (decode != STATUS_SUCCESS);
+      cmd.exp_dw0 = '0;
+      cmd.exp_dw0_valid = 0;
+      if (decode == STATUS_SUCCESS) begin
+        if (opc == OPC_IO_MGMT_RECV) cmd.exp_dw0_valid = ruh;
+        else if (!(opc == OPC_IO_MGMT_SEND && !ruh)) begin
+          cmd.exp_dw0 = be_dw0(opc, {cmd.sqe.cdw11, cmd.sqe.cdw10});
+          cmd.exp_dw0_valid = 1;
+        end
+      end
+      cmd.fdp_status = cmd.exp_status;
+      cmd.fdp_mps = mps;
+    endfunction
+
+    // the status a tracked command completed with narrows the versions it
+    // may have read; a test's own expectation is left alone
+    function void fdp_settle(hal_tb_cmd cmd);
+      hal_tb_fdp_ver list[$];
+      bit keep[int];
+      int first = -1;
+      if (!cmd.fdp_track || cmd.exp_status != cmd.fdp_status || cmd.exp_status_any) return;
+      fdp.candidates(cmd, cycle, list);
+      foreach (list[i])
+        if (fdp_cmd_status(cmd, cmd.fdp_mps, list[i]) == cmd.cqe.status) begin
+          keep[list[i].index] = 1;
+          if (first < 0) first = i;
+        end
+      if (first < 0) return;
+      fdp.exclude_others(cmd, list, keep);
+      expect_cmd(cmd, cmd.fdp_mps, list[first]);
+    endfunction
+
+    // a command on be_cmd_o: the place of every command, and the placed
+    // command it belongs to; returns that command for an update
+    function hal_tb_cmd fdp_check_be(hal_be_cmd_t b);
+      hal_tb_cmd list[$];
+      string problem = "";
+      if (b.opcode == OPC_IO_MGMT_RECV)
+        tb_error($sformatf("back end: I/O Management Receive on tag %0d, served inside the block",
+                           b.tag));
+      if (b.opcode == OPC_IO_MGMT_SEND && b.cdw10[7:0] != IO_MGMT_MO_RUH)
+        tb_error($sformatf("back end: I/O Management Send with MO %0h on tag %0d", b.cdw10[7:0],
+                           b.tag));
+      if (!(b.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES, OPC_IO_MGMT_SEND})) begin
+        tb_check(b.place == '0, $sformatf("back end: tag %0d opcode %02h place %h, expected zero",
+                                          b.tag, b.opcode, b.place));
+        return null;
+      end
+      list = fdp.issued[b.fn].find(x) with (!x.fdp_be_seen && x.sqe.cdw0.opc == b.opcode &&
+                                            x.sqe.nsid == b.nsid && x.sqe.cdw10 == b.cdw10 &&
+                                            x.sqe.cdw11 == b.cdw11 && x.sqe.cdw12 == b.cdw12 &&
+                                            x.sqe.cdw13 == b.cdw13);
+      if (list.size() == 0) begin
+        tb_error($sformatf("back end: tag %0d fn %0d opcode %02h cdw10 %h matches no submitted command",
+                           b.tag, b.fn, b.opcode, b.cdw10));
+        return null;
+      end
+      foreach (list[i]) begin
+        hal_tb_fdp_ver vers[$];
+        bit keep[int];
+        fdp.candidates(list[i], cycle, vers);
+        foreach (vers[v]) begin
+          bit invalid;
+          hal_place_t expected = (b.opcode == OPC_IO_MGMT_SEND) ? '0 :
+              hal_tb_fdp_model::place_of(vers[v], list[i].sqe, invalid);
+          if (b.place == expected) keep[vers[v].index] = 1;
+          else if (problem == "")
+            problem = $sformatf("back end: %s place %h, expected %h under %s", list[i].describe(),
+                                b.place, expected, vers[v].describe());
+        end
+        if (keep.num() > 0) begin
+          fdp.exclude_others(list[i], vers, keep);
+          list[i].fdp_be_seen = 1;
+          if (b.place.valid && b.opcode != OPC_IO_MGMT_SEND) begin
+            fdp.placed_by_group[b.place.group]++;
+            if (!b.place.host_pid && b.cdw12[23:20] == DTYPE_PLACEMENT) fdp.invalid_pids++;
+          end
+          return list[i];
+        end
+      end
+      tb_error(problem);
+      list[0].fdp_be_seen = 1;
+      return list[0];
+    endfunction
+
+    // translated identifier of one lane of an update on the write stream
+    function void fdp_check_xlate(hal_tb_cmd cmd, int lane, logic [15:0] value);
+      hal_tb_fdp_ver vers[$];
+      bit keep[int];
+      logic [15:0] expected;
+      fdp.candidates(cmd, cycle, vers);
+      foreach (vers[v]) begin
+        logic [15:0] lane_value = hal_tb_fdp_model::xlate(vers[v].copy(int'(cmd.sqe.nsid) - 1),
+                                                          sent_pid(cmd, lane));
+        if (value == lane_value) keep[vers[v].index] = 1;
+        if (v == 0) expected = lane_value;
+      end
+      check_count++;
+      if (vers.size() > 0 && keep.num() == 0)
+        tb_error($sformatf("back end: %s identifier %0d (%h) translated to %h, expected %h",
+                           cmd.describe(), lane, sent_pid(cmd, lane), value, expected));
+      else fdp.exclude_others(cmd, vers, keep);
+    endfunction
+
+    // reclaim unit handle status data of a completed receive: one version
+    // for every byte that does not depend on handle status, and each
+    // descriptor whole from one value its handle held during the command
+    function void fdp_check_status_data(hal_tb_cmd cmd);
+      hal_tb_fdp_ver vers[$];
+      bit keep[int];
+      string problem = "";
+      int ns = int'(cmd.sqe.nsid) - 1;
+      fdp.candidates(cmd, cmd.done_cycle, vers);
+      fdp.status_reads++;
+      tb_check(cmd.data.size() == cmd.length, $sformatf("%s: %0d buffer bytes for a transfer of %0d",
+                                                        cmd.describe(), cmd.data.size(), cmd.length));
+      foreach (vers[v]) begin
+        string miss = status_data_mismatch(cmd, vers[v].copy(ns));
+        if (miss == "") keep[vers[v].index] = 1;
+        else if (problem == "") problem = {miss, " under ", vers[v].describe()};
+      end
+      check_count++;
+      if (keep.num() == 0) tb_error({cmd.describe(), ": ", problem});
+      else fdp.exclude_others(cmd, vers, keep);
+    endfunction
+
+    function string status_data_mismatch(hal_tb_cmd cmd, hal_fdp_copy_t copy);
+      for (int i = 0; i < cmd.data.size(); i++) begin
+        int handle;
+        logic [7:0] expected = hal_tb_fdp_model::static_byte(copy, i, handle);
+        if (handle >= 0) begin
+          int first = i;
+          string miss = descriptor_mismatch(cmd, handle, first);
+          if (miss != "") return miss;
+          i = first + 11;
+          continue;
+        end
+        if (cmd.data[i] !== expected)
+          return $sformatf("status byte %0d is %h, expected %h", i, cmd.data[i], expected);
+      end
+      return "";
+    endfunction
+
+    // bytes 4 to 15 of a descriptor, first at its EARUTR, cut at the
+    // transfer length
+    function string descriptor_mismatch(hal_tb_cmd cmd, int handle, int first);
+      ruh_sample_t allowed[$];
+      fdp.ruh_allowed(handle, cmd.submit_cycle, cmd.done_cycle, allowed);
+      foreach (allowed[a]) begin
+        bit same = 1;
+        for (int i = first; i < first + 12 && i < cmd.data.size(); i++)
+          if (cmd.data[i] !== hal_tb_fdp_model::dynamic_byte(allowed[a], i)) same = 0;
+        if (same) return "";
+      end
+      return $sformatf("descriptor at byte %0d of group %0d RUHID %0d holds no value of the handle during the command (%0d values)",
+                       first - 4, handle / FDP_RUHS, handle % FDP_RUHS, allowed.size());
+    endfunction
+
+    // invalid identifier events: every event seen belongs to a placed
+    // write with an invalid identifier, and seen plus lost equals the writes
+    // that certainly raised one, within those that may have
+    function void fdp_check_events(logic [31:0] lost, bit no_loss);
+      fdp_event_t expected[$];
+      int must_unseen = 0;
+      int may_unseen = 0;
+      foreach (fdp.placed[i]) fdp_event_of(fdp.placed[i], expected);
+      foreach (fdp.seen[i]) begin
+        int found[$];
+        hal_event_t evt = fdp.seen[i];
+        found = expected.find_first_index(x) with (!x.seen && x.must && x.fn == int'(evt.fn) &&
+                                                   x.pid == evt.arg0 && x.nsid == evt.arg1);
+        if (found.size() == 0)
+          found = expected.find_first_index(x) with (!x.seen && x.fn == int'(evt.fn) &&
+                                                     x.pid == evt.arg0 && x.nsid == evt.arg1);
+        if (found.size() == 0)
+          tb_error($sformatf("EVT_FDP_INVALID_PID fn %0d pid %h nsid %0d matches no placed write",
+                             evt.fn, evt.arg0, evt.arg1));
+        else expected[found[0]].seen = 1;
+      end
+      foreach (expected[i])
+        if (!expected[i].seen) begin
+          if (expected[i].must) must_unseen++;
+          else may_unseen++;
+        end
+      if (lost != 0) fdp.lost_total += lost;
+      tb_check(lost >= must_unseen && lost <= must_unseen + may_unseen,
+               $sformatf("FW_FDP_LOST_EVENTS %0d with %0d invalid identifiers not seen as events and %0d that may be",
+                         lost, must_unseen, may_unseen));
+      if (no_loss)
+        tb_check(lost == 0 && must_unseen == 0,
+                 $sformatf("%0d invalid identifier events lost, %0d not seen, where none may be",
+                           lost, must_unseen));
+      fdp.events_cleared();
+    endfunction
+
+    // the event a placed write raises: certain when it completed and every
+    // version it may have read gives an invalid identifier and passes decode
+    function void fdp_event_of(hal_tb_cmd cmd, ref fdp_event_t expected[$]);
+      hal_tb_fdp_ver vers[$];
+      int certain = 0;
+      int possible = 0;
+      fdp_event_t item;
+      fdp.candidates(cmd, cmd.done ? cmd.done_cycle : cycle, vers);
+      foreach (vers[v]) begin
+        bit invalid;
+        void'(hal_tb_fdp_model::place_of(vers[v], cmd.sqe, invalid));
+        if (invalid) begin
+          possible++;
+          if (io_check_at(cmd.fn, cmd.fdp_mps, cmd.sqe, vers[v], 0) == STATUS_SUCCESS) certain++;
+        end
+      end
+      if (possible == 0) return;
+      item.fn = cmd.fn;
+      item.pid = cmd.sqe.cdw13[31:16];
+      item.nsid = cmd.sqe.nsid;
+      item.must = cmd.done && !cmd.expect_no_cqe && certain == vers.size();
+      item.seen = 0;
+      expected.push_back(item);
     endfunction
   endclass
 
