@@ -397,7 +397,10 @@ module hal_tb;
     .pm_ps_i       (pm_ps),
     .pm_ack_i      (pm_ack),
     .temp_valid_i  (temp_valid),
-    .temp_kelvin_i (temp_kelvin)
+    .temp_kelvin_i (temp_kelvin),
+    .be_cmd_valid_i(be_cmd_valid),
+    .be_cmd_ready_i(be_cmd_ready),
+    .be_cmd_i      (be_cmd)
   );
 
   // clock, reset and cycle count

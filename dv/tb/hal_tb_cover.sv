@@ -33,7 +33,10 @@ module hal_tb_cover
   input logic [       PS_W-1:0] pm_ps_i,
   input logic                   pm_ack_i,
   input logic                   temp_valid_i,
-  input logic [     TEMP_W-1:0] temp_kelvin_i
+  input logic [     TEMP_W-1:0] temp_kelvin_i,
+  input logic                   be_cmd_valid_i,
+  input logic                   be_cmd_ready_i,
+  input hal_be_cmd_t            be_cmd_i
 );
 
   typedef enum int {
@@ -191,6 +194,37 @@ module hal_tb_cover
     }
   endgroup
 
+  // placement
+
+  int place_group;
+  bit placed_invalid;
+  bit status_longer;
+  bit update_invalid;
+  bit lost_event;
+
+  covergroup placed_write_cg;
+    group: coverpoint place_group {bins group[] = {[0 : FDP_GROUPS - 1]};}
+  endgroup
+
+  covergroup invalid_pid_cg;
+    write: coverpoint placed_invalid {bins invalid = {1};}
+  endgroup
+
+  covergroup status_transfer_cg;
+    length: coverpoint status_longer {
+      bins up_to_structure = {0};
+      bins longer_than_structure = {1};
+    }
+  endgroup
+
+  covergroup update_invalid_cg;
+    update: coverpoint update_invalid {bins invalid_identifier = {1};}
+  endgroup
+
+  covergroup lost_event_cg;
+    event_: coverpoint lost_event {bins lost = {1};}
+  endgroup
+
   io_commands_cg io_commands = new();
   admin_commands_cg admin_commands = new();
   status_cg statuses = new();
@@ -202,6 +236,11 @@ module hal_tb_cover
   power_cg power = new();
   thermal_cg thermal = new();
   reset_cg resets = new();
+  placed_write_cg placed_writes = new();
+  invalid_pid_cg invalid_pids = new();
+  status_transfer_cg status_transfers = new();
+  update_invalid_cg invalid_updates = new();
+  lost_event_cg lost_events = new();
 
   // bar writes: registers and doorbells of each function
 
@@ -299,11 +338,32 @@ module hal_tb_cover
           else cq_head.delete(key);
         end
       end else begin
+        if (sqe.cdw0.opc == OPC_IO_MGMT_RECV && sqe.cdw10[7:0] == IO_MGMT_MO_RUH &&
+            sqe.nsid >= 1 && sqe.nsid <= NUM_NS)
+          sample_status_transfer(sqe);
         io_opcode = sqe.cdw0.opc;
         form = (sqe.cdw0.opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_DSM}) ?
             pointer_form(sqe) : POINTER_NONE;
         io_commands.sample();
       end
+    end
+  endfunction
+
+  function automatic void sample_status_transfer(hal_sqe_t sqe);
+    hal_fdp_copy_t copy = model.fdp.current().copy(int'(sqe.nsid) - 1);
+    u64 length = (u64'(sqe.cdw11) + 1) * 4;
+    status_longer = length > u64'(FDP_HEADER_BYTES + FDP_DESC_BYTES * copy.nrg * copy.row.nph);
+    status_transfers.sample();
+  endfunction
+
+  function automatic void sample_place(hal_be_cmd_t cmd);
+    if (cmd.kind != BE_CMD_IO || !cmd.place.valid) return;
+    if (cmd.place.host_pid) begin
+      place_group = cmd.place.group;
+      placed_writes.sample();
+    end else if (cmd.cdw12[23:20] == DTYPE_PLACEMENT) begin
+      placed_invalid = 1;
+      invalid_pids.sample();
     end
   endfunction
 
@@ -349,6 +409,8 @@ module hal_tb_cover
     return 0;
   endfunction
 
+  longint unsigned update_invalid_q;
+  longint unsigned lost_total_q;
   bit reset_seen;
   bit started;
   logic [NUM_FN-1:0] flr_q;
@@ -402,6 +464,18 @@ module hal_tb_cover
           sample_reset(RESET_FLR);
           forget_queues(f);
         end
+
+      if (be_cmd_valid_i && be_cmd_ready_i) sample_place(be_cmd_i);
+      if (model.fdp.update_invalid != update_invalid_q) begin
+        update_invalid = 1;
+        invalid_updates.sample();
+      end
+      if (model.fdp.lost_total != lost_total_q) begin
+        lost_event = 1;
+        lost_events.sample();
+      end
+      update_invalid_q = model.fdp.update_invalid;
+      lost_total_q = model.fdp.lost_total;
 
       if (pm_req_i && pm_ack_i) begin
         power_state = pm_ps_i;
