@@ -878,6 +878,51 @@
     int random_sgl_pct = 10;
     int random_list_pct = 0;
     int random_big_pct = 10;
+    // placement mix: placed writes, of those an invalid identifier, status
+    // reads and handle updates
+    int random_placed_pct = 0;
+    int random_invalid_pid_pct = 20;
+    int random_status_pct = 0;
+    int random_update_pct = 0;
+
+    // an identifier of the namespace under the current configuration
+    function logic [PID_W-1:0] random_pid(int nsid, bit valid);
+      hal_tb_fdp_ver ver = model.fdp.current();
+      int handle_bits = PID_W - ver.rgif;
+      int handles = (handle_bits >= 16) ? 65536 : (1 << handle_bits);
+      int groups = 1 << ver.rgif;
+      int nph = ver.nph[nsid-1];
+      int g = (ver.nrg > 0) ? $urandom_range(ver.nrg - 1) : 0;
+      int h = (nph > 0) ? $urandom_range(nph - 1) : 0;
+      if (!valid) begin
+        if (nph < handles && (ver.nrg >= groups || $urandom_range(1)))
+          h = nph + $urandom_range((handles - nph - 1 < 8) ? handles - nph - 1 : 8);
+        else if (ver.nrg < groups) g = $urandom_range(groups - 1, ver.nrg);
+      end
+      return PID_W'((longint'(g) << handle_bits) | longint'(h));
+    endfunction
+
+    function hal_tb_cmd random_status_cmd(int fn, int sqid, int nsid);
+      hal_tb_fdp_ver ver = model.fdp.current();
+      int structure = FDP_HEADER_BYTES + FDP_DESC_BYTES * ver.nrg * ver.nph[nsid-1];
+      int length = 4 * $urandom_range((2 * structure + 64) / 4, 1);
+      data_form_e form = ($urandom_range(99) < random_sgl_pct) ? FORM_SGL_DATA : FORM_AUTO_PRP;
+      if (random_list_pct > 0 && $urandom_range(99) < random_list_pct) form = FORM_SGL_LIST;
+      if ($urandom_range(3) == 0) length = structure;
+      return ruh_status_cmd(fn, sqid, nsid, length / 4 - 1, IO_MGMT_MO_RUH, form,
+                            4 * $urandom_range(1023), 8 * $urandom_range(511));
+    endfunction
+
+    function hal_tb_cmd random_update_cmd(int fn, int sqid, int nsid);
+      pid_q_t pids;
+      int count = $urandom_range(8, 1);
+      bit any_invalid = ($urandom_range(99) < random_invalid_pid_pct);
+      data_form_e form = ($urandom_range(99) < random_sgl_pct) ? FORM_SGL_DATA : FORM_AUTO_PRP;
+      for (int i = 0; i < count; i++) pids.push_back(random_pid(nsid, !(any_invalid && i == 0)));
+      pids.shuffle();
+      return ruh_update_cmd(fn, sqid, nsid, pids, IO_MGMT_MO_RUH, -1, form,
+                            4 * $urandom_range(1023));
+    endfunction
 
     function hal_tb_cmd random_cmd(int fn, int sqid);
       int pick = $urandom_range(99);
@@ -889,6 +934,11 @@
       data_form_e form = ($urandom_range(99) < random_sgl_pct) ? FORM_SGL_DATA : FORM_AUTO_PRP;
       u64 slba;
       hal_tb_cmd cmd;
+      if (random_status_pct + random_update_pct > 0) begin
+        int kind = $urandom_range(99);
+        if (kind < random_status_pct) return random_status_cmd(fn, sqid, nsid);
+        if (kind < random_status_pct + random_update_pct) return random_update_cmd(fn, sqid, nsid);
+      end
       window_next[fn]++;
       if (random_list_pct > 0 && $urandom_range(99) < random_list_pct) form = FORM_SGL_LIST;
       if (nsid == 2) begin
@@ -907,6 +957,12 @@
       if (opcode == OPC_IO_DSM) nlb = $urandom_range(15);
       if (opcode inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES}) offset = 0;
       cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form, 8 * $urandom_range(511));
+      if (random_placed_pct > 0 && opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} &&
+          $urandom_range(99) < random_placed_pct) begin
+        cmd.sqe.cdw12[23:20] = DTYPE_PLACEMENT;
+        cmd.sqe.cdw13[31:16] = random_pid(nsid, $urandom_range(99) >= random_invalid_pid_pct);
+        expect_io(cmd);
+      end
       if ($urandom_range(99) < random_error_pct) begin
         case ($urandom_range(3))
           0: cmd.sqe.nsid = 9;

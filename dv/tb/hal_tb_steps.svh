@@ -120,6 +120,7 @@
       for (int i = 0; i < 20 + 2 * mem.wr_latency_max / 100 && !interrupts_settled(); i++)
         repeat (100) @(posedge clk);
       check_interrupts();
+      if (model.fdp.placed.size() > 0 || model.fdp.seen.size() > 0) fw.fdp_check_events();
       $display("summary: %0d completions, %0d checks, host reads %0d writes %0d, back end %0d commands",
                host.completed, check_count, mem.reads_accepted, mem.writes_accepted, be.commands);
       if (error_count == 0 && check_count > 0) $display("TEST PASSED");

@@ -215,6 +215,12 @@
       host.random_error_pct = 3;
       host.random_sgl_pct = 15;
       host.random_list_pct = 25;
+      fw.fdp_standard();
+      host.random_placed_pct = 30;
+      host.random_status_pct = 3;
+      host.random_update_pct = 3;
+      be.ruh_gap_pct = $urandom_range(30);
+      be.ruh_report_period = $urandom_range(1) ? 0 : $urandom_range(3000, 300);
     endtask
 
     // an enabled function with its queues and a coalescing value
@@ -241,7 +247,7 @@
         end
         in_submit[fn] = 1;
         cmd = host.random_cmd(fn, sqid);
-        if (!host.bme_o[fn] && cmd.dir != DIR_NONE && cmd.exp_status == STATUS_SUCCESS) begin
+        if (!host.bme_o[fn] && cmd.dir != DIR_NONE && !cmd.no_host_access) begin
           cmd.exp_status_alt = status_generic(SC_DATA_TRANSFER_ERROR);
           cmd.exp_alt_valid = 1;
         end
@@ -253,6 +259,17 @@
       end
       foreach (inflight[k]) host.wait_done(inflight[k]);
     endtask
+
+    // an update that fails on an invalid identifier has its data read too
+    function void allow_update_error(int fn);
+      foreach (host.fns[fn].outstanding[key]) begin
+        hal_tb_cmd cmd = host.fns[fn].outstanding[key];
+        if (cmd.dir != DIR_NONE && !cmd.no_host_access) begin
+          cmd.exp_status_alt = status_generic(SC_DATA_TRANSFER_ERROR);
+          cmd.exp_alt_valid = 1;
+        end
+      end
+    endfunction
 
     // writes that a reset may drop leave their blocks unknown
     function void forget_writes(int fn);
@@ -315,6 +332,7 @@
           bme_toggles++;
           host.bme_o[fn] = 1'b0;
           allow_transfer_error(fn);
+          allow_update_error(fn);
           repeat ($urandom_range(3000, 100)) @(posedge clk);
           host.bme_o[fn] = 1'b1;
         end
@@ -435,6 +453,12 @@
       fw.read(FW_PWR_BASE + FW_PWR_STATE, value);
       tb_check(value[4:0] == power_model.current, $sformatf("device power state %0d, expected %0d",
                                                           value[4:0], power_model.current));
+      fw.fdp_check_readback();
+      $display("measure: random: placed writes by group %0d %0d %0d %0d, %0d invalid identifiers, %0d status reads, %0d updates (%0d with an invalid identifier), %0d handle updates accepted, %0d events",
+               model.fdp.placed_by_group[0], model.fdp.placed_by_group[1],
+               model.fdp.placed_by_group[2], model.fdp.placed_by_group[3], model.fdp.invalid_pids,
+               model.fdp.status_reads, model.fdp.updates, model.fdp.update_invalid,
+               model.fdp.ruh_accepted_count, model.fdp.events_total);
       $display("measure: random: %0d resets, %0d FLRs, %0d bus master toggles, %0d mask toggles, %0d PBA bits, %0d messages judged, %0d power changes, %0d sgl lists",
                resets, flrs, bme_toggles, mask_toggles, pba_checks, irq_model.messages_checked,
                power_model.expected.size(), hal_tb_sgl_pkg::sgl.lists_built);
