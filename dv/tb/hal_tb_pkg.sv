@@ -850,6 +850,7 @@ package hal_tb_pkg;
         hal_tb_fdp_ver vers[$];
         bit keep[int];
         fdp.candidates(list[i], cycle, vers);
+        if (vers.size() == 0) keep[-1] = 1;
         foreach (vers[v]) begin
           bit invalid;
           hal_place_t expected = (b.opcode == OPC_IO_MGMT_SEND) ? '0 :
@@ -911,7 +912,7 @@ package hal_tb_pkg;
         else if (problem == "") problem = {miss, " under ", vers[v].describe()};
       end
       check_count++;
-      if (keep.num() == 0) tb_error({cmd.describe(), ": ", problem});
+      if (vers.size() > 0 && keep.num() == 0) tb_error({cmd.describe(), ": ", problem});
       else fdp.exclude_others(cmd, vers, keep);
     endfunction
 
