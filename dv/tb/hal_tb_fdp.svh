@@ -33,6 +33,10 @@
     longint unsigned start_cycle;
     longint unsigned resp_cycle;
 
+    function new();
+      foreach (ruhid[n]) ruhid[n] = '0;
+    endfunction
+
     function hal_tb_fdp_ver clone();
       hal_tb_fdp_ver copy = new();
       copy.enable = enable;

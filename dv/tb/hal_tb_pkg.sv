@@ -959,6 +959,8 @@ package hal_tb_pkg;
       foreach (fdp.seen[i]) begin
         int found[$];
         hal_event_t evt = fdp.seen[i];
+        tb_check(evt.reason == 0, $sformatf("EVT_FDP_INVALID_PID fn %0d pid %h with reason %0d", evt.fn,
+                                            evt.arg0, evt.reason));
         found = expected.find_first_index(x) with (!x.seen && x.must && x.fn == int'(evt.fn) &&
                                                    x.pid == evt.arg0 && x.nsid == evt.arg1);
         if (found.size() == 0)
@@ -985,27 +987,25 @@ package hal_tb_pkg;
       fdp.events_cleared();
     endfunction
 
-    // the event a placed write raises: certain when it completed and every
-    // version it may have read gives an invalid identifier and passes decode
+    // the event a placed write raises: only a command that passes its
+    // decode checks raises one, certainly when it completed and every
+    // version it may have read gives an invalid identifier
     function void fdp_event_of(hal_tb_cmd cmd, ref fdp_event_t expected[$]);
       hal_tb_fdp_ver vers[$];
-      int certain = 0;
       int possible = 0;
       fdp_event_t item;
       fdp.candidates(cmd, cmd.done ? cmd.done_cycle : cycle, vers);
       foreach (vers[v]) begin
         bit invalid;
         void'(hal_tb_fdp_model::place_of(vers[v], cmd.sqe, invalid));
-        if (invalid) begin
+        if (invalid && io_check_at(cmd.fn, cmd.fdp_mps, cmd.sqe, vers[v], 0) == STATUS_SUCCESS)
           possible++;
-          if (io_check_at(cmd.fn, cmd.fdp_mps, cmd.sqe, vers[v], 0) == STATUS_SUCCESS) certain++;
-        end
       end
       if (possible == 0) return;
       item.fn = cmd.fn;
       item.pid = cmd.sqe.cdw13[31:16];
       item.nsid = cmd.sqe.nsid;
-      item.must = cmd.done && !cmd.expect_no_cqe && certain == vers.size();
+      item.must = cmd.done && !cmd.expect_no_cqe && possible == vers.size();
       item.seen = 0;
       expected.push_back(item);
     endfunction

@@ -215,12 +215,43 @@
       host.random_error_pct = 3;
       host.random_sgl_pct = 15;
       host.random_list_pct = 25;
-      fw.fdp_standard();
+      fdp_setup();
       host.random_placed_pct = 30;
       host.random_status_pct = 3;
       host.random_update_pct = 3;
       be.ruh_gap_pct = $urandom_range(30);
       be.ruh_report_period = $urandom_range(1) ? 0 : $urandom_range(3000, 300);
+    endtask
+
+    // placement with random rows, then commits and configuration writes at
+    // random times, some of them rejected
+    bit churn_stop;
+    int commits;
+
+    function logic [31:0] random_config();
+      int nrg = $urandom_range(FDP_GROUPS, 1);
+      int rgif = $urandom_range(13, (nrg > 2) ? 2 : nrg - 1);
+      return (rgif << 16) | (nrg << 8) | 1;
+    endfunction
+
+    task fdp_setup();
+      for (int ns = 0; ns < NUM_NS; ns++) fw.fdp_commit(ns, $urandom_range(FDP_NS_HANDLES, 1), $urandom());
+      fw.fdp_reg_write(FW_FDP_MAXPIDS, $urandom_range(64, 8));
+      fw.fdp_reg_write(FW_FDP_CONFIG, random_config());
+    endtask
+
+    task fdp_churn();
+      while (!churn_stop) begin
+        int pick = $urandom_range(99);
+        repeat ($urandom_range(20000, 2000)) @(posedge clk);
+        if (churn_stop) break;
+        commits++;
+        if (pick < 70) fw.fdp_commit($urandom_range(1), $urandom_range(FDP_NS_HANDLES, 1), $urandom());
+        else if (pick < 80) fw.fdp_commit($urandom_range(1), $urandom_range(1) ? 0 : $urandom_range(15, 9),
+                                          $urandom());
+        else if (pick < 90) fw.fdp_reg_write(FW_FDP_CONFIG, random_config());
+        else fw.fdp_reg_write(FW_FDP_MAXPIDS, $urandom_range(64, 4));
+      end
     endtask
 
     // an enabled function with its queues and a coalescing value
@@ -459,6 +490,8 @@
                model.fdp.placed_by_group[2], model.fdp.placed_by_group[3], model.fdp.invalid_pids,
                model.fdp.status_reads, model.fdp.updates, model.fdp.update_invalid,
                model.fdp.ruh_accepted_count, model.fdp.events_total);
+      $display("measure: random: %0d placement writes during traffic, %0d rejected", commits,
+               model.fdp.rejected_writes);
       $display("measure: random: %0d resets, %0d FLRs, %0d bus master toggles, %0d mask toggles, %0d PBA bits, %0d messages judged, %0d power changes, %0d sgl lists",
                resets, flrs, bme_toggles, mask_toggles, pba_checks, irq_model.messages_checked,
                power_model.expected.size(), hal_tb_sgl_pkg::sgl.lists_built);
@@ -473,6 +506,7 @@
       for (int f = 0; f < NUM_FN; f++) bring(f);
       fork
         monitor();
+        fdp_churn();
       join_none
       fork
         begin
@@ -485,6 +519,7 @@
           wait fork;
         end
       join
+      churn_stop = 1;
       check_end();
     endtask
 
