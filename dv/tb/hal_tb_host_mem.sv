@@ -155,6 +155,7 @@ module hal_tb_host_mem
             mem.violation($sformatf("fetch of %s before its doorbell", region.name));
           end
           region.fetch_count++;
+          if (region.cmd != null && region.fetch_count == 1) region.cmd.fetch_cycle = cycle;
           if (log_fetches && region.cmd != null) fetch_log.push_back(region.cmd.sqid);
           if (region.fetch_count > 1)
             mem.violation($sformatf("%s fetched %0d times", region.name, region.fetch_count));
@@ -267,6 +268,8 @@ module hal_tb_host_mem
               else check_message(region, w.data[b][8*i+:32]);
             end else if (region.cmd != null) begin
               region.bytes_written += u64'(run);
+              if (region.cmd.sqe.cdw0.opc == OPC_IO_MGMT_RECV && !region.cmd.admin)
+                region.line_cycle[line_addr >> 6] = cycle;
             end
           end
           i += run;

@@ -137,6 +137,8 @@ package hal_tb_pkg;
     hal_tb_cmd cmd;
     hal_tb_cq cq;
     int vector;
+    // cycle of the last write data seen on each 64-byte line of a status buffer
+    longint unsigned line_cycle[u64];
 
     function bit covers(u64 first, u64 last);
       return (first < base + size) && (last >= base);
@@ -322,6 +324,7 @@ package hal_tb_pkg;
     int sq_slot;
     longint unsigned sq_seq;
     longint unsigned submit_cycle;
+    longint unsigned fetch_cycle;
     longint unsigned done_cycle;
     longint unsigned done_order;
     // expectation
@@ -933,19 +936,40 @@ package hal_tb_pkg;
       return "";
     endfunction
 
+    // cycle of the host write of transfer byte i of a command, done_cycle
+    // when none was seen
+    static function longint unsigned byte_write_cycle(hal_tb_cmd cmd, int i);
+      u64 offset = u64'(i);
+      foreach (cmd.data_regions[r]) begin
+        hal_tb_region region = cmd.data_regions[r];
+        if (offset < region.size) begin
+          u64 line = (region.base + offset) >> 6;
+          return region.line_cycle.exists(line) ? region.line_cycle[line] : cmd.done_cycle;
+        end
+        offset -= region.size;
+      end
+      return cmd.done_cycle;
+    endfunction
+
     // bytes 4 to 15 of a descriptor, first at its EARUTR, cut at the
-    // transfer length
+    // transfer length: one value of the handle, no older than the last one
+    // accepted when the command was fetched and no newer than the write of
+    // these bytes to the host
     function string descriptor_mismatch(hal_tb_cmd cmd, int handle, int first);
       ruh_sample_t allowed[$];
-      fdp.ruh_allowed(handle, cmd.submit_cycle, cmd.done_cycle, allowed);
+      longint unsigned from = (cmd.fetch_cycle != 0) ? cmd.fetch_cycle : cmd.submit_cycle;
+      longint unsigned upto = 0;
+      for (int i = first; i < first + 12 && i < cmd.data.size(); i++)
+        if (byte_write_cycle(cmd, i) > upto) upto = byte_write_cycle(cmd, i);
+      fdp.ruh_allowed(handle, from, upto, allowed);
       foreach (allowed[a]) begin
         bit same = 1;
         for (int i = first; i < first + 12 && i < cmd.data.size(); i++)
           if (cmd.data[i] !== hal_tb_fdp_model::dynamic_byte(allowed[a], i)) same = 0;
         if (same) return "";
       end
-      return $sformatf("descriptor at byte %0d of group %0d RUHID %0d holds no value of the handle during the command (%0d values)",
-                       first - 4, handle / FDP_RUHS, handle % FDP_RUHS, allowed.size());
+      return $sformatf("descriptor at byte %0d of group %0d RUHID %0d holds none of the %0d values of the handle from cycle %0d to %0d",
+                       first - 4, handle / FDP_RUHS, handle % FDP_RUHS, allowed.size(), from, upto);
     endfunction
 
     // invalid identifier events: every event seen belongs to a placed
