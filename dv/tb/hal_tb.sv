@@ -119,8 +119,6 @@ module hal_tb;
   logic be_ruh_ready;
   hal_ruh_update_t be_ruh;
 
-  assign be_ruh_ready = 1'b0;
-
   // power and thermal
   logic pm_req;
   logic [PS_W-1:0] pm_ps;
@@ -232,6 +230,9 @@ module hal_tb;
     .be_rd_tlast_i    (be_rd_tlast),
     .be_credit_valid_i(be_credit_valid),
     .be_credit_count_i(be_credit_count),
+    .be_ruh_valid_i(be_ruh_valid),
+    .be_ruh_ready_o(be_ruh_ready),
+    .be_ruh_i(be_ruh),
     .pm_req_o         (pm_req),
     .pm_ps_o          (pm_ps),
     .pm_ack_i         (pm_ack),
