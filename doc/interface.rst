@@ -358,6 +358,8 @@ failed command never touches host memory.
 13  PRP1 not dword aligned                                 Invalid PRP Offset
 14  PRP1 and PRP2 cover the data, PRP2 not page aligned    Invalid PRP Offset
 15  PRP list needed, PRP2 not 8-byte aligned               Invalid PRP Offset
+16  I/O Management Send with MO 1h and an SGL: SGL1 not a  Invalid Field in Command
+    data block, or its address odd
 === ====================================================== =========================
 
 The transfer length is (NLB + 1) times the namespace's LBA data size for Read
@@ -587,9 +589,10 @@ Reclaim unit handle status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The back end reports the state of each reclaim unit handle on ``be_ruh_*``.
-The block accepts one update per cycle (``be_ruh_ready_o`` is high except
-during reset and the two cycles after it) and keeps the last RUAMW and EARUTR
-of each of the 16 x 4 handles. After reset every value is zero.
+The block accepts one update per cycle (``be_ruh_ready_o`` is low during reset
+and the four cycles after ``rst_ni`` rises, and high from then on) and keeps
+the last RUAMW and EARUTR of each of the 16 x 4 handles. After reset every
+value is zero.
 
 I/O Management Receive with MO 1h (CDW10 bits 7:0) returns the Reclaim Unit
 Handle Status data of its namespace. The transfer is L = (NUMD + 1) x 4 bytes
@@ -640,7 +643,10 @@ bits    translated identifier
 3:0     RUHID of the PID, zero when not valid
 ======= ==========================================================
 
-The back end is expected to move each valid handle to a new reclaim unit,
+Every identifier reaches the back end whole in one packet: the data of an
+update lies in PRP pages, or in one SGL data block at an even address (check
+16), so no packet ends inside an identifier. The back end is expected to move
+each valid handle to a new reclaim unit,
 report the new state on ``be_ruh_*`` before it completes the command, and
 complete the command with Invalid Field in Command when any identifier is not
 valid. The block passes the back end's status to the completion unchanged.
@@ -759,7 +765,10 @@ dropped too, whatever the function's state when it arrives.
 While the host write path is ready, the block takes read data at one beat
 per cycle in steady state, for packets of 512 bytes or more interleaved
 between any tags, when the host address of every data byte has the same
-position in its 64-byte beat as the byte's transfer offset.
+position in its 64-byte beat as the byte's transfer offset. RUH Status data
+shares this stream: its packets and the back end's alternate at packet
+boundaries, so while a status transfer runs and both have data, each gets
+one beat every two cycles.
 
 Firmware interface
 ------------------
@@ -1020,7 +1029,8 @@ status                              SCT   SC   produced by
 Successful Completion               0     00h  every command that succeeds
 Invalid Command Opcode              0     01h  decode check 3
 Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7, 9,
-                                               10; queue creation; features
+                                               10, 16; queue creation;
+                                               features
 Data Transfer Error                 0     04h  AXI error or retire on the
                                                command's data or PRP list
 Internal Error                      0     06h  walk abandoned by a reset (never
