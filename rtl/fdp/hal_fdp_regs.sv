@@ -15,7 +15,20 @@ module hal_fdp_regs
 
   localparam int unsigned RgifMax = 13;
   localparam int unsigned LostWidth = 32;
+  localparam int unsigned OffsetWidth = $clog2(FW_FDP_END - FW_FDP_BASE + 1);
+  localparam int unsigned AddrWidth = $bits(reg_i.addr);
   localparam int unsigned RowIndexLsb = $clog2(FW_FDP_ROW_STRIDE);
+  localparam int unsigned RowRuhidBit = $clog2(FW_FDP_ROW_RUHID);
+
+  // register fields
+  localparam int unsigned EnableBit = 0;
+  localparam int unsigned NrgLsb = 8;
+  localparam int unsigned RgifLsb = 16;
+  localparam int unsigned MaxpidsLsb = 0;
+  localparam int unsigned MaxpidsWidth = 16;
+  localparam int unsigned NphLsb = 0;
+  localparam int unsigned CommitIndexLsb = 0;
+  localparam int unsigned GroupLimitWidth = 1 << RGIF_W;
 
   typedef logic [LostWidth-1:0] lost_count_t;
 
@@ -28,7 +41,7 @@ module hal_fdp_regs
   hal_regbus_rdata_t reg_rdata_q;
 
   // access decode
-  logic [7:0] offset;
+  logic [OffsetWidth-1:0] offset;
   logic local_access;
   logic write;
   logic read;
@@ -36,13 +49,13 @@ module hal_fdp_regs
   logic [NS_IDX_W-1:0] row_index;
   logic row_ruhid;
 
-  assign offset = reg_i.addr[7:0];
-  assign local_access = reg_i.valid && reg_i.addr[11:8] == '0;
+  assign offset = reg_i.addr[OffsetWidth-1:0];
+  assign local_access = reg_i.valid && reg_i.addr[AddrWidth-1:OffsetWidth] == '0;
   assign write = local_access && reg_i.write;
   assign read = local_access && !reg_i.write;
   assign row_access = offset >= FW_FDP_ROW_BASE;
   assign row_index = offset[RowIndexLsb+:NS_IDX_W];
-  assign row_ruhid = offset[2];
+  assign row_ruhid = offset[RowRuhidBit];
 
   logic config_write;
   logic maxpids_write;
@@ -64,15 +77,16 @@ module hal_fdp_regs
   logic [RGIF_W-1:0] new_rgif;
   logic [NS_IDX_W-1:0] commit_index;
   logic row_empty;
+  logic [GroupLimitWidth-1:0] group_limit;
   logic nrg_fits;
   logic config_reject;
   logic commit_reject;
 
-  assign new_enable = reg_i.wdata[0];
-  assign new_nrg = reg_i.wdata[8+:NRG_W];
-  assign new_rgif = reg_i.wdata[16+:RGIF_W];
+  assign new_enable = reg_i.wdata[EnableBit];
+  assign new_nrg = reg_i.wdata[NrgLsb+:NRG_W];
+  assign new_rgif = reg_i.wdata[RgifLsb+:RGIF_W];
 
-  assign commit_index = reg_i.wdata[NS_IDX_W-1:0];
+  assign commit_index = reg_i.wdata[CommitIndexLsb+:NS_IDX_W];
 
   always_comb begin
     row_empty = 1'b0;
@@ -82,14 +96,8 @@ module hal_fdp_regs
   end
 
   // nrg of at most 2^rgif, and at most FDP_GROUPS
-  always_comb begin
-    nrg_fits = 32'(new_nrg) <= FDP_GROUPS;
-    if (new_rgif == RGIF_W'(0)) begin
-      nrg_fits = new_nrg <= NRG_W'(1);
-    end else if (new_rgif == RGIF_W'(1)) begin
-      nrg_fits = new_nrg <= NRG_W'(2);
-    end
-  end
+  assign group_limit = GroupLimitWidth'(1) << new_rgif;
+  assign nrg_fits = 32'(new_nrg) <= FDP_GROUPS && GroupLimitWidth'(new_nrg) <= group_limit;
 
   assign config_reject = config_write && new_enable &&
       (new_nrg == '0 || !nrg_fits || 32'(new_rgif) > RgifMax || row_empty);
@@ -108,10 +116,10 @@ module hal_fdp_regs
         cfg_q.rgif <= new_rgif;
       end
       if (maxpids_write) begin
-        cfg_q.maxpids <= reg_i.wdata[15:0];
+        cfg_q.maxpids <= reg_i.wdata[MaxpidsLsb+:MaxpidsWidth];
       end
       if (stage_nph_write) begin
-        stage_q.nph <= reg_i.wdata[NPH_W-1:0];
+        stage_q.nph <= reg_i.wdata[NphLsb+:NPH_W];
       end
       if (stage_ruhid_write) begin
         stage_q.ruhid <= reg_i.wdata;
@@ -155,17 +163,17 @@ module hal_fdp_regs
       if (row_ruhid) begin
         read_value = rows_q[row_index].ruhid;
       end else begin
-        read_value[NPH_W-1:0] = rows_q[row_index].nph;
+        read_value[NphLsb+:NPH_W] = rows_q[row_index].nph;
       end
     end else begin
       unique case (offset)
         FW_FDP_CONFIG: begin
-          read_value[0] = cfg_q.enable;
-          read_value[8+:NRG_W] = cfg_q.nrg;
-          read_value[16+:RGIF_W] = cfg_q.rgif;
+          read_value[EnableBit] = cfg_q.enable;
+          read_value[NrgLsb+:NRG_W] = cfg_q.nrg;
+          read_value[RgifLsb+:RGIF_W] = cfg_q.rgif;
         end
-        FW_FDP_MAXPIDS: read_value[15:0] = cfg_q.maxpids;
-        FW_FDP_STAGE_NPH: read_value[NPH_W-1:0] = stage_q.nph;
+        FW_FDP_MAXPIDS: read_value[MaxpidsLsb+:MaxpidsWidth] = cfg_q.maxpids;
+        FW_FDP_STAGE_NPH: read_value[NphLsb+:NPH_W] = stage_q.nph;
         FW_FDP_STAGE_RUHID: read_value = stage_q.ruhid;
         FW_FDP_LOST_EVENTS: read_value = lost_q;
         default: read_value = '0;
@@ -196,6 +204,7 @@ module hal_fdp_regs
     end
   end
 
+  `HAL_ASSERT_INIT(maxpids_width_a, $bits(cfg_q.maxpids) == MaxpidsWidth)
   `HAL_ASSERT(rows_bounded_a, rows_bounded)
   `HAL_ASSERT(enabled_rows_filled_a, cfg_q.enable |-> !row_empty)
   `HAL_ASSERT(enabled_nrg_a, cfg_q.enable |-> cfg_q.nrg != '0 && 32'(cfg_q.nrg) <= FDP_GROUPS)

@@ -28,6 +28,9 @@ module hal_fdp_source
   localparam int unsigned RemainWidth = XFER_LEN_W;
   localparam int unsigned DescriptorsWidth = $clog2(FDP_GROUPS * FDP_NS_HANDLES + 1);
   localparam int unsigned ContentBytes = 16;
+  localparam int unsigned NruhsdWidth = 16;
+  localparam int unsigned NruhsdLsb = 8 * FDP_HEADER_BYTES - NruhsdWidth;
+  localparam int unsigned RuhidFieldWidth = 16;
   localparam int unsigned SlotBytes = BEAT_BYTES / 2;
 
   typedef logic [PendingWidth-1:0] pending_t;
@@ -52,7 +55,7 @@ module hal_fdp_source
   // everything of a beat but the status values
   typedef struct packed {
     logic header;
-    logic [15:0] descriptors;
+    logic [NruhsdWidth-1:0] descriptors;
     slot_t [1:0] slot;
     logic [HOST_STRB_W-1:0] keep;
     tag_t tag;
@@ -214,7 +217,7 @@ module hal_fdp_source
 
   always_comb begin
     issue_info.header = first_q;
-    issue_info.descriptors = 16'(descriptors_q);
+    issue_info.descriptors = NruhsdWidth'(descriptors_q);
     issue_info.slot[0] = make_slot(even_q, nrg_q, nph_q, rgif_q, ruhid_q);
     issue_info.slot[1] = make_slot(odd_q, nrg_q, nph_q, rgif_q, ruhid_q);
     for (int unsigned lane = 0; lane < HOST_STRB_W; lane++) begin
@@ -280,12 +283,12 @@ module hal_fdp_source
   always_comb begin
     formed_data = '0;
     if (read_q.header) begin
-      formed_data[8*(ContentBytes-2)+:16] = read_q.descriptors;
+      formed_data[NruhsdLsb+:NruhsdWidth] = read_q.descriptors;
     end
     for (int unsigned p = 0; p < 2; p++) begin
       if (read_q.slot[p].valid) begin
         formed_data[8*(SlotBytes*p+ContentBytes)+:8*ContentBytes] = {
-          ruamw_q[p], earutr_q[p], 16'(read_q.slot[p].ruhid), read_q.slot[p].pid
+          ruamw_q[p], earutr_q[p], RuhidFieldWidth'(read_q.slot[p].ruhid), read_q.slot[p].pid
         };
       end
     end
@@ -421,6 +424,7 @@ module hal_fdp_source
 
   `HAL_ASSERT(rd_stable_a, rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_o))
   `HAL_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  `HAL_ASSERT(job_stable_a, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `HAL_ASSERT(
       job_length_a,
       job_valid_i |-> job_i.length != '0 && job_i.length[1:0] == '0 && 32'(job_i.length) <= MDTS_BYTES)

@@ -72,6 +72,7 @@ module hal_fdp_status
 
   `HAL_ASSERT_KNOWN(ruh_ready_known_a, ruh_ready_o)
   `HAL_ASSERT_KNOWN(ruh_valid_known_a, ruh_valid_i)
+  `HAL_ASSERT(ruh_stable_a, ruh_valid_i && !ruh_ready_o |=> ruh_valid_i && $stable(ruh_i))
   `HAL_ASSERT(write_known_a, write_valid_q |-> !$isunknown(write_q))
   `HAL_COVER(update_c, ruh_valid_i && ruh_ready_o)
   `HAL_COVER(update_every_cycle_c, write_valid_q && ruh_valid_i && ruh_ready_o)
