@@ -62,10 +62,14 @@ order condition                                               status
 10    PSDT is 11b, on every I/O command                       Invalid Field (02h)
 11    SGL1 data block shorter than the transfer               Data SGL Length Invalid
                                                               (0Fh)
-11    SGL1 of any type other than data block, segment or      SGL Descriptor Type
+12    SGL1 of any type other than data block, segment or      SGL Descriptor Type
       last segment with subtype 0                             Invalid (11h)
-12    PRP1 bits 1:0 set, PRP2 not page aligned for the two-   PRP Offset Invalid (13h)
-      page form, or PRP2 bits 2:0 set for the list form
+13    PRP1 bits 1:0 set                                       PRP Offset Invalid (13h)
+14    PRP2 not page aligned for the two-page form             PRP Offset Invalid (13h)
+15    PRP2 bits 2:0 set for the list form                     PRP Offset Invalid (13h)
+16    I/O Management Send with MO 1h and PSDT 01b or 10b,     Invalid Field (02h)
+      with SGL1 a segment or last segment, or a data block
+      at an odd address
 ===== ======================================================= ==========================
 
 Admin commands that pass checks 1 and 2 go to ``admin_o`` with their whole
@@ -74,10 +78,17 @@ Read and Write, (NR + 1) x 16 for Dataset Management, (NUMD + 1) x 4 for I/O
 Management Receive with MO 1h and (NPID + 1) x 2 for I/O Management Send
 with MO 1h. NUMD is the whole of CDW11, so a NUMD of 8000h or more gives a
 saturated length that fails check 6 rather than a wrapped one. Flush, Write
-Zeroes and I/O Management with any other MO move no data, so checks 11 and
-12 do not apply to them. The page size is 4096 << CC.MPS of the entry's
+Zeroes and I/O Management with any other MO move no data, so checks 11 to
+16 do not apply to them. The page size is 4096 << CC.MPS of the entry's
 function. MO is CDW10 bits 7:0, NPID CDW10 bits 31:16 and DTYPE CDW12 bits
 23:20.
+
+Check 16 keeps every placement identifier of an update whole in one write
+packet. The host-to-device mover cuts its packets at 512-byte host address
+boundaries, so update data in SGL form must be a single data block at an
+even address. A segment or last segment is refused before the walk, and
+update data in PRP form already starts dword aligned because of check 13.
+Receive with MO 1h and every other command accept any SGL1 address.
 
 Forms and routes
 ----------------

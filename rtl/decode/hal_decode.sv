@@ -55,8 +55,26 @@ module hal_decode
   localparam int unsigned PageWidth = MIN_PAGE_SHIFT + 16;
   localparam int unsigned FullLengthWidth = 32;
   localparam int unsigned BlockCountWidth = 17;
+
+  // entry fields
+  localparam int unsigned NlbWidth = 16;
+  localparam int unsigned NrWidth = 8;
+  localparam int unsigned MoWidth = 8;
+  localparam int unsigned NpidLsb = 16;
+  localparam int unsigned NpidWidth = 16;
+  localparam int unsigned NumdWidth = 32;
+  localparam int unsigned DtypeLsb = 20;
+  localparam int unsigned DtypeWidth = 4;
+  localparam int unsigned DspecLsb = 16;
+  localparam int unsigned DspecWidth = PID_W;
+
+  // bytes per unit of each count, as shifts
+  localparam int unsigned RangeShift = 4;
+  localparam int unsigned DwordShift = 2;
+  localparam int unsigned PidShift = 1;
+
   // a NUMD of 2^15 or more is past MDTS, so its length saturates instead of wrapping
-  localparam int unsigned NumdWidth = $clog2(MDTS_BYTES) - 2;
+  localparam int unsigned NumdLengthWidth = $clog2(MDTS_BYTES) - DwordShift;
 
   typedef logic [LbaWidth-1:0] lba_t;
   typedef logic [PageWidth-1:0] page_t;
@@ -84,6 +102,8 @@ module hal_decode
     logic placement_field_bad;
     logic placement_disabled;
     logic too_many_pids;
+    logic update;
+    logic update_odd;
     logic prp1_unaligned;
     logic prp2_page_offset;
     logic prp2_list_unaligned;
@@ -188,7 +208,7 @@ module hal_decode
   fn_t s1_fn;
   logic [7:0] s1_opcode;
   logic [63:0] s1_slba;
-  logic [15:0] s1_nlb;
+  logic [NlbWidth-1:0] s1_nlb;
   logic [NS_IDX_W-1:0] s1_ns_index;
   hal_ns_t s1_ns;
   logic [3:0] s1_mps;
@@ -201,15 +221,16 @@ module hal_decode
   logic s1_mgmt_recv;
   logic s1_mgmt_send;
   logic s1_mgmt;
-  logic [7:0] s1_mo;
+  logic [MoWidth-1:0] s1_mo;
   logic s1_mo_none;
   logic s1_mo_ruh;
   logic s1_ruh_status;
   logic s1_ruh_update;
   logic s1_placed_opcode;
-  logic [3:0] s1_dtype;
-  logic [15:0] s1_npid;
-  logic [31:0] s1_numd;
+  logic [DtypeWidth-1:0] s1_dtype;
+  logic [NpidWidth-1:0] s1_npid;
+  logic [NumdWidth-1:0] s1_numd;
+  logic [DspecWidth-1:0] s1_dspec;
   lba_t lba_a;
   lba_t lba_b;
   lba_t lba_c;
@@ -230,7 +251,7 @@ module hal_decode
   assign s1_fn = s1_msg_q.fn;
   assign s1_opcode = s1_sqe.cdw0.opc;
   assign s1_slba = {s1_sqe.cdw11, s1_sqe.cdw10};
-  assign s1_nlb = s1_sqe.cdw12[15:0];
+  assign s1_nlb = s1_sqe.cdw12[NlbWidth-1:0];
   assign s1_ns_index = NS_IDX_W'(s1_sqe.nsid - 32'd1);
   assign s1_ns = ns_i[s1_ns_index];
   assign s1_mps = cc_mps_i[s1_fn];
@@ -246,22 +267,24 @@ module hal_decode
   assign s1_placed_opcode = s1_write || s1_write_zeroes;
 
   // placement fields
-  assign s1_mo = s1_sqe.cdw10[7:0];
+  assign s1_mo = s1_sqe.cdw10[MoWidth-1:0];
   assign s1_mo_none = s1_mo == IO_MGMT_MO_NONE;
   assign s1_mo_ruh = s1_mo == IO_MGMT_MO_RUH;
   assign s1_ruh_status = s1_mgmt_recv && s1_mo_ruh;
   assign s1_ruh_update = s1_mgmt_send && s1_mo_ruh;
-  assign s1_dtype = s1_sqe.cdw12[23:20];
-  assign s1_npid = s1_sqe.cdw10[31:16];
-  assign s1_numd = s1_sqe.cdw11;
+  assign s1_dtype = s1_sqe.cdw12[DtypeLsb+:DtypeWidth];
+  assign s1_dspec = s1_sqe.cdw13[DspecLsb+:DspecWidth];
+  assign s1_npid = s1_sqe.cdw10[NpidLsb+:NpidWidth];
+  assign s1_numd = s1_sqe.cdw11[NumdWidth-1:0];
 
   // transfer length
   assign s1_blocks = BlockCountWidth'(s1_nlb) + BlockCountWidth'(1);
   assign s1_rw_length = full_length_t'(s1_blocks) << s1_ns.lbads;
-  assign s1_dsm_length = (full_length_t'(s1_sqe.cdw10[7:0]) + full_length_t'(1)) << 4;
-  assign s1_status_length = (s1_numd[31:NumdWidth] != '0) ? '1 :
-      (full_length_t'(s1_numd[NumdWidth-1:0]) + full_length_t'(1)) << 2;
-  assign s1_update_length = (full_length_t'(s1_npid) + full_length_t'(1)) << 1;
+  assign s1_dsm_length = (full_length_t'(s1_sqe.cdw10[NrWidth-1:0]) + full_length_t'(1)) <<
+      RangeShift;
+  assign s1_status_length = (s1_numd[NumdWidth-1:NumdLengthWidth] != '0) ? '1 :
+      (full_length_t'(s1_numd[NumdLengthWidth-1:0]) + full_length_t'(1)) << DwordShift;
+  assign s1_update_length = (full_length_t'(s1_npid) + full_length_t'(1)) << PidShift;
 
   always_comb begin
     s1_length = '0;
@@ -300,6 +323,9 @@ module hal_decode
         (s1_mgmt && !s1_mo_none && !s1_mo_ruh);
     s1_checks.placement_disabled = (s1_ruh_status || s1_ruh_update) && !fdp_cfg_i.enable;
     s1_checks.too_many_pids = s1_ruh_update && s1_npid >= fdp_cfg_i.maxpids;
+    // an sgl walk or an odd block could end a write packet inside an update identifier
+    s1_checks.update = s1_ruh_update;
+    s1_checks.update_odd = s1_ruh_update && s1_sqe.dptr1[0];
     s1_checks.prp1_unaligned = s1_sqe.dptr1[1:0] != 2'b00;
     s1_checks.prp2_page_offset = (page_t'(s1_sqe.dptr2) & s1_page_mask) != '0;
     s1_checks.prp2_list_unaligned = s1_sqe.dptr2[2:0] != 3'b000;
@@ -326,7 +352,7 @@ module hal_decode
       .load_i       (s1_move),
       .write_i      (s1_placed_opcode && !s1_checks.admin),
       .dtype_i      (s1_dtype),
-      .pid_i        (s1_sqe.cdw13[31:16]),
+      .pid_i        (s1_dspec),
       .ns_i         (s1_ns_index),
       .cfg_i        (fdp_cfg_i),
       .rows_i       (fdp_rows_i),
@@ -411,14 +437,20 @@ module hal_decode
     end else if (s2_checks_q.has_data) begin
       if (s2_checks_q.psdt != 2'b00) begin
         if (sgl_type == SGL_TYPE_DATA_BLOCK && sgl_subtype == SGL_SUBTYPE_ADDRESS) begin
-          if (sgl.length >= s2_length_q) begin
-            s2_form = FORM_SGL_BLOCK;
-          end else begin
+          if (sgl.length < s2_length_q) begin
             s2_status = status_generic(SC_DATA_SGL_LENGTH_INVALID);
+          end else if (s2_checks_q.update_odd) begin
+            s2_status = status_generic(SC_INVALID_FIELD);
+          end else begin
+            s2_form = FORM_SGL_BLOCK;
           end
         end else if ((sgl_type == SGL_TYPE_SEGMENT || sgl_type == SGL_TYPE_LAST_SEGMENT) &&
                      sgl_subtype == SGL_SUBTYPE_ADDRESS) begin
-          s2_form = FORM_SGL_WALK;
+          if (s2_checks_q.update) begin
+            s2_status = status_generic(SC_INVALID_FIELD);
+          end else begin
+            s2_form = FORM_SGL_WALK;
+          end
         end else begin
           s2_status = status_generic(SC_SGL_TYPE_INVALID);
         end
@@ -465,7 +497,7 @@ module hal_decode
   assign s2_pid_event = s2_passed && s2_pid_invalid;
   assign s2_event.fn = s2_msg_q.fn;
   assign s2_event.ns = s2_sqe.nsid[NS_IDX_W-1:0] - NS_IDX_W'(1);
-  assign s2_event.pid = s2_sqe.cdw13[31:16];
+  assign s2_event.pid = s2_sqe.cdw13[DspecLsb+:DspecWidth];
 
   always_comb begin
     s2_ctx.cpl.fn = s2_msg_q.fn;
@@ -576,7 +608,7 @@ module hal_decode
   assign s3_placed_write = !s3_ctx_q.cpl.admin && s3_status_q == STATUS_SUCCESS &&
       s3_ctx_q.be.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES};
   assign s3_default_place = s3_place.valid && !s3_place.host_pid && s3_place.group == '0;
-  assign s3_mgmt_none = !s3_ctx_q.cpl.admin && s3_ctx_q.be.cdw10[7:0] == IO_MGMT_MO_NONE &&
+  assign s3_mgmt_none = !s3_ctx_q.cpl.admin && s3_ctx_q.be.cdw10[MoWidth-1:0] == IO_MGMT_MO_NONE &&
       s3_ctx_q.be.opcode inside {OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND};
 
   `HAL_ASSERT_KNOWN(fdp_evt_valid_known_a, fdp_evt_valid_o)

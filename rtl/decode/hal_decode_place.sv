@@ -1,15 +1,17 @@
 module hal_decode_place
   import hal_pkg::*;
-(
+#(
+    localparam int unsigned DtypeWidth = 4
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // stage 1 command
-    input logic                load_i,
-    input logic                write_i,
-    input logic [         3:0] dtype_i,
-    input logic [   PID_W-1:0] pid_i,
-    input logic [NS_IDX_W-1:0] ns_i,
+    input logic                  load_i,
+    input logic                  write_i,
+    input logic [DtypeWidth-1:0] dtype_i,
+    input logic [     PID_W-1:0] pid_i,
+    input logic [  NS_IDX_W-1:0] ns_i,
 
     // configuration, sampled at load
     input hal_fdp_cfg_t              cfg_i,
@@ -55,14 +57,23 @@ module hal_decode_place
   logic handle_high_q;
   logic [NPH_W-1:0] handle_low_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q   <= 1'b0;
+      host_pid_q <= 1'b0;
+      group_ok_q <= 1'b0;
+    end else if (load_i) begin
+      placed_q   <= write_i && cfg_i.enable;
+      host_pid_q <= dtype_i == DTYPE_PLACEMENT;
+      group_ok_q <= group_ok;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       copy_q.nrg <= cfg_i.nrg;
       copy_q.rgif <= cfg_i.rgif;
       copy_q.row <= row;
-      placed_q <= write_i && cfg_i.enable;
-      host_pid_q <= dtype_i == DTYPE_PLACEMENT;
-      group_ok_q <= group_ok;
       group_q <= group[FDP_GROUP_W-1:0];
       handle_high_q <= handle[PID_W-1:NPH_W] != '0;
       handle_low_q <= handle[NPH_W-1:0];
