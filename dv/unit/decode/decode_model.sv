@@ -200,6 +200,12 @@ package decode_model_pkg;
           form = FORM_PRP_LIST;
         end
       end
+      // an update in sgl form takes one data block at an even address, after the pointer checks
+      if (!failed && send && mo == 1 && sqe.cdw0.psdt != 0 &&
+          (sqe.dptr2[63:56] != 8'h00 || sqe.dptr1 % 2 != 0)) begin
+        failed = 1;
+        sc = 8'h02;
+      end
       if (read || (recv && mo == 1)) begin
         dir = DIR_D2H;
       end else if (write || dsm || (send && mo == 1)) begin

@@ -549,6 +549,66 @@ module tb_hal_decode;
     end
   endtask
 
+  // update and status data in sgl form, placement enabled then disabled
+  task automatic place_update_sgl_cases();
+    placement_t setting;
+    hal_sqe_msg_t m;
+    logic [7:0] identifiers[6] = '{8'h00, 8'h20, 8'h30, 8'h10, 8'h01, 8'h50};
+    logic [63:0] addresses[5] = '{64'h4_0000, 64'h4_0001, 64'h4_0002, 64'h4_0FFF, 64'h4_1003};
+    logic [31:0] lengths[4] = '{32'd0, 32'd15, 32'd16, 32'd4096};
+    logic [7:0] opcodes[2] = '{OPC_IO_MGMT_SEND, OPC_IO_MGMT_RECV};
+    setting = random_placement(1);
+    setting.cfg.maxpids = 16'd8;
+    for (int enable = 1; enable >= 0; enable--) begin
+      setting.cfg.enable = enable[0];
+      schedule(setting);
+      foreach (opcodes[o]) begin
+        foreach (identifiers[i]) begin
+          foreach (addresses[a]) begin
+            foreach (lengths[l]) begin
+              add(sgl_management(
+                  opcodes[o], 8'h01, 16'd7, 2'b01, identifiers[i], addresses[a], lengths[l]));
+            end
+            add(sgl_management(opcodes[o], 8'h01, 16'd7, 2'b10, identifiers[i], addresses[a], 32'd16
+                ));
+            add(sgl_management(opcodes[o], 8'h00, 16'd7, 2'b01, identifiers[i], addresses[a], 32'd0
+                ));
+          end
+        end
+        // prp form is checked by the prp offsets only
+        foreach (addresses[a]) begin
+          add(sgl_management(opcodes[o], 8'h01, 16'd7, 2'b00, 8'h00, addresses[a], 32'd0));
+        end
+      end
+      // earlier checks decide over an odd block or a segment
+      m = sgl_management(OPC_IO_MGMT_SEND, 8'h01, 16'd7, 2'b01, 8'h00, 64'h4_0001, 32'd16);
+      m.sqe.nsid = 32'd0;
+      add(m);
+      m.sqe.nsid  = 32'd6;
+      m.sqe.dptr2 = sgl(8'h20, 32'd16);
+      add(m);
+      add(sgl_management(OPC_IO_MGMT_SEND, 8'h01, 16'd8, 2'b01, 8'h00, 64'h4_0001, 32'd18));
+      add(sgl_management(OPC_IO_MGMT_SEND, 8'h01, 16'd8, 2'b01, 8'h20, 64'h4_0000, 32'd18));
+      add(sgl_management(OPC_IO_MGMT_SEND, 8'h02, 16'd7, 2'b01, 8'h00, 64'h4_0001, 32'd16));
+      add(sgl_management(OPC_IO_MGMT_SEND, 8'h01, 16'd7, 2'b11, 8'h30, 64'h4_0001, 32'd16));
+    end
+    // other commands keep odd data blocks
+    add(make_entry(0, 0, OPC_IO_WRITE, 2, 0, 7, 2'b01, 64'h1234_5001, sgl(8'h00, 4096)));
+    add(make_entry(0, 0, OPC_IO_DSM, 2, 0, 0, 2'b10, 64'h1234_5003, sgl(8'h00, 16)));
+  endtask
+
+  function automatic hal_sqe_msg_t sgl_management(
+      logic [7:0] opcode, logic [7:0] mo, logic [15:0] count, logic [1:0] psdt,
+      logic [7:0] identifier, logic [63:0] address, logic [31:0] length);
+    hal_sqe_msg_t message;
+    // a status read of 16 bytes, as long as an update of 8 identifiers
+    message = management(0, opcode, 2, mo, count, 32'd3);
+    message.sqe.cdw0.psdt = psdt;
+    message.sqe.dptr1 = address;
+    message.sqe.dptr2 = sgl(identifier, length);
+    return message;
+  endfunction
+
   // every reclaim group format, group count and handle count
   task automatic place_shape_cases();
     placement_t setting;
@@ -1041,6 +1101,12 @@ module tb_hal_decode;
         place_check_cases();
         place_length_cases();
         place_shape_cases();
+      end
+      "place_update_sgl": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        place_update_sgl_cases();
       end
       "place_change": begin
         sqe_percent   = 100;
