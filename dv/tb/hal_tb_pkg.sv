@@ -137,6 +137,8 @@ package hal_tb_pkg;
     hal_tb_cmd cmd;
     hal_tb_cq cq;
     int vector;
+    // cycle of the last write data seen on each 64-byte line of a status buffer
+    longint unsigned line_cycle[u64];
 
     function bit covers(u64 first, u64 last);
       return (first < base + size) && (last >= base);
@@ -322,6 +324,7 @@ package hal_tb_pkg;
     int sq_slot;
     longint unsigned sq_seq;
     longint unsigned submit_cycle;
+    longint unsigned fetch_cycle;
     longint unsigned done_cycle;
     longint unsigned done_order;
     // expectation
@@ -933,19 +936,40 @@ package hal_tb_pkg;
       return "";
     endfunction
 
+    // cycle of the host write of transfer byte i of a command, done_cycle
+    // when none was seen
+    static function longint unsigned byte_write_cycle(hal_tb_cmd cmd, int i);
+      u64 offset = u64'(i);
+      foreach (cmd.data_regions[r]) begin
+        hal_tb_region region = cmd.data_regions[r];
+        if (offset < region.size) begin
+          u64 line = (region.base + offset) >> 6;
+          return region.line_cycle.exists(line) ? region.line_cycle[line] : cmd.done_cycle;
+        end
+        offset -= region.size;
+      end
+      return cmd.done_cycle;
+    endfunction
+
     // bytes 4 to 15 of a descriptor, first at its EARUTR, cut at the
-    // transfer length
+    // transfer length: one value of the handle, no older than the last one
+    // accepted when the command was fetched and no newer than the write of
+    // these bytes to the host
     function string descriptor_mismatch(hal_tb_cmd cmd, int handle, int first);
       ruh_sample_t allowed[$];
-      fdp.ruh_allowed(handle, cmd.submit_cycle, cmd.done_cycle, allowed);
+      longint unsigned from = (cmd.fetch_cycle != 0) ? cmd.fetch_cycle : cmd.submit_cycle;
+      longint unsigned upto = 0;
+      for (int i = first; i < first + 12 && i < cmd.data.size(); i++)
+        if (byte_write_cycle(cmd, i) > upto) upto = byte_write_cycle(cmd, i);
+      fdp.ruh_allowed(handle, from, upto, allowed);
       foreach (allowed[a]) begin
         bit same = 1;
         for (int i = first; i < first + 12 && i < cmd.data.size(); i++)
           if (cmd.data[i] !== hal_tb_fdp_model::dynamic_byte(allowed[a], i)) same = 0;
         if (same) return "";
       end
-      return $sformatf("descriptor at byte %0d of group %0d RUHID %0d holds no value of the handle during the command (%0d values)",
-                       first - 4, handle / FDP_RUHS, handle % FDP_RUHS, allowed.size());
+      return $sformatf("descriptor at byte %0d of group %0d RUHID %0d holds none of the %0d values of the handle from cycle %0d to %0d",
+                       first - 4, handle / FDP_RUHS, handle % FDP_RUHS, allowed.size(), from, upto);
     endfunction
 
     // invalid identifier events: every event seen belongs to a placed
@@ -959,6 +983,8 @@ package hal_tb_pkg;
       foreach (fdp.seen[i]) begin
         int found[$];
         hal_event_t evt = fdp.seen[i];
+        tb_check(evt.reason == 0, $sformatf("EVT_FDP_INVALID_PID fn %0d pid %h with reason %0d", evt.fn,
+                                            evt.arg0, evt.reason));
         found = expected.find_first_index(x) with (!x.seen && x.must && x.fn == int'(evt.fn) &&
                                                    x.pid == evt.arg0 && x.nsid == evt.arg1);
         if (found.size() == 0)
@@ -985,27 +1011,25 @@ package hal_tb_pkg;
       fdp.events_cleared();
     endfunction
 
-    // the event a placed write raises: certain when it completed and every
-    // version it may have read gives an invalid identifier and passes decode
+    // the event a placed write raises: only a command that passes its
+    // decode checks raises one, certainly when it completed and every
+    // version it may have read gives an invalid identifier
     function void fdp_event_of(hal_tb_cmd cmd, ref fdp_event_t expected[$]);
       hal_tb_fdp_ver vers[$];
-      int certain = 0;
       int possible = 0;
       fdp_event_t item;
       fdp.candidates(cmd, cmd.done ? cmd.done_cycle : cycle, vers);
       foreach (vers[v]) begin
         bit invalid;
         void'(hal_tb_fdp_model::place_of(vers[v], cmd.sqe, invalid));
-        if (invalid) begin
+        if (invalid && io_check_at(cmd.fn, cmd.fdp_mps, cmd.sqe, vers[v], 0) == STATUS_SUCCESS)
           possible++;
-          if (io_check_at(cmd.fn, cmd.fdp_mps, cmd.sqe, vers[v], 0) == STATUS_SUCCESS) certain++;
-        end
       end
       if (possible == 0) return;
       item.fn = cmd.fn;
       item.pid = cmd.sqe.cdw13[31:16];
       item.nsid = cmd.sqe.nsid;
-      item.must = cmd.done && !cmd.expect_no_cqe && certain == vers.size();
+      item.must = cmd.done && !cmd.expect_no_cqe && possible == vers.size();
       item.seen = 0;
       expected.push_back(item);
     endfunction
