@@ -119,8 +119,6 @@ module hal_tb;
   logic be_ruh_ready;
   hal_ruh_update_t be_ruh;
 
-  assign be_ruh_ready = 1'b0;
-
   // power and thermal
   logic pm_req;
   logic [PS_W-1:0] pm_ps;
@@ -232,6 +230,9 @@ module hal_tb;
     .be_rd_tlast_i    (be_rd_tlast),
     .be_credit_valid_i(be_credit_valid),
     .be_credit_count_i(be_credit_count),
+    .be_ruh_valid_i   (be_ruh_valid),
+    .be_ruh_ready_o   (be_ruh_ready),
+    .be_ruh_i         (be_ruh),
     .pm_req_o         (pm_req),
     .pm_ps_o          (pm_ps),
     .pm_ack_i         (pm_ack),
@@ -511,12 +512,14 @@ module hal_tb;
   // may see no falling edge at time 0, so its flops are reset only at that
   // clock edge.
   bit first_edge_seen = 1'b0;
-  logic [17:0] quiet_outputs;
+  // reset_cycles at the first edge with be_ruh_ready high after reset
+  int be_ruh_ready_rise = -1;
+  logic [18:0] quiet_outputs;
 
   assign quiet_outputs = {s_bar_awready, s_bar_wready, s_bar_arready, s_bar_bvalid, s_bar_rvalid,
                           s_fw_awready, s_fw_wready, s_fw_arready, s_fw_bvalid, s_fw_rvalid,
                           m_host_awvalid, m_host_wvalid, m_host_arvalid, be_cmd_valid,
-                          be_cpl_ready, be_wr_tvalid, be_rd_tready, pm_req};
+                          be_cpl_ready, be_wr_tvalid, be_rd_tready, pm_req, be_ruh_ready};
 
   always @(posedge clk) begin
 `ifdef VERILATOR
@@ -526,8 +529,12 @@ module hal_tb;
 `endif
       if (quiet_outputs != '0)
         tb_error($sformatf({"a ready or valid output is high during reset or in the two cycles ",
-                            "after it: %b (s_bar_awready first, pm_req last)"}, quiet_outputs));
+                            "after it: %b (s_bar_awready first, be_ruh_ready last)"}, quiet_outputs));
     end
+    if (rst_n && be_ruh_ready && be_ruh_ready_rise < 0) be_ruh_ready_rise = reset_cycles;
+    if (!rst_n) be_ruh_ready_rise = -1;
+    else if (be_ruh_ready_rise >= 0 && !be_ruh_ready)
+      tb_error("be_ruh_ready fell outside reset");
     first_edge_seen = 1'b1;
   end
 
@@ -545,6 +552,8 @@ module hal_tb;
   assert property (hold_until_ready(m_host_wvalid, m_host_wready,
                                     {m_host_wdata, m_host_wstrb, m_host_wlast}))
   else tb_error("W changed before accepted");
+  assert property (hold_until_ready(be_ruh_valid, be_ruh_ready, be_ruh))
+  else tb_error("be_ruh update changed before accepted");
   assert property (hold_until_ready(be_cmd_valid, be_cmd_ready, be_cmd))
   else tb_error("back-end command changed before accepted");
   assert property (hold_until_ready(be_wr_tvalid, be_wr_tready,
