@@ -9,17 +9,9 @@
     logic [RUAMW_W-1:0] want_ruamw[FDP_HANDLES];
     logic [EARUTR_W-1:0] want_earutr[FDP_HANDLES];
 
-    // the model leaves the RUHID rows of its state after rst_ni unset, so
-    // they are zeroed before the first placement write
-    function void zero_model_rows();
-      hal_tb_fdp_ver ver = model.fdp.current();
-      if (model.fdp.versions.size() == 1) foreach (ver.ruhid[ns]) ver.ruhid[ns] = '0;
-    endfunction
-
     // function 0 with four sqs and every namespace attached
     task fdp_start();
       boot();
-      zero_model_rows();
       setup_function(0, 0, 8, 0, 4, 0, 5);
       for (int ns = 2; ns < NUM_NS; ns++) fw.namespace(ns, 64'h4_0000, 9);
       fw.attach(0, 16'hFFFF);
@@ -342,14 +334,12 @@
     virtual task run();
       logic [31:0] value;
       boot();
-      zero_model_rows();
       expect_zero("after reset");
       fields_and_staging();
       disabled_rules();
       enabled_rules();
       apply_reset();
       repeat (20) @(posedge clk);
-      zero_model_rows();
       expect_zero("after rst_ni");
       fw.read(FW_CFG_ERROR, value);
       tb_check(value == 0, $sformatf("FW_CFG_ERROR %h after rst_ni", value));
