@@ -512,7 +512,8 @@ module hal_tb;
   // may see no falling edge at time 0, so its flops are reset only at that
   // clock edge.
   bit first_edge_seen = 1'b0;
-  // reset_cycles at the first edge with be_ruh_ready high after reset
+  // reset_cycles at the first edge with be_ruh_ready high after reset;
+  // the port is ready from the fifth edge after rst_ni rises
   int be_ruh_ready_rise = -1;
   logic [18:0] quiet_outputs;
 
@@ -533,8 +534,8 @@ module hal_tb;
     end
     if (rst_n && be_ruh_ready && be_ruh_ready_rise < 0) be_ruh_ready_rise = reset_cycles;
     if (!rst_n) be_ruh_ready_rise = -1;
-    else if (be_ruh_ready_rise >= 0 && !be_ruh_ready)
-      tb_error("be_ruh_ready fell outside reset");
+    else if (be_ruh_ready != (reset_cycles >= 4))
+      tb_error($sformatf("be_ruh_ready %0d in cycle %0d after reset", be_ruh_ready, reset_cycles));
     first_edge_seen = 1'b1;
   end
 

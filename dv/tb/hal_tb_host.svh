@@ -918,10 +918,12 @@
       int count = $urandom_range(8, 1);
       bit any_invalid = ($urandom_range(99) < random_invalid_pid_pct);
       data_form_e form = ($urandom_range(99) < random_sgl_pct) ? FORM_SGL_DATA : FORM_AUTO_PRP;
+      int offset = 4 * $urandom_range(1023);
+      // an odd sgl address fails check 16
+      if (form == FORM_SGL_DATA && $urandom_range(7) == 0) offset++;
       for (int i = 0; i < count; i++) pids.push_back(random_pid(nsid, !(any_invalid && i == 0)));
       pids.shuffle();
-      return ruh_update_cmd(fn, sqid, nsid, pids, IO_MGMT_MO_RUH, -1, form,
-                            4 * $urandom_range(1023));
+      return ruh_update_cmd(fn, sqid, nsid, pids, IO_MGMT_MO_RUH, -1, form, offset);
     endfunction
 
     function hal_tb_cmd random_cmd(int fn, int sqid);

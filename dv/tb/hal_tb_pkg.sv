@@ -563,6 +563,9 @@ package hal_tb_pkg;
         if (!(kind inside {SGL_TYPE_DATA_BLOCK, SGL_TYPE_SEGMENT, SGL_TYPE_LAST_SEGMENT}) ||
             subtype != 0)
           return status_generic(SC_SGL_TYPE_INVALID);
+        if (opc == OPC_IO_MGMT_SEND && s.cdw10[7:0] == IO_MGMT_MO_RUH &&
+            (kind != SGL_TYPE_DATA_BLOCK || sgl.address[0]))
+          return status_generic(SC_INVALID_FIELD);
         if (walk && kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
       end else begin
         u64 first = page - (s.dptr1 % page);
