@@ -57,7 +57,7 @@ module hal_tb_backend
     longint unsigned accept_cycle;
     bit aborted;
     int ruh_pending;
-    hal_tb_cmd update;
+    hal_tb_cmd updates[$];
     logic [7:0] update_bytes[int];
   } tag_t_;
 
@@ -234,7 +234,8 @@ module hal_tb_backend
     end
     commands++;
     seen_slba[error_key(cmd.nsid - 1, cmd.slba)] = 1;
-    tags[tag].update = model.fdp_check_be(cmd);
+    tags[tag].updates.delete();
+    model.fdp_check_be(cmd, tags[tag].updates);
     tags[tag].update_bytes.delete();
     tags[tag].ruh_pending = 0;
     if (!(tags[tag].state inside {TS_FREE, TS_DRAIN}))
@@ -288,21 +289,10 @@ module hal_tb_backend
                        cmd.opcode, cmd.slba, cmd.length));
   endfunction
 
-  // bytes of an update beat; each complete identifier is checked against
-  // the model unless the packet is poisoned
+  // bytes of an update beat, checked against the model once all are in
   function automatic void update_beat(int tag, int line_start);
-    for (int i = 0; i < 64; i++) begin
-      int offset = line_start + i;
-      if (!wr_tkeep_i[i]) continue;
-      tags[tag].update_bytes[offset] = wr_tdata_i[8*i+:8];
-      if (wr_tuser_i.poison || tags[tag].update == null) continue;
-      if (offset % 2 == 1 && tags[tag].update_bytes.exists(offset - 1))
-        model.fdp_check_xlate(tags[tag].update, offset / 2,
-                              {wr_tdata_i[8*i+:8], tags[tag].update_bytes[offset-1]});
-      else if (offset % 2 == 0 && tags[tag].update_bytes.exists(offset + 1))
-        model.fdp_check_xlate(tags[tag].update, offset / 2,
-                              {tags[tag].update_bytes[offset+1], wr_tdata_i[8*i+:8]});
-    end
+    for (int i = 0; i < 64; i++)
+      if (wr_tkeep_i[i]) tags[tag].update_bytes[line_start+i] = wr_tdata_i[8*i+:8];
   endfunction
 
   function automatic void receive_beat();
@@ -373,8 +363,11 @@ module hal_tb_backend
         if (tags[tag].offset >= tags[tag].limit) begin
           tags[tag].state = TS_COMPLETE;
           if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
-          if (tags[tag].cmd.opcode == OPC_IO_MGMT_SEND && !tags[tag].poisoned && !tags[tag].aborted)
-            update_done(tag);
+          if (tags[tag].cmd.opcode == OPC_IO_MGMT_SEND) begin
+            model.fdp_bind_update(tags[tag].updates, tags[tag].update_bytes, tags[tag].length,
+                                  !tags[tag].poisoned);
+            if (!tags[tag].poisoned && !tags[tag].aborted) update_done(tag);
+          end
         end
       end
     end

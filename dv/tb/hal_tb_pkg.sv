@@ -827,9 +827,11 @@ package hal_tb_pkg;
       expect_cmd(cmd, cmd.fdp_mps, list[first]);
     endfunction
 
-    // a command on be_cmd_o: the place of every command, and the placed
-    // command it belongs to; returns that command for an update
-    function hal_tb_cmd fdp_check_be(hal_be_cmd_t b);
+    // a command on be_cmd_o: the place of every command, matched to the
+    // submitted command it belongs to. Updates with the same header are told
+    // apart only by their data, so for an update every candidate is returned
+    // and fdp_bind_update picks one once its data is in.
+    function void fdp_check_be(hal_be_cmd_t b, ref hal_tb_cmd updates[$]);
       hal_tb_cmd list[$];
       string problem = "";
       if (b.opcode == OPC_IO_MGMT_RECV)
@@ -841,7 +843,7 @@ package hal_tb_pkg;
       if (!(b.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES, OPC_IO_MGMT_SEND})) begin
         tb_check(b.place == '0, $sformatf("back end: tag %0d opcode %02h place %h, expected zero",
                                           b.tag, b.opcode, b.place));
-        return null;
+        return;
       end
       list = fdp.issued[b.fn].find(x) with (!x.fdp_be_seen && x.sqe.cdw0.opc == b.opcode &&
                                             x.sqe.nsid == b.nsid && x.sqe.cdw10 == b.cdw10 &&
@@ -850,7 +852,13 @@ package hal_tb_pkg;
       if (list.size() == 0) begin
         tb_error($sformatf("back end: tag %0d fn %0d opcode %02h cdw10 %h matches no submitted command",
                            b.tag, b.fn, b.opcode, b.cdw10));
-        return null;
+        return;
+      end
+      if (b.opcode == OPC_IO_MGMT_SEND) begin
+        tb_check(b.place == '0, $sformatf("back end: update tag %0d place %h, expected zero", b.tag,
+                                          b.place));
+        updates = list;
+        return;
       end
       foreach (list[i]) begin
         hal_tb_fdp_ver vers[$];
@@ -859,8 +867,7 @@ package hal_tb_pkg;
         if (vers.size() == 0) keep[-1] = 1;
         foreach (vers[v]) begin
           bit invalid;
-          hal_place_t expected = (b.opcode == OPC_IO_MGMT_SEND) ? '0 :
-              hal_tb_fdp_model::place_of(vers[v], list[i].sqe, invalid);
+          hal_place_t expected = hal_tb_fdp_model::place_of(vers[v], list[i].sqe, invalid);
           if (b.place == expected) keep[vers[v].index] = 1;
           else if (problem == "")
             problem = $sformatf("back end: %s place %h, expected %h under %s", list[i].describe(),
@@ -869,35 +876,68 @@ package hal_tb_pkg;
         if (keep.num() > 0) begin
           fdp.exclude_others(list[i], vers, keep);
           list[i].fdp_be_seen = 1;
-          if (b.place.valid && b.opcode != OPC_IO_MGMT_SEND) begin
+          if (b.place.valid) begin
             fdp.placed_by_group[b.place.group]++;
             if (!b.place.host_pid && b.cdw12[23:20] == DTYPE_PLACEMENT) fdp.invalid_pids++;
           end
-          return list[i];
+          return;
         end
       end
       tb_error(problem);
       list[0].fdp_be_seen = 1;
-      return list[0];
     endfunction
 
-    // translated identifier of one lane of an update on the write stream
-    function void fdp_check_xlate(hal_tb_cmd cmd, int lane, logic [15:0] value);
-      hal_tb_fdp_ver vers[$];
-      bit keep[int];
-      logic [15:0] expected;
-      fdp.candidates(cmd, cycle, vers);
-      foreach (vers[v]) begin
-        logic [15:0] lane_value = hal_tb_fdp_model::xlate(vers[v].copy(int'(cmd.sqe.nsid) - 1),
-                                                          sent_pid(cmd, lane));
-        if (value == lane_value) keep[vers[v].index] = 1;
-        if (v == 0) expected = lane_value;
+    // the data of an update as the back end received it: bound to the first
+    // candidate not yet bound whose identifiers all translate to it under one
+    // version; check 0 binds without looking (poisoned data)
+    function void fdp_bind_update(hal_tb_cmd updates[$], logic [7:0] bytes[int], int length,
+                                  bit check);
+      string problem = "";
+      foreach (updates[c]) begin
+        hal_tb_cmd cmd = updates[c];
+        hal_tb_fdp_ver vers[$];
+        bit keep[int];
+        if (cmd.fdp_be_seen) continue;
+        fdp.candidates(cmd, cycle, vers);
+        if (!check || vers.size() == 0) begin
+          cmd.fdp_be_seen = 1;
+          return;
+        end
+        foreach (vers[v]) begin
+          string miss = xlate_mismatch(cmd, vers[v], bytes, length);
+          if (miss == "") keep[vers[v].index] = 1;
+          else if (problem == "") problem = {cmd.describe(), ": ", miss, " under ", vers[v].describe()};
+        end
+        if (keep.num() > 0) begin
+          fdp.exclude_others(cmd, vers, keep);
+          cmd.fdp_be_seen = 1;
+          check_count++;
+          return;
+        end
       end
-      check_count++;
-      if (vers.size() > 0 && keep.num() == 0)
-        tb_error($sformatf("back end: %s identifier %0d (%h) translated to %h, expected %h",
-                           cmd.describe(), lane, sent_pid(cmd, lane), value, expected));
-      else fdp.exclude_others(cmd, vers, keep);
+      if (problem == "") problem = "an update whose every candidate command is already bound";
+      tb_error({"back end: ", problem});
+      foreach (updates[c])
+        if (!updates[c].fdp_be_seen) begin
+          updates[c].fdp_be_seen = 1;
+          break;
+        end
+    endfunction
+
+    function string xlate_mismatch(hal_tb_cmd cmd, hal_tb_fdp_ver ver, logic [7:0] bytes[int],
+                                   int length);
+      hal_fdp_copy_t copy = ver.copy(int'(cmd.sqe.nsid) - 1);
+      for (int lane = 0; 2 * lane + 1 < length; lane++) begin
+        logic [15:0] expected = hal_tb_fdp_model::xlate(copy, sent_pid(cmd, lane));
+        logic [15:0] value;
+        if (!bytes.exists(2 * lane) || !bytes.exists(2 * lane + 1))
+          return $sformatf("identifier %0d never arrived", lane);
+        value = {bytes[2*lane+1], bytes[2*lane]};
+        if (value !== expected)
+          return $sformatf("identifier %0d (%h) translated to %h, expected %h", lane,
+                           sent_pid(cmd, lane), value, expected);
+      end
+      return "";
     endfunction
 
     // reclaim unit handle status data of a completed receive: one version
