@@ -629,6 +629,49 @@
       return cmd;
     endfunction
 
+    // an update of four identifiers over one SGL data block at offset, its
+    // length cut to length bytes
+    function hal_tb_cmd block_send(int offset, int length = 8);
+      pid_q_t pids;
+      hal_tb_cmd cmd;
+      hal_sgl_desc_t desc;
+      for (int i = 0; i < 4; i++) pids.push_back(16'(i));
+      cmd = host.ruh_update_cmd(0, 1, 8, pids, IO_MGMT_MO_RUH, -1, FORM_SGL_DATA, offset);
+      desc = {cmd.sqe.dptr2, cmd.sqe.dptr1};
+      desc.length = length;
+      {cmd.sqe.dptr2, cmd.sqe.dptr1} = desc;
+      host.expect_io(cmd);
+      return cmd;
+    endfunction
+
+    // an update of four identifiers whose first SGL descriptor is a segment
+    function hal_tb_cmd segment_send();
+      hal_tb_sgl_pkg::hal_tb_sgl_shape shape = new();
+      hal_tb_cmd cmd = host.new_cmd(0, 1, OPC_IO_MGMT_SEND, "ruh update over an sgl segment");
+      cmd.sqe.nsid = 8;
+      cmd.nsid = 8;
+      cmd.sqe.cdw10 = {16'd3, 8'h00, IO_MGMT_MO_RUH};
+      shape.blocks.push_back(8);
+      shape.per_segment.push_back(1);
+      hal_tb_sgl_pkg::sgl.build(cmd, 8, DIR_H2D, shape, 1);
+      cmd.data.delete();
+      for (int i = 0; i < 8; i++) begin
+        host_memory.put_byte(cmd.data_regions[0].base + u64'(i), (i % 2) ? 8'h00 : 8'(i / 2));
+        cmd.data.push_back((i % 2) ? 8'h00 : 8'(i / 2));
+      end
+      host.expect_io(cmd);
+      return cmd;
+    endfunction
+
+    task sgl_cases();
+      hal_status_t field = status_generic(SC_INVALID_FIELD);
+      mgmt("send over a data block at an even address", block_send('h2), STATUS_SUCCESS, 1);
+      mgmt("send over a data block at an odd address", block_send('h3), field);
+      mgmt("send over an SGL segment", segment_send(), field);
+      mgmt("send over a short data block at an odd address", block_send('h5, 6),
+           status_generic(SC_DATA_SGL_LENGTH_INVALID));
+    endtask
+
     task disabled_cases();
       hal_status_t field = status_generic(SC_INVALID_FIELD);
       hal_status_t ns = status_generic(SC_INVALID_NAMESPACE);
@@ -684,6 +727,8 @@
       disabled_cases();
       fw.fdp_standard(4, 4, 4);
       enabled_cases();
+      fw.fdp_reg_write(FW_FDP_MAXPIDS, 4);
+      sgl_cases();
     endtask
 
   endclass
