@@ -592,7 +592,7 @@
 
   endclass
 
-  // I/O Management Receive and Send: operations, limits and the order of checks
+  // operations, limits and the order of checks of I/O Management Receive and Send
   class test_fdp_io_mgmt_mo extends fdp_test;
 
     // failures and MO 0h reach neither the back end nor the host buffer;
@@ -862,7 +862,7 @@
 
   endclass
 
-  // RUH Update: translation, the back end's new reclaim units and status
+  // translation of RUH Update, the new reclaim units and the status afterwards
   class test_fdp_update_round_trip extends fdp_test;
     int last_index;
 
