@@ -822,7 +822,15 @@ package hal_tb_pkg;
           keep[list[i].index] = 1;
           if (first < 0) first = i;
         end
-      if (first < 0) return;
+      if (first < 0) begin
+        if (cmd.cqe.status != cmd.exp_status && !(cmd.exp_alt_valid && cmd.cqe.status == cmd.exp_status_alt))
+          foreach (list[i])
+            tb_note($sformatf("%s submitted %0d fetched %0d: %s (from %0d, response %0d) gives %s",
+                              cmd.describe(), cmd.submit_cycle, cmd.fetch_cycle, list[i].describe(),
+                              list[i].start_cycle, list[i].resp_cycle,
+                              status_text(fdp_cmd_status(cmd, cmd.fdp_mps, list[i]))));
+        return;
+      end
       fdp.exclude_others(cmd, list, keep);
       expect_cmd(cmd, cmd.fdp_mps, list[first]);
     endfunction
@@ -1061,7 +1069,7 @@ package hal_tb_pkg;
       hal_tb_fdp_ver vers[$];
       int possible = 0;
       fdp_event_t item;
-      fdp.candidates(cmd, cmd.done ? cmd.done_cycle : cycle, vers);
+      fdp.candidates(cmd, (cmd.done && !cmd.expect_no_cqe) ? cmd.done_cycle : cycle, vers);
       foreach (vers[v]) begin
         bit invalid;
         void'(hal_tb_fdp_model::place_of(vers[v], cmd.sqe, invalid));
