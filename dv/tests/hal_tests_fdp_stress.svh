@@ -320,24 +320,14 @@
   class test_fdp_commit_during_write extends fdp_stress_test;
 
     hal_tb_cmd writes[$];
-    int fetch_index[u64];
-    longint unsigned fetched[int];
     hal_place_t be_place[int];
     longint unsigned be_seen[int];
     int commits;
 
-    // fetch requests of function 0's entries and the commands at the back end
+    // commands of function 0 at the back end
     task watch_ports();
       forever begin
         @(posedge clk);
-        if (m_host_arvalid && m_host_arready && m_host_aruser == 0)
-          for (int b = 0; b <= int'(m_host_arlen); b++) begin
-            u64 address = m_host_araddr + u64'(64 * b);
-            if (fetch_index.exists(address)) begin
-              fetched[fetch_index[address]] = cycle;
-              fetch_index.delete(address);
-            end
-          end
         if (be_cmd_valid && be_cmd_ready && be_cmd.kind == BE_CMD_IO && be_cmd.fn == 0 &&
             be_cmd.opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
           be_place[int'(be_cmd.slba / 64)] = be_cmd.place;
@@ -370,7 +360,6 @@
           @(posedge clk);
           for (int k = inflight.size() - 1; k >= 0; k--) if (inflight[k].done) inflight.delete(k);
         end
-        fetch_index[sq.base + u64'(64 * sq.tail)] = i;
         writes.push_back(cmd);
         host.submit(cmd);
         inflight.push_back(cmd);
@@ -386,12 +375,12 @@
       int low = 0;
       int high = 0;
       bit match = 0;
-      if (!fetched.exists(index) || !be_seen.exists(index)) begin
+      if (cmd.fetch_cycle == 0 || !be_seen.exists(index)) begin
         tb_error($sformatf("%s: fetch or back-end command not seen", cmd.describe()));
         return 0;
       end
       for (int v = 0; v < model.fdp.versions.size(); v++) begin
-        if (model.fdp.versions[v].resp_cycle < fetched[index]) low = v;
+        if (model.fdp.versions[v].resp_cycle < cmd.fetch_cycle) low = v;
         if (model.fdp.versions[v].start_cycle <= be_seen[index]) high = v;
       end
       for (int v = low; v <= high; v++) begin
@@ -400,7 +389,7 @@
           match = 1;
       end
       tb_check(match, $sformatf("%s fetched at cycle %0d, at the back end at %0d: place %h is not that of the row committed before the fetch or a later one",
-                                cmd.describe(), fetched[index], be_seen[index], be_place[index]));
+                                cmd.describe(), cmd.fetch_cycle, be_seen[index], be_place[index]));
       return high > low;
     endfunction
 
