@@ -190,24 +190,21 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            967,786
-area                             243,135.0 um2
-RAM macros                       358
-RAM macro area                   99,617.3 um2
-worst setup slack                6.0 ps
+cells                            1,013,111
+area                             252,291.1 um2
+RAM macros                       366
+RAM macro area                   101,818.9 um2
+worst setup slack                40.0 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs from a block state of the fetch unit
-(``u_sq_fetch.state_q``) through the delivery pick to ``deliver_info_q``,
-through 39 cells, and the next two paths end in the same register. About
-600 ps of it are spent in two cells that drive 72 and 37 loads, a net that
-synthesis leaves for the router to buffer, and the layout of ``hal_sq_fetch``
-below meets the clock with that net buffered. The margin of ``make synth`` is
-still small. Its worst paths move between runs by 100 ps or more, also where
-the RTL on a path has not changed, so the margin is listed in
-``known_issues.list``.
+The worst path runs from ``partial_q`` of the device-to-host chunker into its
+staging flops, through 42 cells. The release RTL gave 967,786 cells and a
+worst slack of 6.0 ps, on a path of the fetch unit that is not among the
+worst paths now. The worst paths of ``make synth`` move between runs by
+100 ps or more, also where the RTL on a path has not changed, so the margin
+stays listed in ``known_issues.list``.
 
 Two paths that failed in earlier runs now have a register stage of their
 own. The host-to-device mover works out the chunk length and next cursor in
@@ -402,7 +399,7 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 6.0 ps).
+run recorded under Whole design (worst slack 40.0 ps).
 
 Parameters
 ~~~~~~~~~~
