@@ -532,9 +532,12 @@
     task measure_flood(int mode, bit at_back_end, string what);
       start_flood(mode, at_back_end);
       stop_flood();
-      $display("measure: %s on 64 sqs, burst 8, host reads of 2 to 4 cycles: %0.3f %s per cycle, %s 1,000 to 5,000",
-               what, window_rate, at_back_end ? "commands" : "entries decoded",
-               at_back_end ? "commands at the back-end command port" : "cq entries");
+      if (at_back_end)
+        $display("measure: %s on 64 sqs, burst 8, host reads of 2 to 4 cycles: %0.3f commands per cycle at the back-end command port, commands 1,000 to 5,000",
+                 what, window_rate);
+      else
+        $display("measure: %s on 64 sqs, burst 8, host reads of 2 to 4 cycles: %0.3f entries decoded per cycle, cq entries 1,000 to 5,000",
+                 what, window_rate);
     endtask
 
     virtual task run();
