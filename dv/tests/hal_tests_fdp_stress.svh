@@ -682,6 +682,9 @@
     int first_ready;
     int accepts[$];
 
+    // the port is low in reset and the four cycles after rst_ni rises
+    localparam int ReadyEdge = 4;
+
     // edges from the first with rst_n high, numbered from 0
     task watch_release();
       first_ready = -1;
@@ -692,7 +695,7 @@
         if (index > 0) @(posedge clk);
         if (be_ruh_ready && first_ready < 0) first_ready = index;
         if (be_ruh_ready && be_ruh_valid) accepts.push_back(index);
-        tb_check(be_ruh_ready == (index >= 2),
+        tb_check(be_ruh_ready == (index >= ReadyEdge),
                  $sformatf("be_ruh_ready_o %0d in cycle %0d after reset", be_ruh_ready, index));
       end
     endtask
@@ -766,7 +769,7 @@
       join_none
       reset_block(3);
       wait fork;
-      tb_check(first_ready == 2 && accepts.size() == 3 && accepts[0] == first_ready,
+      tb_check(first_ready == ReadyEdge && accepts.size() == 3 && accepts[0] == first_ready,
                $sformatf("be_ruh_ready_o first high in cycle %0d after reset, updates accepted in %0d cycles, the first in cycle %0d",
                          first_ready, accepts.size(), accepts.size() > 0 ? accepts[0] : -1));
       start();
