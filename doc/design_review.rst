@@ -197,9 +197,11 @@ Flexible Data Placement
 The placement section of the plan was reviewed before its RTL was written.
 The review was independent of the writing of the section and had only the
 requirements and the whole plan. Cases were worked through the section, and
-each fault below was shown with its failing case and fixed in the plan. The tests of this table had not been
-run when it was written, so the statement above that every named test
-passes does not yet hold for these rows.
+each fault below was shown with its failing case and fixed in the plan.
+Every test named in these rows passes in both simulators except
+``fdp_event_flood``, whose event count and latency checks pass but whose
+decoder rate of 0.495 entries per cycle misses one entry every two cycles,
+so it is listed in ``known_issues.list``.
 
 .. list-table::
    :header-rows: 1

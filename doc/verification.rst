@@ -560,10 +560,9 @@ bytes per cycle, 128 KiB sequential reads,   ``perf_seq_read``                at
 Flexible Data Placement
 -----------------------
 
-The tests of this section are planned with the placement RTL. None of them
-had been run when it was written, and their results are added under `Runs`_
-once runs exist. The top-level tests are in ``dv/tests/fdp.list`` and
+The top-level tests are in ``dv/tests/fdp.list`` and
 ``dv/tests/fdp_stress.list`` and run in both simulators like the others.
+Their runs are recorded under `Runs`_.
 
 The back-end model gains the update side of placement. It sends
 ``be_ruh_*`` updates of random handles at random times, and for an RUH
@@ -951,3 +950,15 @@ coverage merge 6 s after the test runs. The test runs used 18,796 CPU
 seconds over eight jobs: 8,863 in the simulator, 3,040 in the 25 Verilator
 builds and 6,893 in the Verilator runs, of which 900 went to
 ``thermal_smart_counters`` until its time limit.
+
+The placement tests of ``dv/tests/fdp.list`` and ``dv/tests/fdp_stress.list``,
+the placement unit tests, ``perf_seq_write`` and every ``random_mixed`` seed
+were run by ``dv/run_tests.py`` in the simulator on the merged placement
+RTL, before the last test change. All passed but ``fdp_event_flood``
+(decoder at 0.495 entries per cycle, listed) and ``fdp_ruh_first_cycle``,
+which then still expected the status port ready two cycles after reset; the
+test now expects the fifth cycle, as the specification says, and passed in
+the simulator. ``perf_seq_write_placed`` measured 56.8 bytes per cycle and
+``fdp_status_rate`` 1.000 beats per cycle over beats 64 to 2,047 of a
+128 KiB transfer, both with a PRP list and with one SGL data block. The
+Verilator runs of these tests are those of ``.ci/run`` below.
