@@ -366,6 +366,44 @@ hal_decode   none                     10,164  none   934.1    36.0    1,073.1  3
 hal_power    none                     4,194   none   725.6    55.0    933.8    38.0    0   proved      same make pnr-units pass
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 
+The units that placement changed were laid out again on the RTL of this
+tree by ``make pnr-units`` into one ``PNR_DIR``, one unit per call, and the
+table below is the output of ``make pnr-report`` for the four that pass. Each
+passed in its first run on its final RTL. ``hal_fdp``, ``hal_decode`` and
+``hal_be_port`` had been laid out once before on earlier placement RTL, and
+``hal_admin`` once before a change of its event arbiter.
+
+=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
+Unit        Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
+=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
+hal_fdp     none       37,951 none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
+hal_decode  none       11,793 none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
+hal_be_port none       69,406 16     252.2    38.5    695.2    5.9     0   proved      same make pnr-units pass
+hal_admin   none       54,794 22     746.0    34.2    930.9    24.2    0   proved      same make pnr-units pass
+=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
+
+``hal_tag_ctx`` changed only through the wider back-end context of
+``hal_pkg`` (243 bits a tag instead of 192, 136 register-file macros instead
+of 128). Its three runs routed every net with no DRC violation and met setup
+at both corners, but each missed hold by a few ps after detailed routing.
+Hold is repaired twice, after the clock tree and after global routing, to
+the margin that ``UNIT_HOLD_MARGIN`` of ``syn/config.mk`` sets for the unit.
+
+=========== ============= ======== ======= ======== ======= ============
+Repair      Placed cells  Setup WC Hold WC Setup BC Hold BC Equivalence
+=========== ============= ======== ======= ======== ======= ============
+0 ps        304,632       138.8    0.3     712.7    -1.2    proved
+5 ps        307,961       236.1    -0.7    729.4    1.2     proved
+15 ps       313,494       201.8    -7.1    778.9    -3.9    not finished
+=========== ============= ======== ======= ======== ======= ============
+
+The margin stays at 5 ps, the closest run, and the miss is listed in
+``known_issues.list``. The other nine units were not laid out again. Their
+own RTL files are those of the release and ``hal_pkg`` gained only types
+and fields that they do not use, but the hash of ``make pnr-report`` covers
+``hal_pkg``, so their release rows read as other RTL in a report of this
+tree.
+
 ``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
 (below). The runs took 4 to 50 minutes each, and 99 minutes for
 ``hal_tag_ctx``, on a machine shared with other work. The clock trees of

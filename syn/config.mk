@@ -53,12 +53,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # hold repair again after clock tree and global route, with more buffers.
-# hal_tag_ctx repairs to a margin of 15 ps, because detailed routing took up
-# to 1.2 ps of hold slack after a repair to zero and 5.7 ps after a repair to
-# 5 ps.
+# hal_tag_ctx repairs to a margin of 5 ps, because detailed routing took up
+# to 1.2 ps of hold slack after a repair to zero. Its run with 5 ps came
+# closest to meeting hold, and a run with 15 ps ended further off.
 export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_grt.tcl
-UNIT_HOLD_MARGIN := hal_tag_ctx=15
+UNIT_HOLD_MARGIN := hal_tag_ctx=5
 export HOLD_REPAIR_MARGIN ?= $(or $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_HOLD_MARGIN)))),0)
 
 # floorplan
