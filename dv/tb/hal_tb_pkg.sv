@@ -790,7 +790,9 @@ package hal_tb_pkg;
     // expectation of an i/o command under a placement version: status,
     // host access and dw0
     function void expect_cmd(hal_tb_cmd cmd, int mps, hal_tb_fdp_ver ver);
-      hal_status_t decode = io_check_at(cmd.fn, mps, cmd.sqe, ver, 1);
+      // a walk error reads the list, so only a decode failure forbids host access
+      hal_status_t decode = io_check_at(cmd.fn, mps, cmd.sqe, ver, 0);
+      hal_status_t walked = io_check_at(cmd.fn, mps, cmd.sqe, ver, 1);
       logic [7:0] opc = cmd.sqe.cdw0.opc;
       bit ruh = (cmd.sqe.cdw10[7:0] == IO_MGMT_MO_RUH);
       cmd.exp_status = fdp_cmd_status(cmd, mps, ver);
@@ -798,7 +800,7 @@ package hal_tb_pkg;
       cmd.no_host_access = (decode != STATUS_SUCCESS);
       cmd.exp_dw0 = '0;
       cmd.exp_dw0_valid = 0;
-      if (decode == STATUS_SUCCESS) begin
+      if (walked == STATUS_SUCCESS) begin
         if (opc == OPC_IO_MGMT_RECV) cmd.exp_dw0_valid = ruh;
         else if (!(opc == OPC_IO_MGMT_SEND && !ruh)) begin
           cmd.exp_dw0 = be_dw0(opc, {cmd.sqe.cdw11, cmd.sqe.cdw10});
