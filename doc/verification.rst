@@ -960,5 +960,17 @@ which then still expected the status port ready two cycles after reset; the
 test now expects the fifth cycle, as the specification says, and passed in
 the simulator. ``perf_seq_write_placed`` measured 56.8 bytes per cycle and
 ``fdp_status_rate`` 1.000 beats per cycle over beats 64 to 2,047 of a
-128 KiB transfer, both with a PRP list and with one SGL data block. The
-Verilator runs of these tests are those of ``.ci/run`` below.
+128 KiB transfer, both with a PRP list and with one SGL data block.
+
+``.ci/run`` on a clean clone of the placement branch, with layout runs and
+other test runs on the machine beside it, took 3,319 s. Lint, elab, formal
+(14 of 14), mutants (34 run, all killed) and 501 test runs passed, and
+``fdp_event_flood`` and ``thermal_smart_counters`` failed as listed. Three
+SGL tests failed (``sgl_list_128k``, ``sgl_list_errors`` and
+``sgl_link_subtype``) because the reference model then forbade host access
+to any command that failed, list walk errors included, and coverage (98.1%
+lines, 96.4% branches, 97 of 97 bins) failed on the unlisted cover point
+``pending_full_c`` of ``hal_fdp``. The model was fixed and the point listed
+as unreached. The three SGL tests, ``fdp_status_sgl`` and ``fdp_io_mgmt_mo``
+then passed in the simulator, and the top-level tests were started again in
+both simulators on that commit. ``.ci/run`` was not run again on it.
