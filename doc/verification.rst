@@ -972,5 +972,8 @@ to any command that failed, list walk errors included, and coverage (98.1%
 lines, 96.4% branches, 97 of 97 bins) failed on the unlisted cover point
 ``pending_full_c`` of ``hal_fdp``. The model was fixed and the point listed
 as unreached. The three SGL tests, ``fdp_status_sgl`` and ``fdp_io_mgmt_mo``
-then passed in the simulator, and the top-level tests were started again in
-both simulators on that commit. ``.ci/run`` was not run again on it.
+then passed in the simulator, and every top-level test was run again in both
+simulators on that commit by ``dv/run_tests.py``: 189 runs passed and the
+three listed failures (``fdp_event_flood`` in both, ``thermal_smart_counters``
+in Verilator) failed. The unit tests, lint, formal, mutants and coverage were
+not run again on it, and neither was ``.ci/run``.
