@@ -120,6 +120,13 @@ be_credit_valid_i  in  credits returned this cycle
 be_credit_count_i  in  number of credits returned, 1 to 255
 be_ruh_*           in  valid, ready (out), ``hal_ruh_update_t``: reclaim
                        group, RUHID, RUAMW[63:0], EARUTR[31:0]
+hmb_req_*          in  valid, ready (out), ``hal_hmb_req_t``: write, admin,
+                       offset[39:0], length[9:0] (bytes), id[7:0]
+hmb_wdata_*        in  valid, ready (out), ``hal_hmb_wbeat_t``: data[511:0],
+                       keep[63:0], last
+hmb_rdata_*        out valid, ready (in), ``hal_hmb_rbeat_t``: id, data,
+                       keep, status, last
+hmb_wrsp_*         out valid, ready (in), ``hal_hmb_wrsp_t``: id, status
 ================== === ======================================================
 
 Power manager and thermal sensor
@@ -505,6 +512,9 @@ FID    name                         CDW11 and rules
 0Ch    Autonomous Power State       APSTE[0]; data buffer of 32 8-byte entries,
        Transition                   ITPS in bits 7:3 and ITPT (ms) in bits
                                     31:8; changeable on function 0 only
+0Dh    Host Memory Buffer           EHM[0], MR[1], HMNARE[2], CDW12 to CDW15;
+                                    function 0 only, not saveable; see
+                                    `Host Memory Buffer`_
 10h    Host Controlled Thermal      TMT1[31:16], TMT2[15:0] in kelvin, 0
        Management                   disables; both nonzero with TMT2 not above
                                     TMT1 fails with Invalid Field in Command;
@@ -663,6 +673,181 @@ that waits for every tag of the function waits for it too. An update command
 is a host-to-device command: its data is discarded or sent poisoned, and the
 function's ``BE_CMD_ABORT_FN`` covers it. ``rst_ni`` clears the tables, the
 configuration, the lost-event count and the status of every handle.
+
+Host Memory Buffer
+------------------
+
+The flash translation layer behind the back-end port can keep part of its
+tables in host memory that the driver of function 0 gives to the controller
+with Set Features Host Memory Buffer (FID 0Dh). The block checks the request,
+reads the host's descriptor list, decides whether the buffer was returned
+intact, and translates every access of the back end on the ``hmb_*`` ports
+from an offset in the buffer to a host address. The buffer belongs to function
+0 and its accesses are host requests of function 0. Firmware owns the Identify
+fields (HMPRE, HMMIN, HMMINDS, HMMAXD, HMNAR) and writes HMMIN, HMMINDS,
+HMMAXD and HMNAR into the block (see `Host memory buffer registers`_). Fields
+and rules follow the section Host Memory Buffer of the NVM Express Base
+Specification, Revision 2.4.
+
+The buffer is HSIZE memory pages long, where the memory page size is that of
+CC.MPS of function 0 at the time of the enable. Its offset space is the
+concatenation of the descriptors' regions in list order: descriptor d covers
+offsets from the sum of BSIZE of descriptors 0 to d - 1, for BSIZE pages, at
+host address BADD. Every region starts and ends on a page boundary, so an
+access inside one 512-byte window of the offset space lies inside one region.
+
+Enable
+~~~~~~
+
+Set Features 0Dh with EHM (CDW11 bit 0) set enables the buffer. It carries MR
+(bit 1), HMNARE (bit 2), HSIZE in memory pages (CDW12), the list address
+(CDW14 upper, CDW13 lower, bits 3:0 ignored) and the entry count HMDLEC
+(CDW15). The checks below are made in order, and the first that fails gives
+the status shown. The first five fail before any host access.
+
+===== ================================================ ===========================
+order check                                            status when it fails
+===== ================================================ ===========================
+1     the command is on function 0                     Invalid Field in Command
+2     SV (CDW10 bit 31) is clear                       Feature Identifier Not
+                                                       Saveable
+3     no enable or disable is in progress              Command Sequence Error
+4     the buffer is not enabled                        Command Sequence Error
+5     HMDLEC is 1 to HMMAXD, HSIZE is nonzero, HSIZE   Invalid Field in Command
+      pages are at least HMMIN x 4 KiB and at most
+      2^40 bytes
+6     the list (HMDLEC x 16 bytes) is read without     Data Transfer Error
+      an AXI error and with bus master enable set
+7     every entry has a nonzero BSIZE and a BADD       Invalid Field in Command
+      aligned to the memory page size
+8     the sum of BSIZE equals HSIZE                    Invalid Field in Command
+===== ================================================ ===========================
+
+The list is read through the host master at the list address, split at
+512-byte host boundaries like any request. An entry is 16 bytes: BADD in
+bytes 7:0 and BSIZE in memory pages in bytes 11:8. HMMINDS is a hint to the
+host, so an entry smaller than HMMINDS is accepted and used. The sums are
+formed without overflow. HMNARE is taken only when firmware has set HMNAR,
+and otherwise is ignored and reads as 0.
+
+On success the buffer is enabled, ``EVT_HMB_ENABLED`` is raised with the
+returned flag, and the command completes with success after the event has
+entered the event FIFO. The block reports the buffer as returned only when MR
+is set, a buffer record is kept, and HSIZE, the memory page size, the list
+address, HMDLEC and every entry (BADD and BSIZE) equal the record. In every
+other case, MR set included, the enable succeeds and the event says not
+returned. A successful enable replaces the record with the new buffer. The
+record is kept across a disable and across a controller reset or FLR of
+function 0, and is dropped by ``rst_ni`` and by an enable that fails at check
+6, 7 or 8.
+
+Disable
+~~~~~~~
+
+Set Features 0Dh with EHM clear while the buffer is enabled raises
+``EVT_HMB_DISABLE_REQUEST``. Accesses are served as before until firmware
+writes ``FW_HMB_RELEASE``. From that write on, new requests are answered as
+disabled, and once every accepted request has been answered the buffer is
+disabled and the command completes with success. The block makes no access to
+the buffer after that completion is posted. EHM clear while the buffer is
+disabled completes at once with success and no event. Checks 1 to 3 of the
+table apply to a disable, and CDW12 to CDW15 are ignored. A shutdown leaves
+the buffer as it is.
+
+Get Features
+~~~~~~~~~~~~
+
+Get Features 0Dh on a virtual function fails with Invalid Field in Command.
+On function 0 it returns EHM, MR and HMNARE of the enabled buffer in DW0 bits
+0 to 2, and moves the 4 KiB Host Memory Buffer Attributes data structure
+through the command's data pointer like the APST buffer: HSIZE in bytes 3:0,
+the list address in bytes 7:4 (HMDLAL, bits 3:0 zero) and 11:8 (HMDLAU),
+HMDLEC in bytes 15:12, and zero beyond. While the buffer is disabled DW0 and
+the data are zero. SEL 1 and 2 return the default (DW0 zero, zero data),
+because the feature is not saveable, and SEL 3 returns 04h (changeable) and
+moves the data of SEL 0.
+
+Accesses
+~~~~~~~~
+
+The back end reads and writes the buffer through ``hmb_req_*``. A request
+names an offset and a length of 1 to 512 bytes that must lie in one 512-byte
+window of the offset space (offset bits 39:9 of its first and last byte
+equal). A write's data follows on ``hmb_wdata_*`` in request order as the
+beats that cover its bytes: ceil(((offset mod 64) + length) / 64) beats, lane
+i holding the byte whose offset is i modulo 64, last on the final beat. The
+block writes the bytes of the request's range whose keep bit is set. Every
+write takes its beats, a refused one included.
+
+Every request is answered: a read by its beats on ``hmb_rdata_*``, the same
+number and lanes as a write of that range, with keep marking the requested
+bytes and last on the final beat, and a write by one ``hmb_wrsp_*`` response.
+Read beats come back in the order of the read requests, and write responses
+in the order of the write requests. The status of a request is the first
+that applies:
+
+============== ==================================================================
+status         when
+============== ==================================================================
+aborted        function 0 is in a controller reset or FLR (from its reset event
+               until CSTS.RDY reads 0 or FLR done is returned)
+disabled       the buffer is not enabled, or firmware has released it
+out of range   length 0 or above 512, the range crosses a 512-byte window, or it
+               ends beyond HSIZE pages
+restricted     the buffer is closed by HMNARE (see `Non-operational states`_)
+               and the request's admin flag is clear
+host error     bus master enable of function 0 was clear when the request
+               reached the host master, or the host answered with SLVERR or
+               DECERR
+success        otherwise
+============== ==================================================================
+
+Aborted, disabled, out of range and restricted requests make no host access,
+and their read beats carry zero data. A request that reached the host is
+always answered with its real outcome, success or host error, so the back end
+knows which of its writes landed. A read beat carries the status of its own
+data, so one read can return success on some beats and host error on others.
+
+Accesses to one 512-byte window take effect in request order: a request whose
+window equals that of an earlier access still outstanding on the host waits
+until that access has been answered by the host. So a read returns the bytes
+of every earlier write to its window, and a write is never overtaken by a
+later one to the same window. Accesses to different windows are unordered.
+Two descriptors that name the same host memory are the host's error. Up to 32
+reads and 16 writes are outstanding on the host; beyond that the request port
+stalls. When the host master is otherwise idle, the block adds at most 24
+cycles to a read beyond the host's latency, from the request's acceptance to
+its first beat.
+
+The back end must accept read beats and write responses without waiting for
+a later request to be accepted.
+
+Non-operational states
+~~~~~~~~~~~~~~~~~~~~~~
+
+Buffer accesses never wake the device and never count against idleness. With
+HMNARE in effect, before the block requests a non-operational power state on
+``pm_req_o`` it closes the buffer: requests without the admin flag are
+answered as restricted from then on, and the request on ``pm_req_o`` waits
+until no such request is outstanding on the host. The buffer opens again when
+the operational state that ends the stay has been acknowledged. Requests with
+the admin flag pass in every state. Without HMNARE the buffer is never closed.
+
+Resets and the buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+A controller reset or FLR of function 0 disables the buffer without the
+firmware handshake and without an event. From its reset event on, requests
+are answered as aborted, requests already on the host finish their bus
+transactions and are answered with their outcome, and CSTS.RDY = 0 or FLR done
+is reported only when no buffer access is outstanding on the host. A Set
+Features 0Dh of function 0 still in progress is dropped with the function's
+other commands, and its list read, if issued, finishes on the bus first. The
+kept record survives. A reset of another function leaves the buffer alone. A
+bus master enable clear of function 0 answers the requests that reach the
+host master while it is clear with host error and leaves the buffer enabled.
+``rst_ni`` disables the buffer and drops the record, and ``hmb_req_ready_o``
+and ``hmb_wdata_ready_o`` are low while the block is in reset.
 
 Interrupts
 ----------
@@ -883,6 +1068,37 @@ RGIF above 13, or a namespace row with NPH 0. A commit with NPH above 8 is
 rejected in either state. So while placement is enabled every row has NPH 1
 to 8, and firmware commits every row before it sets enable.
 
+Host memory buffer registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer region starts at ``FW_HMB_BASE`` (1200h); offsets below are
+relative to it. Reset values are zero.
+
+======= ================== ====== ==============================================
+offset  name               access fields
+======= ================== ====== ==============================================
+00h     FW_HMB_MIN         RW     HMMIN in 4 KiB units
+04h     FW_HMB_MINDS       RW     HMMINDS in 4 KiB units, not used by the block
+08h     FW_HMB_CONFIG      RW     HMMAXD[5:0] (0 to 32, 0 means no buffer),
+                                  HMNAR[8]
+0Ch     FW_HMB_RELEASE     WO     bit 0 releases the buffer during a disable;
+                                  ignored otherwise
+10h     FW_HMB_STATE       RO     enabled[0], list read in progress[1],
+                                  waiting for release[2], draining after
+                                  release[3], record kept[4], HMNARE in
+                                  effect[5], closed[6], last enable
+                                  returned[7]
+14h     FW_HMB_HSIZE       RO     HSIZE of the enabled buffer, zero while
+                                  disabled
+18h     FW_HMB_LIST_LO     RO     list address bits 31:0
+1Ch     FW_HMB_LIST_HI     RO     list address bits 63:32
+20h     FW_HMB_LIST_COUNT  RO     HMDLEC
+======= ================== ====== ==============================================
+
+A write of ``FW_HMB_CONFIG`` with HMMAXD above 32 is rejected, changes
+nothing and sets ``CFG_ERROR_HMB`` (bit 9 of ``FW_CFG_ERROR``). The limits
+apply to the next enable; an enabled buffer keeps what it took.
+
 Mailbox and events
 ~~~~~~~~~~~~~~~~~~
 
@@ -932,6 +1148,9 @@ EVT_THERMAL_STAGE       the thermal stage changed (arg0 stage)
 EVT_POWER_STATE         a power state change was acknowledged (arg0 PS)
 EVT_FDP_INVALID_PID     a placed write named an invalid identifier (arg0
                         PID, arg1 NSID)
+EVT_HMB_ENABLED         the buffer was enabled (reason bit 0 returned,
+                        arg0 HMDLEC, arg1 HSIZE)
+EVT_HMB_DISABLE_REQUEST a Set Features 0Dh asks to disable the buffer
 ======================= ===============================================
 
 Register header
@@ -1018,6 +1237,22 @@ a reset or bus master enable clear during   data dropped, completion as for a
 a status transfer                           Read of that function
 a reset or bus master enable clear during   data discarded or poisoned, as for a
 an update                                   Write of that function
+a Set Features 0Dh while an enable or      Command Sequence Error
+disable is in progress
+a buffer request during a disable           served until FW_HMB_RELEASE, then
+                                            answered as disabled
+a buffer request in the cycle the enable    answered as disabled or served;
+takes effect                                every request accepted after
+                                            EVT_HMB_ENABLED is raised is served
+a controller reset or FLR of function 0     requests on the host answered with
+with buffer accesses on the host            their outcome, the rest aborted;
+                                            the reset ends after the last
+a bus master enable clear of function 0     requests that reach the host master
+during buffer traffic                       meanwhile answered with host error
+a non-operational power state requested     with HMNARE, the request waits for
+with buffer requests outstanding            every non-admin access; without,
+                                            it does not wait
+two accesses to one 512-byte window         take effect in request order
 =========================================== ====================================
 
 Status codes
@@ -1032,14 +1267,16 @@ Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7, 9,
                                                10, 16; queue creation;
                                                features
 Data Transfer Error                 0     04h  AXI error or retire on the
-                                               command's data or PRP list
+                                               command's data or PRP list,
+                                               or on the buffer's list
 Internal Error                      0     06h  walk abandoned by a reset (never
                                                posted)
 Command Abort Requested             0     07h  command dropped by a reset
                                                before dispatch (never posted)
 Invalid Namespace or Format         0     0Bh  decode check 4
 Command Sequence Error              0     0Ch  Number of Queues after queue
-                                               creation
+                                               creation; Host Memory Buffer
+                                               checks 3 and 4
 Invalid SGL Segment Descriptor      0     0Dh  SGL walk
 Invalid Number of SGL Descriptors   0     0Eh  SGL walk
 Data SGL Length Invalid             0     0Fh  decode check 11, SGL walk
@@ -1054,7 +1291,7 @@ Invalid Queue Size                  1     02h  queue creation
 Invalid Interrupt Vector            1     08h  Create I/O CQ
 Invalid Queue Deletion              1     0Ch  Delete I/O CQ
 Feature Identifier Not Saveable     1     0Dh  Set Features Number of Queues
-                                               with SV
+                                               or Host Memory Buffer with SV
 Feature Not Changeable              1     0Eh  Set Features on a virtual
                                                function for FID 02h, 0Ch, 10h
 =================================== ===== ==== ================================

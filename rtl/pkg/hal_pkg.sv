@@ -93,27 +93,44 @@ package hal_pkg;
   localparam int unsigned FDP_DESC_BYTES = 32;
   localparam int unsigned FDP_UPDATE_ROWS = 16;
 
+  // host memory buffer
+  localparam int unsigned HMB_DESCS = 32;
+  localparam int unsigned HMB_DESC_W = 5;
+  localparam int unsigned HMB_DESC_CNT_W = 6;
+  localparam int unsigned HMB_DESC_BYTES = 16;
+  localparam int unsigned HMB_LIST_BYTES = HMB_DESCS * HMB_DESC_BYTES;
+  localparam int unsigned HMB_OFF_W = 40;
+  localparam int unsigned HMB_WINDOW_BYTES = 512;
+  localparam int unsigned HMB_WINDOW_SHIFT = 9;
+  localparam int unsigned HMB_ID_W = 8;
+  localparam int unsigned HMB_READS = 32;
+  localparam int unsigned HMB_WRITES = 16;
+  localparam int unsigned HMB_MAXD_W = 6;
+
   // dma clients
-  localparam int unsigned DMA_RD_CLIENTS = 4;
+  localparam int unsigned DMA_RD_CLIENTS = 5;
   localparam int unsigned DMA_RD_FETCH = 0;
   localparam int unsigned DMA_RD_WALK = 1;
   localparam int unsigned DMA_RD_H2D = 2;
   localparam int unsigned DMA_RD_ADMIN = 3;
-  localparam int unsigned DMA_WR_CLIENTS = 4;
+  localparam int unsigned DMA_RD_HMB = 4;
+  localparam int unsigned DMA_WR_CLIENTS = 5;
   localparam int unsigned DMA_WR_CQ = 0;
   localparam int unsigned DMA_WR_MSIX = 1;
   localparam int unsigned DMA_WR_D2H = 2;
   localparam int unsigned DMA_WR_ADMIN = 3;
+  localparam int unsigned DMA_WR_HMB = 4;
   localparam int unsigned DMA_COOKIE_W = 16;
 
   // firmware event sources
-  localparam int unsigned EVT_SOURCES = 6;
+  localparam int unsigned EVT_SOURCES = 7;
   localparam int unsigned EVT_SRC_CTRL = 0;
   localparam int unsigned EVT_SRC_QSTATE = 1;
   localparam int unsigned EVT_SRC_FEATURES = 2;
   localparam int unsigned EVT_SRC_MSIX = 3;
   localparam int unsigned EVT_SRC_POWER = 4;
   localparam int unsigned EVT_SRC_FDP = 5;
+  localparam int unsigned EVT_SRC_HMB = 6;
 
   typedef logic [FN_W-1:0] fn_t;
   typedef logic [QIDX_W-1:0] qidx_t;
@@ -300,6 +317,7 @@ package hal_pkg;
   localparam logic [7:0] FID_INT_COALESCING = 8'h08;
   localparam logic [7:0] FID_INT_VECTOR_CFG = 8'h09;
   localparam logic [7:0] FID_APST = 8'h0C;
+  localparam logic [7:0] FID_HMB = 8'h0D;
   localparam logic [7:0] FID_HCTM = 8'h10;
 
   typedef enum logic [2:0] {
@@ -462,6 +480,35 @@ package hal_pkg;
   // FW_CFG_ERROR bit of a rejected placement write
   localparam int unsigned CFG_ERROR_FDP = 8;
 
+  // host memory buffer region, forwarded to hal_hmb
+  localparam logic [FW_ADDR_W-1:0] FW_HMB_BASE = 16'h1200;
+  localparam logic [FW_ADDR_W-1:0] FW_HMB_END = 16'h12FF;
+  localparam logic [7:0] FW_HMB_MIN = 8'h00;
+  localparam logic [7:0] FW_HMB_MINDS = 8'h04;
+  localparam logic [7:0] FW_HMB_CONFIG = 8'h08;
+  localparam logic [7:0] FW_HMB_RELEASE = 8'h0C;
+  localparam logic [7:0] FW_HMB_STATE = 8'h10;
+  localparam logic [7:0] FW_HMB_HSIZE = 8'h14;
+  localparam logic [7:0] FW_HMB_LIST_LO = 8'h18;
+  localparam logic [7:0] FW_HMB_LIST_HI = 8'h1C;
+  localparam logic [7:0] FW_HMB_LIST_COUNT = 8'h20;
+
+  // FW_HMB_CONFIG fields
+  localparam int unsigned HMB_CONFIG_HMNAR = 8;
+
+  // FW_HMB_STATE bits
+  localparam int unsigned HMB_STATE_ENABLED = 0;
+  localparam int unsigned HMB_STATE_LOADING = 1;
+  localparam int unsigned HMB_STATE_RELEASE_WAIT = 2;
+  localparam int unsigned HMB_STATE_DRAINING = 3;
+  localparam int unsigned HMB_STATE_RECORD = 4;
+  localparam int unsigned HMB_STATE_HMNARE = 5;
+  localparam int unsigned HMB_STATE_CLOSED = 6;
+  localparam int unsigned HMB_STATE_RETURNED = 7;
+
+  // FW_CFG_ERROR bit of a rejected buffer limit write
+  localparam int unsigned CFG_ERROR_HMB = 9;
+
   // mailbox and event fifo
   localparam logic [FW_ADDR_W-1:0] FW_MBX_STATUS = 16'h2000;
   localparam logic [FW_ADDR_W-1:0] FW_MBX_CMD_POP = 16'h2004;
@@ -508,7 +555,9 @@ package hal_pkg;
     EVT_FEATURE_SAVE = 8'h09,
     EVT_THERMAL_STAGE = 8'h0A,
     EVT_POWER_STATE = 8'h0B,
-    EVT_FDP_INVALID_PID = 8'h0C
+    EVT_FDP_INVALID_PID = 8'h0C,
+    EVT_HMB_ENABLED = 8'h0D,
+    EVT_HMB_DISABLE_REQUEST = 8'h0E
   } hal_event_e;
 
   typedef enum logic [7:0] {
@@ -893,9 +942,10 @@ package hal_pkg;
     MOVE_FROM_HOST = 1'b1
   } hal_move_dir_e;
 
-  typedef enum logic {
-    MOVE_BUF_MAILBOX = 1'b0,
-    MOVE_BUF_APST = 1'b1
+  typedef enum logic [1:0] {
+    MOVE_BUF_MAILBOX = 2'd0,
+    MOVE_BUF_APST = 2'd1,
+    MOVE_BUF_HMB = 2'd2
   } hal_move_buf_e;
 
   typedef struct packed {
@@ -928,6 +978,74 @@ package hal_pkg;
     hal_status_t status;
     logic [31:0] dw0;
   } hal_feat_rsp_t;
+
+  // host memory buffer
+
+  typedef enum logic [2:0] {
+    HMB_SUCCESS = 3'd0,
+    HMB_DISABLED = 3'd1,
+    HMB_OUT_OF_RANGE = 3'd2,
+    HMB_RESTRICTED = 3'd3,
+    HMB_HOST_ERROR = 3'd4,
+    HMB_ABORTED = 3'd5
+  } hal_hmb_status_e;
+
+  // length is 1 to 512 bytes inside one 512-byte window of the offset space
+  typedef struct packed {
+    logic write;
+    logic admin;
+    logic [HMB_OFF_W-1:0] offset;
+    logic [CHUNK_LEN_W-1:0] length;
+    logic [HMB_ID_W-1:0] id;
+  } hal_hmb_req_t;
+
+  // lane i holds the byte whose offset is i modulo 64
+  typedef struct packed {
+    logic [HOST_DATA_W-1:0] data;
+    logic [HOST_STRB_W-1:0] keep;
+    logic last;
+  } hal_hmb_wbeat_t;
+
+  typedef struct packed {
+    logic [HMB_ID_W-1:0] id;
+    logic [HOST_DATA_W-1:0] data;
+    logic [HOST_STRB_W-1:0] keep;
+    hal_hmb_status_e status;
+    logic last;
+  } hal_hmb_rbeat_t;
+
+  typedef struct packed {
+    logic [HMB_ID_W-1:0] id;
+    hal_hmb_status_e status;
+  } hal_hmb_wrsp_t;
+
+  // set features 0dh of function 0, after the function and save checks
+  typedef struct packed {
+    tag_t tag;
+    logic ehm;
+    logic mr;
+    logic hmnare;
+    logic [31:0] hsize;
+    logic [63:0] list_addr;
+    logic [31:0] list_count;
+  } hal_hmb_set_t;
+
+  // drop: function 0 entered reset, free the tag without a completion
+  typedef struct packed {
+    tag_t tag;
+    logic drop;
+    hal_status_t status;
+  } hal_hmb_done_t;
+
+  // the enabled buffer as get features reports it, zero while disabled
+  typedef struct packed {
+    logic ehm;
+    logic mr;
+    logic hmnare;
+    logic [31:0] hsize;
+    logic [63:0] list_addr;
+    logic [31:0] list_count;
+  } hal_hmb_attr_t;
 
   localparam int unsigned APST_ENTRIES = 32;
   localparam int unsigned APST_ROWS = 4;
