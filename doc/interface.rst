@@ -775,9 +775,9 @@ names an offset and a length of 1 to 512 bytes that must lie in one 512-byte
 window of the offset space (offset bits 39:9 of its first and last byte
 equal). A write's data follows on ``hmb_wdata_*`` in request order as the
 beats that cover its bytes: ceil(((offset mod 64) + length) / 64) beats, lane
-i holding the byte whose offset is i modulo 64, last on the final beat. The
-block writes the bytes of the request's range whose keep bit is set. Every
-write takes its beats, a refused one included.
+i holding the byte whose offset is i modulo 64, last on the final beat. Keep
+must mark exactly the bytes of the range, and the block writes every byte of
+the range. Every write takes its beats, a refused one included.
 
 Every request is answered: a read by its beats on ``hmb_rdata_*``, the same
 number and lanes as a write of that range, with keep marking the requested
