@@ -418,6 +418,110 @@ write stream through the translation stage one beat per cycle
 placed, 400-cycle host reads               (``perf_seq_write_placed``)
 ========================================== =============================================
 
+Host Memory Buffer
+------------------
+
+The buffer adds the unit ``hal_hmb`` (``rtl/hmb``) with a fifth read client
+and a fifth write client of ``hal_dma``, and extends ``hal_admin``,
+``hal_features``, ``hal_power``, ``hal_ctrl`` and ``hal_top``. The behaviour
+at the ports is given in the interface specification (sections Host Memory
+Buffer and Firmware interface). The buffer belongs to function 0, because the
+device has one flash translation layer, and every host request of the unit
+carries function 0, so bus master enable and the quiesce of function 0 act on
+it in the DMA as on any other client.
+
+Buffer unit
+~~~~~~~~~~~
+
+``hal_hmb`` holds the register block of the region at ``FW_HMB_BASE``, the
+sequencer of Set Features 0Dh, the descriptor table, the translation
+pipeline, and the request and response queues of the access port.
+
+The sequencer takes a Set Features 0Dh from ``hal_admin`` on ``set_*`` after
+the function and save checks, makes the sequence and field checks, and
+answers every request once on ``done_*``. An enable reads the list through
+its DMA read client, split at 512-byte host boundaries, and checks each
+16-byte entry as its beat arrives: BSIZE nonzero, BADD aligned to the memory
+page size, and a running sum of BSIZE that is compared with HSIZE after the
+last entry. The same pass compares every entry with the kept record, so the
+returned flag is known when the last beat has been checked. The table keeps
+per descriptor its page address, its size and its start offset, the running
+sum before it, in flops. A failed check leaves the buffer disabled and drops
+the record, and a success writes the table and the record together, raises
+``EVT_HMB_ENABLED``, and answers ``done_*`` once the event has been taken.
+A disable raises ``EVT_HMB_DISABLE_REQUEST`` and waits for the release bit
+from firmware, then refuses new requests as disabled and answers ``done_*``
+when no accepted request is left.
+
+Translation compares the request's offset with the 32 start offsets in one
+stage, each compare giving one bit of a thermometer code, and selects the
+descriptor by the edge of that code in the next stage, then adds the offset
+within the descriptor to its page address. Because every descriptor starts
+and ends on a page boundary and a request lies in one 512-byte window, the
+request lies in one descriptor, and one DMA request of at most 512 bytes
+carries it without crossing a 512-byte host boundary. The host address and
+the offset agree in their low 12 bits, so read beats need no rotation.
+
+Every accepted request takes a place in the response order before its
+checks end, so reads answer in read order and writes in write order whether
+they were refused or issued. A refused read is answered with zero data on
+the beats its range covers, and a refused write drops its data beats and
+answers with its status. The window of every access outstanding on the host
+is held in flops beside its queue entry and compared with a new request's
+window in parallel. A match holds the request at the head of the request
+stage until that access has been answered by the host. Up to 32 reads and
+16 writes are outstanding, and writes are handed to the DMA only with all
+their data in the unit.
+
+``busy_o`` is high while any access or list read of the unit is in the DMA
+or on the host, and ``hal_ctrl`` holds the end of a reset of function 0 on
+it. ``reset_i``, the quiesce of function 0, refuses new requests as aborted,
+disables the buffer without the firmware handshake and answers a Set
+Features in progress with ``drop``, once its list read has left the bus.
+The record survives it.
+
+``close_i`` from ``hal_power`` closes the buffer to requests without the
+admin flag when HMNARE is in effect, and ``closed_o`` tells ``hal_power``
+when no such request is left in the unit or the DMA. Without HMNARE,
+``closed_o`` is high and the buffer is never closed.
+
+Admin and features
+~~~~~~~~~~~~~~~~~~
+
+``hal_admin`` checks a Set Features 0Dh for function 0 and for SV, hands it
+to ``hal_hmb`` and goes on with other admin commands without waiting,
+because an enable waits for the host and a disable for firmware. The answer
+on ``done_*`` is posted through the same completion path as the block's
+other admin completions, or, with ``drop``, frees the tag without a
+completion. Get Features 0Dh takes DW0 from ``hal_features`` and moves the
+4 KiB attributes data like the APST buffer, with the buffer kind
+``MOVE_BUF_HMB`` whose rows ``hal_admin`` forms from ``attr_o`` of
+``hal_hmb``. Firmware accesses to the region are forwarded on ``hmb_reg_o``
+as for the placement region, and the unit's events enter the event FIFO as
+source ``EVT_SRC_HMB``.
+
+Power
+~~~~~
+
+Before ``hal_power`` requests a non-operational state it raises
+``hmb_close_o`` and waits for ``hmb_closed_i``. It holds the closure until the
+operational state that ends the stay is acknowledged. A wake never waits for
+the closure, so the level wake condition of the design review is kept.
+Buffer accesses hold no tags, so they never count against idleness and never
+wake the device.
+
+Budgets
+~~~~~~~
+
+========================================== =============================================
+path                                       requirement
+========================================== =============================================
+read latency added by the block, DMA idle  at most 24 cycles (``hmb_latency_rate``)
+reads and writes outstanding on the host   32 and 16
+random 4 KiB reads with one 64-byte buffer at least one command per 100 cycles
+read per command                           (``perf_rand_read_hmb``)
+========================================== =============================================
+
 Memories
 --------
 

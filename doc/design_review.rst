@@ -266,6 +266,64 @@ so it is listed in ``known_issues.list``.
        registers and committed with one write.
      - ``fdp_commit_during_status``
 
+Host Memory Buffer
+------------------
+
+The buffer section of the plan was reviewed before its RTL was written, by
+a review independent of its writing that had the requirements and the whole
+plan. Driver cases were worked through the section, and each fault below was
+shown with its failing case and fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HMB1
+     - A driver enables the buffer with HMNARE and sets PS4. A background
+       buffer read of the back end waits and wakes the device, which leaves
+       PS4 with no host command and touches host memory in a state in which
+       the host forbade it. Up to 48 accesses already on the host land after
+       the change, and an admin-flagged request is stuck behind a held one.
+     - high
+     - Buffer traffic never wakes the device. With HMNARE, the buffer closes
+       to requests without the admin flag, which are answered as
+       restricted, and the non-operational state is requested only when
+       none of them is outstanding. Admin-flagged requests pass.
+     - ``hmb_hmnare_closure``
+   * - HMB2
+     - The back end writes A and then B to one offset before A's response.
+       The two writes get different AWIDs, the host completes B before A,
+       memory holds A, both are answered with success, and a later read
+       returns the stale A.
+     - high
+     - Accesses to one 512-byte window take effect in request order. A
+       request whose window matches an outstanding buffer access waits until
+       that access is answered by the host.
+     - ``hmb_window_order``
+   * - HMB3
+     - A buffer write is on the bus when function 0 is reset. It lands but
+       is answered as aborted. The driver enables again with MR and the same
+       list, the block reports the buffer returned, and firmware trusts a
+       table entry that it believes unwritten.
+     - high
+     - Aborted is given only to requests refused before issue. A request
+       that reached the host is answered with its real outcome.
+     - ``hmb_reset_on_bus``
+   * - HMB4
+     - Firmware reports HMMINDS of 4 MiB and a driver gives chunks of 4, 4
+       and 2 MiB. The enable fails because the last entry is below HMMINDS,
+       and HMMIN and HMMINDS (4 KiB units) are compared with HSIZE (memory
+       page units) directly.
+     - medium
+     - No entry is refused for being below HMMINDS, and HSIZE is scaled by
+       the memory page size before the compare with HMMIN.
+     - ``hmb_small_last_entry``
+
 Protocol model
 --------------
 
