@@ -775,7 +775,8 @@ names an offset and a length of 1 to 512 bytes that must lie in one 512-byte
 window of the offset space (offset bits 39:9 of its first and last byte
 equal). A write's data follows on ``hmb_wdata_*`` in request order as the
 beats that cover its bytes: ceil(((offset mod 64) + length) / 64) beats, lane
-i holding the byte whose offset is i modulo 64, last on the final beat. Keep
+i holding the byte whose offset is i modulo 64, last on the final beat. A
+request of length 0 has exactly one beat, with keep zero. Keep
 must mark exactly the bytes of the range, and the block writes every byte of
 the range. Every write takes its beats, a refused one included.
 
@@ -805,8 +806,8 @@ success        otherwise
 Aborted, disabled, out of range and restricted requests make no host access,
 and their read beats carry zero data. A request that reached the host is
 always answered with its real outcome, success or host error, so the back end
-knows which of its writes landed. A read beat carries the status of its own
-data, so one read can return success on some beats and host error on others.
+knows which of its writes landed. A read that the host answers with an error
+on any beat returns host error on every beat.
 
 Accesses to one 512-byte window take effect in request order: a request whose
 window equals that of an earlier access still outstanding on the host waits
