@@ -207,8 +207,10 @@ holds that packet's cursor, segments and chunk end, so the stale cursor in
 memory is never read for it. The packet list holds the tags of the four
 packets between their first beat and their cursor write. Any other packet
 of a tag in that list waits at the input until the cursor write of the
-earlier packet. Two setups start at least two cycles apart, so the slot
-reads of stages c and d never meet. The setup relies on the segment store
+earlier packet. While no beat is offered, the input ready depends only on
+the room in the input FIFO, because the tag and offset that the packet list
+compares are undefined then. Two setups start at least two cycles apart, so
+the slot reads of stages c and d never meet. The setup relies on the segment store
 granting every chunker read in the cycle it is made
 (``setup_read_granted_a``).
 

@@ -365,8 +365,6 @@ module hal_be_port
   assign rd_drop = rd_first_q ?
       (errored_q[rd_beat_q.tag] || !pcie_bme_i[stream_fn] || fn_quiesce_i[stream_fn]) : rd_drop_q;
 
-  hal_be_beat_t rd_head;
-
   hal_fifo #(
       .data_t(hal_be_beat_t),
       .DEPTH (ReadDepth)
@@ -379,23 +377,9 @@ module hal_be_port
       .in_data_i  (rd_beat_q),
       .out_valid_o(rd_beat_valid_o),
       .out_ready_i(rd_beat_ready_i),
-      .out_data_o (rd_head),
+      .out_data_o (rd_beat_o),
       .count_o    (rd_count)
   );
-
-  // An empty fifo shows a slot that short status transfers may never have
-  // written, and the chunker's ready looks at the offered tag and offset, so
-  // the control fields are zero while nothing is offered.
-  always_comb begin
-    rd_beat_o = rd_head;
-    if (!rd_beat_valid_o) begin
-      rd_beat_o.keep   = '0;
-      rd_beat_o.tag    = '0;
-      rd_beat_o.offset = '0;
-      rd_beat_o.poison = 1'b0;
-      rd_beat_o.last   = 1'b0;
-    end
-  end
 
   assign data_inc_valid_o = rd_valid_q && rd_first_q && !rd_drop;
   assign data_inc_tag_o   = rd_beat_q.tag;

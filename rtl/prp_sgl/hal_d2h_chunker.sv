@@ -76,7 +76,9 @@ module hal_d2h_chunker
     end
   end
 
-  assign rd_beat_ready_o = beat_push_ready && (!expect_first_q || probe_ready);
+  // the probe is ignored while no beat is offered, because the tag and offset
+  // it compares are undefined then
+  assign rd_beat_ready_o = beat_push_ready && (!expect_first_q || !rd_beat_valid_i || probe_ready);
 
   assign beat_lanes = rd_beat_i.last ? {1'b0, top_lane} + (LANE_W + 1)'(1) :
       (LANE_W + 1)'(HOST_STRB_W);
@@ -530,6 +532,7 @@ module hal_d2h_chunker
   assign switch_end = chunk_limit(chunk_end, next);
 
   `HAL_ASSERT_KNOWN(ready_known_a, rd_beat_ready_o)
+  `HAL_ASSERT(ready_offered_known_a, rd_beat_valid_i |-> !$isunknown(rd_beat_ready_o))
   `HAL_ASSERT(no_excess_data_a, !skip)
   `HAL_ASSERT(setup_tag_a, beat_valid && load && setup_valid |-> setup.tag == beat.tag)
   `HAL_ASSERT(fresh_closed_a, beat_valid && fresh |-> !chunk_open_q)

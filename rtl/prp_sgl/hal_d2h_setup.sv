@@ -356,7 +356,7 @@ module hal_d2h_setup
   `HAL_ASSERT(setup_bound_a, 32'(setup_count) <= 32'($countones(flight_valid_q)))
   `HAL_ASSERT(end_in_flight_a, end_valid_i |-> end_match != '0)
   `HAL_ASSERT(segment_nonzero_a, c_valid_q && !c_drop_q |-> c_current_seg.length != '0)
-  `HAL_ASSERT_KNOWN(probe_ready_known_a, probe_ready_o)
+  `HAL_ASSERT(probe_ready_known_a, probe_valid_i |-> !$isunknown(probe_ready_o))
   `HAL_ASSERT_KNOWN(seg_read_known_a, seg_read_valid_o)
   `HAL_COVER(hazard_wait_c, probe_valid_i && probe_hazard && !probe_follow_o)
   `HAL_COVER(follow_c, start && probe_follow_o)

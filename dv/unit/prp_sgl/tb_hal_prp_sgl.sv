@@ -487,7 +487,9 @@ module tb_hal_prp_sgl;
         be_rd_valid <= #1 1'b1;
         be_rd <= #1 read_beats[0];
       end else begin
+        // the payload is undefined between beats, as an empty read buffer leaves it
         be_rd_valid <= #1 1'b0;
+        be_rd <= #1 'x;
       end
     end
   end
