@@ -363,7 +363,9 @@ completion engine treat the command as a Read.
 The translation stage ``hal_fdp_xlate`` sits on the write stream. It holds
 ``FDP_UPDATE_ROWS`` (16) rows of tag and namespace copy in flops. A row is
 loaded when dispatch sends an I/O Management Send with MO 1h and a transfer,
-and freed when the back end's completion of that tag is accepted. The row is
+and freed once the back end's completion of that tag has been accepted and
+the mover has reported the end of its data (``h2d_done``), in either order.
+The row is
 in place before the first data beat, because write data of a tag starts
 only after the back end has accepted its command. With every row taken, a
 further update command waits at dispatch. The tag of each beat is compared

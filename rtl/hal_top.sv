@@ -1061,6 +1061,8 @@ module hal_top
     .h2d_start_o       (h2d_start),
     .h2d_abort_valid_o (h2d_abort_valid),
     .h2d_abort_tag_o   (h2d_abort_tag),
+    .h2d_done_valid_i  (h2d_done_valid),
+    .h2d_done_tag_i    (h2d_done_tag),
     .wr_beat_valid_i   (be_wr_beat_valid),
     .wr_beat_ready_o   (be_wr_beat_ready),
     .wr_beat_i         (be_wr_beat),

@@ -239,9 +239,15 @@ a beat whenever it is empty or its beat moves on, so the stream keeps one
 beat per cycle.
 
 The translation table holds ``FDP_UPDATE_ROWS`` (16) rows of tag and
-namespace copy in flops. A row is loaded into the lowest free entry and is
-freed one cycle after the back end's completion of its tag is accepted. The
-stage compares the tag of each incoming beat with the 16 row tags and
+namespace copy in flops. A row is loaded into the lowest free entry. It is
+freed only when the back end's completion of its tag has been accepted and
+the mover has reported the end of the tag's data with ``h2d_done``, one
+cycle after the later of the two. The back end may complete an update before
+it has taken all of the data, and the remaining beats still need the row.
+``h2d_done`` comes in the cycle that the stage takes the last beat, or after
+the mover has discarded the rest of the data following ``h2d_abort`` or a
+function reset. It is registered before it is compared with the row tags,
+because it depends on the stage's own ready. The stage compares the tag of each incoming beat with the 16 row tags and
 registers the beat with the copy of the row it hits. On the way out of the
 stage, every two-byte lane of a beat that hit is replaced by its translated
 identifier (``hal_ruh_xlate_t``), computed from the registered copy by the
@@ -264,7 +270,13 @@ translated lanes are predicted by the testbench's own rules. The
 ``be_port_fdp`` tests check the merges (one beat per cycle, packets whole,
 turns at packet starts), the drop of status packets under bus master enable
 clear and function reset, every row shape (RGIF 0 to 15, NRG 0 to 7, NPH 0
-to 8), a full table and function aborts after translated beats.
+to 8), a full table and function aborts after translated beats. In
+``be_port_fdp_early_cpl`` the back end completes updates before it has taken
+their data, a fifth of them with an error, so that the rest of their data is
+discarded. Every identifier on the stream is compared with the translation
+from its own command's row, and the testbench counts an update's row as held
+until both its completion and the end of its data, so an update sent beyond
+16 held rows is reported.
 
 ========================= ===================================== ==================
 test                      measure                               result (seed 1)

@@ -9,9 +9,12 @@ module hal_fdp_xlate
     output logic               row_ready_o,
     input  hal_fdp_xlate_row_t row_i,
 
-    // back-end completions release their tag's row
+    // a row is freed after both the back end's completion of its tag and the
+    // end of the tag's write data at the mover
     input logic free_valid_i,
     input tag_t free_tag_i,
+    input logic done_valid_i,
+    input tag_t done_tag_i,
 
     // write stream, one register stage
     input  logic         beat_valid_i,
@@ -40,6 +43,12 @@ module hal_fdp_xlate
   rows_t load_row;
   rows_t release_row;
   rows_t load_same_tag;
+  rows_t completed_q;
+  rows_t drained_q;
+  rows_t completed_hit;
+  rows_t drained_hit;
+  logic done_valid_q;
+  tag_t done_tag_q;
 
   assign row_ready_o = !(&row_valid_q);
 
@@ -55,16 +64,38 @@ module hal_fdp_xlate
 
   assign load_row = (row_valid_i && row_ready_o) ? free_row : '0;
 
+  // The end of the data comes from the mover in the cycle its last beat is
+  // taken here, through this stage's ready, so it is registered before the
+  // compare. The stage holds the copy of that beat by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_tag_q   <= '0;
+    end else begin
+      done_valid_q <= done_valid_i;
+      if (done_valid_i) begin
+        done_tag_q <= done_tag_i;
+      end
+    end
+  end
+
   for (genvar r = 0; r < Rows; r++) begin : g_release
-    assign release_row[r]   = free_valid_i && row_valid_q[r] && row_tag_q[r] == free_tag_i;
+    assign completed_hit[r] = free_valid_i && row_valid_q[r] && row_tag_q[r] == free_tag_i;
+    assign drained_hit[r] = done_valid_q && row_valid_q[r] && row_tag_q[r] == done_tag_q;
+    assign release_row[r] = (completed_q[r] || completed_hit[r]) &&
+        (drained_q[r] || drained_hit[r]);
     assign load_same_tag[r] = row_tag_q[r] == row_i.tag;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
+      completed_q <= '0;
+      drained_q   <= '0;
     end else begin
       row_valid_q <= (row_valid_q & ~release_row) | load_row;
+      completed_q <= (completed_q | completed_hit) & ~release_row & ~load_row;
+      drained_q   <= (drained_q | drained_hit) & ~release_row & ~load_row;
     end
   end
 
@@ -171,12 +202,19 @@ module hal_fdp_xlate
   `HAL_ASSERT(load_new_tag_a, row_valid_i |-> !(|(row_valid_q & ~release_row & load_same_tag)))
   `HAL_ASSERT(load_known_a, row_valid_i |-> !$isunknown(row_i))
   `HAL_ASSERT(load_handles_a, row_valid_i |-> 32'(row_i.copy.row.nph) <= FDP_NS_HANDLES)
-  `HAL_ASSERT(release_onehot_a, $onehot0(release_row))
+  `HAL_ASSERT(completed_onehot_a, $onehot0(completed_hit))
+  `HAL_ASSERT(drained_onehot_a, $onehot0(drained_hit))
+  `HAL_ASSERT(completed_once_a, (completed_hit & completed_q) == '0)
+  `HAL_ASSERT(drained_once_a, (drained_hit & drained_q) == '0)
+  `HAL_ASSERT(flags_in_rows_a, ((completed_q | drained_q) & ~row_valid_q) == '0)
+  `HAL_ASSERT(no_beat_after_end_a, stage_load |-> (hit & (drained_q | drained_hit)) == '0)
   `HAL_ASSERT(translate_known_a, stage_valid_q && stage_hit_q && !$isunknown(stage_beat_q.data)
                                  |-> !$isunknown(beat_o.data))
   `HAL_ASSERT_KNOWN(beat_valid_known_a, beat_valid_o)
   `HAL_ASSERT_KNOWN(row_valid_known_a, row_valid_q)
   `HAL_COVER(table_full_c, &row_valid_q)
   `HAL_COVER(translate_c, stage_valid_q && stage_hit_q)
+  `HAL_COVER(beat_after_completion_c, stage_load && (hit & completed_q) != '0)
+  `HAL_COVER(release_at_data_end_c, (release_row & completed_q & drained_hit) != '0)
 
 endmodule

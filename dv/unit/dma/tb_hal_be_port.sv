@@ -41,6 +41,7 @@ module tb_hal_be_port;
   int fdp_job_ready_percent;
   bit shape_sweep;
   bit merge_rate;
+  bit early_cpl;
 
   // dut ports
   logic dec_disp_valid;
@@ -91,6 +92,8 @@ module tb_hal_be_port;
   hal_tag_msg_t h2d_start;
   logic h2d_abort_valid;
   tag_t h2d_abort_tag;
+  logic h2d_done_valid;
+  tag_t h2d_done_tag;
   logic wr_beat_valid;
   logic wr_beat_ready;
   hal_be_beat_t wr_beat;
@@ -156,6 +159,8 @@ module tb_hal_be_port;
       .h2d_start_o      (h2d_start),
       .h2d_abort_valid_o(h2d_abort_valid),
       .h2d_abort_tag_o  (h2d_abort_tag),
+      .h2d_done_valid_i (h2d_done_valid),
+      .h2d_done_tag_i   (h2d_done_tag),
       .wr_beat_valid_i  (wr_beat_valid),
       .wr_beat_ready_o  (wr_beat_ready),
       .wr_beat_i        (wr_beat),
@@ -206,6 +211,10 @@ module tb_hal_be_port;
   int update_left[NUM_TAGS];
   int update_offset[NUM_TAGS];
   int update_in_stream[NUM_TAGS];
+  bit done_owed[NUM_TAGS];
+  bit update_cpl_seen[NUM_TAGS];
+  bit row_held[NUM_TAGS];
+  int discards[$];
   int tag_units[NUM_TAGS];
   int tag_packets[NUM_TAGS];
   int tag_data_events[NUM_TAGS];
@@ -425,6 +434,7 @@ module tb_hal_be_port;
             update_left[t] = tag_update[t] ? int'(ctx_memory[t].length) : 0;
             update_offset[t] = 0;
             update_in_stream[t] = 0;
+            update_cpl_seen[t] = 1'b0;
             tag_packets[t] = 0;
             tag_data_events[t] = 0;
             tag_strays[t] = 0;
@@ -645,6 +655,8 @@ module tb_hal_be_port;
             end
             live_updates++;
             update_open.push_back(t);
+            done_owed[t] = 1'b1;
+            row_held[t]  = 1'b1;
           end else if (live_updates == FDP_UPDATE_ROWS) begin
             other_sends_while_full++;
           end
@@ -738,10 +750,15 @@ module tb_hal_be_port;
       if (be_cpl_valid && be_cpl_ready) begin
         int t;
         t = int'(be_cpl.tag);
-        if (tag_update[t]) live_updates--;
+        if (tag_update[t]) begin
+          // the row is held until the end of the data too
+          update_cpl_seen[t] = 1'b1;
+          if (!done_owed[t]) release_row(t);
+        end
         tag_packets_at_cpl[t] = tag_packets[t];
         if (tag_read[t]) outstanding_units[tag_fn[t]] -= tag_units[t];
-        if (tag_update[t] && !tag_be_abort[t] && (update_left[t] != 0 || update_in_stream[t] != 0))
+        if (tag_update[t] && !tag_be_abort[t] && !early_cpl &&
+            (update_left[t] != 0 || update_in_stream[t] != 0))
         begin
           $error("update of tag %0d completed before its data", t);
           errors++;
@@ -772,7 +789,7 @@ module tb_hal_be_port;
           t = backend_tags[i];
           if (data_left[t] == 0 && ready_at[t] <= int'(cycle) &&
               !(packet_active && packet.tag == t) && !(be_cpl_valid && int'(be_cpl.tag) == t) &&
-              !(tag_update[t] && !tag_be_abort[t] && (update_left[t] != 0 ||
+              !(tag_update[t] && !tag_be_abort[t] && !early_cpl && (update_left[t] != 0 ||
               update_in_stream[t] != 0 || !tag_h2d_started[t])))
           begin
             candidates.push_back(t);
@@ -854,6 +871,8 @@ module tb_hal_be_port;
             errors++;
           end
           tag_drop_start_due[t] = 1'b0;
+          done_owed[t] = 1'b1;
+          discards.push_back(t);
         end else begin
           if (!tag_h2d[t] || tag_h2d_started[t] || int'(h2d_start.fn) != tag_fn[t] ||
               tag_state[t] < AtBackEnd) begin
@@ -916,7 +935,7 @@ module tb_hal_be_port;
     if (rst_n) begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (tag_state[t] == Completed && tag_data_events[t] == tag_packets[t] &&
-            !tag_drop_start_due[t] &&
+            !tag_drop_start_due[t] && !done_owed[t] &&
             !(packet_active && packet.tag == t) && !stray_waiting(
                 t
             )) begin
@@ -955,6 +974,29 @@ module tb_hal_be_port;
   int lanes_invalid;
   int stream_xlate_in_reset[NUM_FN];
   int aborts_after_xlate;
+  bit wr_beat_final;
+  bit discard_valid;
+  tag_t discard_tag;
+  int beats_after_cpl;
+  int update_discards;
+
+  // the mover's end of a tag's data: its last beat taken, or the rest discarded
+  assign h2d_done_valid = (wr_beat_valid && wr_beat_ready && wr_beat_final) || discard_valid;
+  assign h2d_done_tag = discard_valid ? discard_tag : wr_beat.tag;
+
+  function automatic void release_row(int t);
+    row_held[t] = 1'b0;
+    live_updates--;
+  endfunction
+
+  function automatic void end_data(int t);
+    if (!done_owed[t]) begin
+      $error("end of data of tag %0d not owed", t);
+      errors++;
+    end
+    done_owed[t] = 1'b0;
+    if (row_held[t] && update_cpl_seen[t]) release_row(t);
+  endfunction
 
   function automatic int shape_key(hal_fdp_copy_t copy);
     return int'(copy.rgif) * 72 + int'(copy.nrg) * 9 + int'(copy.row.nph);
@@ -966,7 +1008,7 @@ module tb_hal_be_port;
     for (int i = update_open.size() - 1; i >= 0; i--) begin
       int t;
       t = update_open[i];
-      if (tag_state[t] != AtBackEnd || update_left[t] == 0) begin
+      if ((tag_state[t] != AtBackEnd && tag_state[t] != Completed) || update_left[t] == 0) begin
         update_open.delete(i);
       end else if (tag_h2d_started[t] && (f >= 0 ? tag_fn[t] == f : !quiesce[tag_fn[t]])) begin
         found.push_back(t);
@@ -1002,7 +1044,14 @@ module tb_hal_be_port;
       wr_update = 1'b0;
       late_fn   = -1;
       for (int f = 0; f < NUM_FN; f++) mover_hold[f] = 0;
+      discards.delete();
+      discard_valid <= 1'b0;
     end else begin
+      if (discard_valid) end_data(int'(discard_tag));
+      if (wr_beat_valid && wr_beat_ready && wr_beat_final) end_data(int'(wr_beat.tag));
+      if (wr_beat_valid && wr_beat_ready && wr_beat_update && update_cpl_seen[wr_beat.tag]) begin
+        beats_after_cpl++;
+      end
       if (wr_beat_valid && wr_beat_ready) begin
         hal_be_beat_t want;
         want = wr_beat;
@@ -1040,6 +1089,19 @@ module tb_hal_be_port;
         end
       end
       be_wr_tready <= chance(wr_ready_percent);
+      // an abort discards what has not started; a packet under way ends the data
+      if (h2d_abort_valid && done_owed[h2d_abort_tag] && update_left[h2d_abort_tag] != 0) begin
+        int t;
+        t = int'(h2d_abort_tag);
+        update_left[t] = 0;
+        if (wr_update && wr_left != 0 && wr_tag == t) begin
+          if (wr_left == 1) wr_beat_final <= 1'b1;
+        end else begin
+          discards.push_back(t);
+          update_discards++;
+        end
+      end
+      discard_valid <= 1'b0;
       if (!wr_beat_valid || wr_beat_ready) begin
         if (wr_left == 0) wr_update = 1'b0;
         if (wr_left == 0 && late_fn >= 0 && mover_hold[late_fn] <= 8) begin
@@ -1085,6 +1147,7 @@ module tb_hal_be_port;
           wr_beat_valid <= 1'b1;
           wr_beat <= b;
           wr_beat_update <= 1'b1;
+          wr_beat_final <= wr_left == 1 && update_left[wr_tag] == 0;
         end else if (wr_left != 0) begin
           wr_beat_valid <= 1'b1;
           for (int i = 0; i < 16; i++) wr_beat.data[i*32+:32] <= $urandom();
@@ -1095,8 +1158,14 @@ module tb_hal_be_port;
           wr_beat.poison <= chance(10);
           wr_beat.last <= wr_left == 1;
           wr_beat_update <= 1'b0;
+          wr_beat_final <= 1'b0;
         end else begin
           wr_beat_valid <= 1'b0;
+          wr_beat_final <= 1'b0;
+          if (discards.size() != 0) begin
+            discard_valid <= 1'b1;
+            discard_tag   <= tag_t'(discards.pop_front());
+          end
         end
       end
       for (int f = 0; f < NUM_FN; f++) begin
@@ -1395,6 +1464,9 @@ module tb_hal_be_port;
       tag_state[t] = 0;
       update_left[t] = 0;
       update_in_stream[t] = 0;
+      done_owed[t] = 1'b0;
+      row_held[t] = 1'b0;
+      update_cpl_seen[t] = 1'b0;
       tag_fn[t] = -1;
       tag_packets[t] = 0;
       tag_data_events[t] = 0;
@@ -1485,6 +1557,9 @@ module tb_hal_be_port;
     lanes_valid = 0;
     lanes_invalid = 0;
     aborts_after_xlate = 0;
+    early_cpl = 1'b0;
+    beats_after_cpl = 0;
+    update_discards = 0;
     case (scenario)
       "random": begin
         toggle_bme = 1'b1;
@@ -1587,6 +1662,16 @@ module tb_hal_be_port;
         cpl_delay_max = 600;
         wr_ready_percent = 90;
       end
+      "fdp_early_cpl": begin
+        // the back end completes updates before it has taken their data, often with an error
+        commands_total = 2000;
+        disp_percent = 100;
+        update_percent = 60;
+        cpl_delay_max = 40;
+        error_percent = 20;
+        wr_ready_percent = 50;
+        early_cpl = 1'b1;
+      end
       "fdp_abort": begin
         aborts = 1'b1;
         cmd_ready_percent = 40;
@@ -1685,6 +1770,20 @@ module tb_hal_be_port;
                table_full_cycles, other_sends_while_full);
       if (table_full_cycles == 0 || other_sends_while_full == 0) begin
         $error("the table never filled, or other functions waited behind it");
+        errors++;
+      end
+    end
+    foreach (done_owed[t]) begin
+      if (done_owed[t]) begin
+        $error("tag %0d never reached the end of its data", t);
+        errors++;
+      end
+    end
+    if (early_cpl) begin
+      $display("update beats after their completion %0d, updates discarded after an abort %0d",
+               beats_after_cpl, update_discards);
+      if (beats_after_cpl == 0 || update_discards == 0) begin
+        $error("no update beat followed its completion, or no update was cut short");
         errors++;
       end
     end
