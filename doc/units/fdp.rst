@@ -131,6 +131,8 @@ fdp_backpressure      random ready inputs and random update values
 fdp_updates           an update every cycle during the jobs, self-checking
 fdp_events            event flood with the queue stopped, lost count, clears
                       in the cycle of a loss
+fdp_completion_hold   completions held back while twelve short jobs run,
+                      exactly eight end and the ninth waits at its last beat
 fdp_reset             reset at a random point of the cycle during jobs,
                       updates and events, then zero registers and status
 fdp_random_start      random inputs in reset (and random flops in Verilator),

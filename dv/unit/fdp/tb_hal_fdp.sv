@@ -4,6 +4,7 @@ module tb_hal_fdp;
 
   localparam longint WatchdogCycles = 400000;
   localparam int QueueDepth = 4;
+  localparam int CompletionDepth = 8;
 
   logic clk;
   logic rst_n;
@@ -868,6 +869,40 @@ module tb_hal_fdp;
       wait_idle();
     endtask
 
+    // with completions held back, eight jobs end and the last beat of the ninth waits
+    task automatic completion_hold();
+      int finished;
+      int partial;
+      fill_status();
+      rd_ready_percent = 100;
+      cpl_ready_percent = 0;
+      job_percent = 100;
+      for (int i = 0; i < CompletionDepth + 4; i++) begin
+        add_job(random_shape(), BEAT_BYTES + random_length(2 * BEAT_BYTES));
+      end
+      step(400);
+      finished = 0;
+      partial  = 0;
+      foreach (active[t]) begin
+        if (active[t].finished) begin
+          finished++;
+        end else if (active[t].delivered != 0) begin
+          partial++;
+          if (int'(active[t].job.length) - active[t].delivered > BEAT_BYTES) begin
+            fail($sformatf("tag %0d stopped %0d bytes before its end", t,
+                           int'(active[t].job.length) - active[t].delivered));
+          end
+        end
+      end
+      $display("completion_hold: %0d jobs ended, %0d at their last beat", finished, partial);
+      if (finished != CompletionDepth || partial != 1 || rd_valid !== 1'b0) begin
+        fail($sformatf("%0d jobs ended and %0d waited at their last beat, rd_valid %b", finished,
+                       partial, rd_valid));
+      end
+      cpl_ready_percent = 100;
+      wait_idle();
+    endtask
+
     task automatic traffic(int jobs, int max_length);
       fill_status();
       for (int i = 0; i < jobs; i++) add_job(random_shape(), random_length(max_length));
@@ -976,6 +1011,7 @@ module tb_hal_fdp;
           traffic(1000, 1100);
         end
         "events": events();
+        "completion_hold": completion_hold();
         "reset": reset_rounds(12);
         "random_start": random_start();
         default: $fatal(1, "unknown test %s", name);
