@@ -116,20 +116,27 @@ Each count is the number of cycles in which the point held, read from the
 data file of the test's own Verilator run by ``dv/run_tests.py`` (seed 1).
 Each test also passed in the simulator.
 
-========================= ======================= ============================ =====
-cover point               module                  test                         count
-========================= ======================= ============================ =====
-``slots_full_c``          ``hal_admin_cmd``       ``admin_delete_slots``       99
-``resume_c``              ``hal_admin_cmd``       ``admin_delete_slots``       1
-``cmd_fifo_full_c``       ``hal_admin_mbx``       ``admin_mailbox_full``       239
-``both_completions_c``    ``hal_admin_mbx``       ``admin_completion_meet``    10
-``read_write_race_c``     ``hal_admin_fw_if``     ``admin_read_write_race``    1
-``fw_waits_for_mover_c``  ``hal_admin_move``      ``admin_read_during_move``   63
-``restore_two_c``         ``hal_features_ivc``    ``admin_restore_many``       2
-``set_with_fw_write_c``   ``hal_features_store``  ``admin_set_meets_fw_write`` 1
-``sweep_and_event_c``     ``hal_msix_coalesce``   ``msix_sweep_event``         1
-``flight_full_c``         ``hal_d2h_setup``       ``prp_sgl_flight_full``      1491
-========================= ======================= ============================ =====
+=========================== ====================== ============================ =====
+cover point                 module                 test                         count
+=========================== ====================== ============================ =====
+``slots_full_c``            ``hal_admin_cmd``      ``admin_delete_slots``       99
+``resume_c``                ``hal_admin_cmd``      ``admin_delete_slots``       1
+``cmd_fifo_full_c``         ``hal_admin_mbx``      ``admin_mailbox_full``       239
+``both_completions_c``      ``hal_admin_mbx``      ``admin_completion_meet``    10
+``read_write_race_c``       ``hal_admin_fw_if``    ``admin_read_write_race``    1
+``fw_waits_for_mover_c``    ``hal_admin_move``     ``admin_read_during_move``   63
+``restore_two_c``           ``hal_features_ivc``   ``admin_restore_many``       2
+``set_with_fw_write_c``     ``hal_features_store`` ``admin_set_meets_fw_write`` 1
+``sweep_and_event_c``       ``hal_msix_coalesce``  ``msix_sweep_event``         1
+``flight_full_c``           ``hal_d2h_setup``      ``prp_sgl_flight_full``      1491
+``pending_full_c``          ``hal_fdp_source``     ``fdp_completion_hold``      377
+``beat_after_completion_c`` ``hal_fdp_xlate``      ``be_port_fdp_early_cpl``    3657
+``release_at_data_end_c``   ``hal_fdp_xlate``      ``be_port_fdp_early_cpl``    1055
+=========================== ====================== ============================ =====
+
+The two points of ``hal_fdp_xlate`` need a back end that completes an update
+before it has taken all of the update's data. The back-end model of the
+top-level testbench does not do that, so no top-level test reaches them.
 
 ``dv/coverage/unreached.txt`` lists no point, and ``make coverage`` fails on
 any unreached point or bin that is not listed there.
