@@ -86,15 +86,25 @@ hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
+hal_prp_sgl    203,381  -106.5       ``u_walk.stage_addr_q`` to ``u_walk.walk_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
-hal_be_port    59,100   129.0        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_be_port    59,980   208.2        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
-context and cursor inputs before the arithmetic that used them, so
-``hal_prp_sgl`` meets the clock.
+context and cursor inputs before the arithmetic that uses them.
+
+The row of ``hal_prp_sgl`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_be_port=dma hal_prp_sgl=prp_sgl"`` on the RTL in which the
+chunker's input ready ignores the packet list while no beat is offered. The
+unit misses the clock in the walker (19 failing endpoints, tns -927.7 ps),
+whose RTL that change did not touch. The same target on the RTL before the
+change gave 203,582 cells and -7.6 ps, from ``u_walk.entry_lane_q`` to
+``u_walk.current_q`` (3 failing endpoints). Both netlists were also timed
+outside the make targets for the chunker alone. Its worst register endpoint
+had 671.8 ps before the change and 719.0 ps after it, and
+``rd_beat_ready_o`` had 634.3 ps and 635.4 ps.
 
 The row of ``hal_arb`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_arb=arb"`` on the arbiter split into ``hal_arb_fn``,
@@ -123,11 +133,11 @@ The row of ``hal_features`` is from ``make synth-units`` with
 ``hal_features_store``. The same run on the RTL before that move gave 53,963
 cells and 488.1 ps, from ``npss_i`` to ``arb_saved_q``.
 
-The row of ``hal_prp_sgl`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"`` and the row of ``hal_dma``
-from ``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma"``, both on the RTL
-of the DMA and admin mover changes below, before the arbiter changes were
-merged. The admin mover keeps the position of the next byte relative to the
+The row of ``hal_dma`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_dma=dma"``, and the admin mover figures below from
+``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"``,
+both on the RTL of the DMA and admin mover changes below, before the arbiter
+changes were merged. The admin mover keeps the position of the next byte relative to the
 end of the PRP1 part and registers the list entry count and the PRP2 choice
 once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
 and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
@@ -148,10 +158,13 @@ write request through the room check and the accept to the AW buffer, and
 four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with flexible data placement
-(status jobs, the merges of status packets and completions, and the
-translation stage), with 12,962.7 um2. The same target on the RTL before
-those changes gave 48,237 cells, 11,537.0 um2 and 169.0 ps on the same path.
+``SYNTH_UNITS="hal_be_port=dma hal_prp_sgl=prp_sgl"`` on the RTL in which a
+translation row waits for the end of its update's data, with 13,061.1 um2.
+The run before, with ``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with
+flexible data placement (status jobs, the merges of status packets and
+completions, and the translation stage), gave 59,100 cells, 12,962.7 um2 and
+129.0 ps, and the RTL before placement 48,237 cells, 11,537.0 um2 and
+169.0 ps, both on the same path.
 Its worst path runs from a unit input port to a unit output port, which a
 unit run times against 40% of the period.
 
