@@ -982,7 +982,7 @@ module tb_hal_be_port;
 
   // the mover's end of a tag's data: its last beat taken, or the rest discarded
   assign h2d_done_valid = (wr_beat_valid && wr_beat_ready && wr_beat_final) || discard_valid;
-  assign h2d_done_tag = discard_valid ? discard_tag : wr_beat.tag;
+  assign h2d_done_tag   = discard_valid ? discard_tag : wr_beat.tag;
 
   function automatic void release_row(int t);
     row_held[t] = 1'b0;

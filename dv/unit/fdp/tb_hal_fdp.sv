@@ -889,15 +889,22 @@ module tb_hal_fdp;
         end else if (active[t].delivered != 0) begin
           partial++;
           if (int'(active[t].job.length) - active[t].delivered > BEAT_BYTES) begin
-            fail($sformatf("tag %0d stopped %0d bytes before its end", t,
-                           int'(active[t].job.length) - active[t].delivered));
+            fail($sformatf(
+                 "tag %0d stopped %0d bytes before its end",
+                 t,
+                 int'(active[t].job.length) - active[t].delivered
+                 ));
           end
         end
       end
       $display("completion_hold: %0d jobs ended, %0d at their last beat", finished, partial);
       if (finished != CompletionDepth || partial != 1 || rd_valid !== 1'b0) begin
-        fail($sformatf("%0d jobs ended and %0d waited at their last beat, rd_valid %b", finished,
-                       partial, rd_valid));
+        fail($sformatf(
+             "%0d jobs ended and %0d waited at their last beat, rd_valid %b",
+             finished,
+             partial,
+             rd_valid
+             ));
       end
       cpl_ready_percent = 100;
       wait_idle();

@@ -489,7 +489,7 @@ module tb_hal_prp_sgl;
       end else begin
         // the payload is undefined between beats, as an empty read buffer leaves it
         be_rd_valid <= #1 1'b0;
-        be_rd <= #1 'x;
+        be_rd <= #1'x;
       end
     end
   end
