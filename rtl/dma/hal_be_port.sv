@@ -67,6 +67,8 @@ module hal_be_port
     output hal_tag_msg_t h2d_start_o,
     output logic         h2d_abort_valid_o,
     output tag_t         h2d_abort_tag_o,
+    input  logic         h2d_done_valid_i,
+    input  tag_t         h2d_done_tag_i,
     input  logic         wr_beat_valid_i,
     output logic         wr_beat_ready_o,
     input  hal_be_beat_t wr_beat_i,
@@ -365,8 +367,6 @@ module hal_be_port
   assign rd_drop = rd_first_q ?
       (errored_q[rd_beat_q.tag] || !pcie_bme_i[stream_fn] || fn_quiesce_i[stream_fn]) : rd_drop_q;
 
-  hal_be_beat_t rd_head;
-
   hal_fifo #(
       .data_t(hal_be_beat_t),
       .DEPTH (ReadDepth)
@@ -379,23 +379,9 @@ module hal_be_port
       .in_data_i  (rd_beat_q),
       .out_valid_o(rd_beat_valid_o),
       .out_ready_i(rd_beat_ready_i),
-      .out_data_o (rd_head),
+      .out_data_o (rd_beat_o),
       .count_o    (rd_count)
   );
-
-  // An empty fifo shows a slot that short status transfers may never have
-  // written, and the chunker's ready looks at the offered tag and offset, so
-  // the control fields are zero while nothing is offered.
-  always_comb begin
-    rd_beat_o = rd_head;
-    if (!rd_beat_valid_o) begin
-      rd_beat_o.keep   = '0;
-      rd_beat_o.tag    = '0;
-      rd_beat_o.offset = '0;
-      rd_beat_o.poison = 1'b0;
-      rd_beat_o.last   = 1'b0;
-    end
-  end
 
   assign data_inc_valid_o = rd_valid_q && rd_first_q && !rd_drop;
   assign data_inc_tag_o   = rd_beat_q.tag;
@@ -420,6 +406,8 @@ module hal_be_port
       .row_i       (row),
       .free_valid_i(c1_valid_q && !c1_from_fdp_q),
       .free_tag_i  (c1_cpl_q.tag),
+      .done_valid_i(h2d_done_valid_i),
+      .done_tag_i  (h2d_done_tag_i),
       .beat_valid_i(wr_beat_valid_i && running_q),
       .beat_ready_o(xlate_ready),
       .beat_i      (wr_beat_i),
