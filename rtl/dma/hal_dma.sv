@@ -65,6 +65,8 @@ module hal_dma
     output logic [NUM_FN-1:0] fn_dma_busy_o
 );
 
+  `include "hal_assert.svh"
+
   logic [NUM_FN-1:0] read_busy;
   logic [NUM_FN-1:0] write_busy;
 
@@ -134,5 +136,11 @@ module hal_dma
   );
 
   assign fn_dma_busy_o = read_busy | write_busy;
+
+  // the host memory buffer belongs to function 0
+  `HAL_ASSERT(hmb_read_fn_a, rd_req_valid_i[DMA_RD_HMB] |-> rd_req_i[DMA_RD_HMB].fn == '0)
+  `HAL_ASSERT(hmb_write_fn_a, wr_req_valid_i[DMA_WR_HMB] |-> wr_req_i[DMA_WR_HMB].fn == '0)
+  `HAL_ASSERT_INIT(hmb_read_client_a, DMA_RD_HMB < DMA_RD_CLIENTS)
+  `HAL_ASSERT_INIT(hmb_write_client_a, DMA_WR_HMB < DMA_WR_CLIENTS)
 
 endmodule

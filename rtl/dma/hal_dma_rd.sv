@@ -548,8 +548,16 @@ module hal_dma_rd
     assign fn_busy_o[f] = busy_q[f] != '0;
   end
 
-  // assertion state: ids on the bus
+  // assertion state: ids on the bus and slots held
   logic [READ_SLOTS-1:0] on_bus_q;
+  logic [31:0] slots_held;
+
+  always_comb begin
+    slots_held = 32'(free_count);
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      slots_held += 32'(order_count[c]) + 32'(head_count_q[c]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,9 +613,7 @@ module hal_dma_rd
       land_valid_q |-> land_last_q == (slot_count_q[land_slot_q] == slot_last_q[land_slot_q]))
   `HAL_ASSERT(land_open_slot_a, land_valid_q |-> !slot_done_q[land_slot_q])
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
-  `HAL_ASSERT(
-      slots_conserved_a,
-      32'(free_count) + 32'(order_count[0]) + 32'(order_count[1]) + 32'(order_count[2]) + 32'(order_count[3]) + 32'(head_count_q[0]) + 32'(head_count_q[1]) + 32'(head_count_q[2]) + 32'(head_count_q[3]) == 32'(fresh_q))
+  `HAL_ASSERT(slots_conserved_a, slots_held == 32'(fresh_q))
   `HAL_ASSERT(ar_range_a, ar_count <= 2'd2)
   `HAL_ASSERT(alloc_unique_a, req_accept |-> !on_bus_q[alloc_slot])
   `HAL_ASSERT_KNOWN(arvalid_known_a, m_host_arvalid_o)

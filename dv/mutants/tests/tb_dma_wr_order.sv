@@ -88,6 +88,7 @@ module tb_dma_wr_order;
   int beat_index[DMA_WR_CLIENTS];
   int cookies[DMA_WR_CLIENTS][$];
   int aw_beats[$];
+  bit w_lasts[$];
   int w_seen;
   int b_ids[$];
   int b_due[$];
@@ -124,16 +125,19 @@ module tb_dma_wr_order;
         b_ids.push_back(int'(awid));
         b_due.push_back(-1);
       end
+      // AXI lets W beats come ahead of their AW, so each is checked once its AW is in
       if (wvalid && wready) begin
+        w_lasts.push_back(wlast);
+      end
+      while (aw_beats.size() != 0 && w_lasts.size() != 0) begin
+        bit last;
+        last = w_lasts.pop_front();
         w_seen++;
-        if (aw_beats.size() == 0) begin
-          $error("W beat before its AW");
-          errors++;
-        end else if (wlast != (w_seen == aw_beats[0])) begin
+        if (last != (w_seen == aw_beats[0])) begin
           $error("WLAST after %0d beats of a %0d-beat burst", w_seen, aw_beats[0]);
           errors++;
         end
-        if (wlast && aw_beats.size() != 0) begin
+        if (last) begin
           void'(aw_beats.pop_front());
           w_seen = 0;
           foreach (b_due[i]) begin

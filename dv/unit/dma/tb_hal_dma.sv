@@ -1,7 +1,7 @@
 module tb_hal_dma;
   import hal_pkg::*;
 
-  localparam int Clients = 4;
+  localparam int Clients = DMA_RD_CLIENTS;
   localparam longint unsigned LineMask = 64'h3f;
 
   logic clk;
@@ -28,9 +28,11 @@ module tb_hal_dma;
   bit toggle_functions;
   bit full_chunks;
   bit small_reads;
-  logic [3:0] read_clients_on;
-  logic [3:0] write_clients_on;
+  logic [Clients-1:0] read_clients_on;
+  logic [Clients-1:0] write_clients_on;
   int stall_client;
+  bit stall_until_others_done;
+  bit toggle_fn0_only;
   int reset_at;
 
   // dut ports
@@ -336,6 +338,8 @@ module tb_hal_dma;
   b_t b_queue[$];
   bit write_id_busy[128];
   logic [7:0] host_written[longint unsigned];
+  // bytes each client's accepted writes should leave, keyed by address
+  logic [7:0] host_expected[longint unsigned];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,6 +351,7 @@ module tb_hal_dma;
       b_queue.delete();
       // the memory check covers the traffic after the last reset
       host_written.delete();
+      host_expected.delete();
       for (int i = 0; i < 128; i++) write_id_busy[i] = 1'b0;
     end else begin
       if (m_awvalid && m_awready) begin
@@ -442,7 +447,26 @@ module tb_hal_dma;
 
   int rd_done[Clients];
   int rd_issued[Clients];
+  int wr_done[Clients];
+  int wr_issued[Clients];
   longint unsigned rd_beats_seen;
+  // requests of each function not yet answered, over every client
+  int busy_open[NUM_FN];
+
+  function automatic bit others_done(int client);
+    for (int c = 0; c < Clients; c++) begin
+      if (c == client) continue;
+      if (read_clients_on[c] && rd_done[c] < requests_per_client) return 1'b0;
+      if (write_clients_on[c] && wr_done[c] < requests_per_client) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // the buffer client issues on function 0 and keeps to the buffer unit's limits
+  function automatic int pick_fn(int client, bit write);
+    if (client == (write ? DMA_WR_HMB : DMA_RD_HMB)) return 0;
+    return $urandom_range(NUM_FN - 1);
+  endfunction
 
   for (genvar c = 0; c < Clients; c++) begin : g_rd
     logic req_valid;
@@ -450,7 +474,7 @@ module tb_hal_dma;
     logic beat_ready;
     read_expect_t expect_queue[$];
     int beat_index;
-    int busy_count[NUM_FN];
+    int read_limit;
     longint unsigned next_block;
 
     assign rd_req_valid[c] = req_valid;
@@ -465,14 +489,14 @@ module tb_hal_dma;
         beat_index   = 0;
         rd_issued[c] = 0;
         rd_done[c]   = 0;
-        for (int f = 0; f < NUM_FN; f++) busy_count[f] = 0;
+        read_limit   = c == DMA_RD_HMB ? HMB_READS : READ_SLOTS;
       end else begin
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           int f;
           f = int'(rd_req[c].fn);
           expect_queue.push_back('{addr: rd_req[c].addr, length: int'(rd_req[c].length),
                                  retired: !bme[f] || quiesce[f]});
-          busy_count[f]++;
+          busy_open[f]++;
           rd_issued[c]++;
         end
         if (rd_beat_valid[c] && rd_beat_ready[c]) begin
@@ -505,7 +529,7 @@ module tb_hal_dma;
             if (want_last) begin
               void'(expect_queue.pop_front());
               beat_index = 0;
-              busy_count[fn_of(e.addr)]--;
+              busy_open[fn_of(e.addr)]--;
               rd_done[c]++;
             end else begin
               beat_index++;
@@ -513,14 +537,15 @@ module tb_hal_dma;
           end
         end
         if (!rd_req_valid[c] || rd_req_ready[c]) begin
-          if (read_clients_on[c] && rd_issued[c] < requests_per_client && chance(
-                  rd_req_percent
-              )) begin
+          bit may_issue;
+          may_issue = read_clients_on[c] && rd_issued[c] < requests_per_client &&
+              expect_queue.size() < read_limit;
+          if (may_issue && chance(rd_req_percent)) begin
             longint unsigned address;
             int offset;
             int length;
             int f;
-            f = $urandom_range(NUM_FN - 1);
+            f = pick_fn(c, 1'b0);
             next_block++;
             if (full_chunks) begin
               offset = 0;
@@ -540,9 +565,13 @@ module tb_hal_dma;
             req_valid <= 1'b0;
           end
         end
-        beat_ready <= (stall_client == c && cycle % 4000 < 3000) ? 1'b0 : chance(
-            beat_ready_percent
-        );
+        if (stall_client != c) begin
+          beat_ready <= chance(beat_ready_percent);
+        end else if (stall_until_others_done) begin
+          beat_ready <= others_done(c) && chance(beat_ready_percent);
+        end else begin
+          beat_ready <= cycle % 4000 >= 3000 && chance(beat_ready_percent);
+        end
       end
     end
   end
@@ -556,9 +585,6 @@ module tb_hal_dma;
     int fn;
   } write_expect_t;
 
-  int wr_done  [Clients];
-  int wr_issued[Clients];
-
   for (genvar c = 0; c < Clients; c++) begin : g_wr
     logic req_valid;
     hal_dma_wr_req_t req;
@@ -566,8 +592,7 @@ module tb_hal_dma;
     hal_dma_wr_beat_t beat;
     write_expect_t pending[int];
     hal_dma_wr_beat_t beat_queue[$];
-    logic [7:0] expected[longint unsigned];
-    int busy_count[NUM_FN];
+    int write_limit;
     longint unsigned next_block;
     int sequence_number;
 
@@ -582,10 +607,9 @@ module tb_hal_dma;
         beat_valid <= 1'b0;
         pending.delete();
         beat_queue.delete();
-        expected.delete();
         wr_issued[c] = 0;
         wr_done[c]   = 0;
-        for (int f = 0; f < NUM_FN; f++) busy_count[f] = 0;
+        write_limit  = c == DMA_WR_HMB ? HMB_WRITES : WRITE_IDS;
       end else begin
         if (wr_beat_valid[c] && wr_beat_ready[c]) begin
           void'(beat_queue.pop_front());
@@ -604,7 +628,7 @@ module tb_hal_dma;
           };
           e.failed = !e.retired && request_errors(e.addr, e.length);
           pending[int'(wr_req[c].cookie)] = e;
-          busy_count[f]++;
+          busy_open[f]++;
           wr_issued[c]++;
           line = e.addr & ~LineMask;
           for (int k = 0; k < beats_of(e.addr, e.length); k++) begin
@@ -616,7 +640,7 @@ module tb_hal_dma;
               longint unsigned a;
               a = line + 64 * longint'(k) + longint'(i);
               if (!e.retired && !e.failed && a >= e.addr && a < e.addr + longint'(e.length)) begin
-                expected[a] = b.data[i*8+:8];
+                host_expected[a] = b.data[i*8+:8];
               end
             end
           end
@@ -636,7 +660,7 @@ module tb_hal_dma;
                      want);
               errors++;
             end
-            busy_count[pending[cookie].fn]--;
+            busy_open[pending[cookie].fn]--;
             pending.delete(cookie);
             wr_done[c]++;
           end
@@ -648,14 +672,15 @@ module tb_hal_dma;
           beat_valid <= 1'b0;
         end
         if (!wr_req_valid[c] || wr_req_ready[c]) begin
-          if (write_clients_on[c] && wr_issued[c] < requests_per_client && chance(
-                  wr_req_percent
-              )) begin
+          bit may_issue;
+          may_issue = write_clients_on[c] && wr_issued[c] < requests_per_client &&
+              pending.size() < write_limit;
+          if (may_issue && chance(wr_req_percent)) begin
             longint unsigned address;
             int offset;
             int length;
             int f;
-            f = $urandom_range(NUM_FN - 1);
+            f = pick_fn(c, 1'b1);
             next_block++;
             sequence_number++;
             if (full_chunks) begin
@@ -683,16 +708,11 @@ module tb_hal_dma;
   end
 
   // checks
-  int busy_total[NUM_FN];
-
   always @(negedge clk) begin
     if (rst_n) begin
       for (int f = 0; f < NUM_FN; f++) begin
-        busy_total[f] = g_rd[0].busy_count[f] + g_rd[1].busy_count[f] + g_rd[2].busy_count[f] +
-            g_rd[3].busy_count[f] + g_wr[0].busy_count[f] + g_wr[1].busy_count[f] +
-            g_wr[2].busy_count[f] + g_wr[3].busy_count[f];
-        if (dma_busy[f] != (busy_total[f] != 0)) begin
-          $error("fn_dma_busy[%0d] = %0b with %0d requests open", f, dma_busy[f], busy_total[f]);
+        if (dma_busy[f] != (busy_open[f] != 0)) begin
+          $error("fn_dma_busy[%0d] = %0b with %0d requests open", f, dma_busy[f], busy_open[f]);
           errors++;
         end
       end
@@ -706,15 +726,41 @@ module tb_hal_dma;
   end
 
   // cq entries and messages go ahead of bulk data
+  logic [Clients-1:0] urgent;
+
+  always_comb begin
+    urgent = '0;
+    urgent[DMA_WR_CQ] = 1'b1;
+    urgent[DMA_WR_MSIX] = 1'b1;
+  end
+
   always @(posedge clk) begin
     if (rst_n && (wr_req_valid & wr_req_ready) != '0) begin
-      logic [Clients-1:0] urgent;
-      urgent = '0;
-      urgent[DMA_WR_CQ] = 1'b1;
-      urgent[DMA_WR_MSIX] = 1'b1;
       if ((wr_req_valid & wr_req_ready & urgent) == '0 && (wr_req_valid & urgent) != '0) begin
         $error("bulk write accepted while an urgent request waits");
         errors++;
+      end
+    end
+  end
+
+  // bulk writes take turns: a waiting bulk client sees every other one served at most once
+  int bulk_passed[Clients];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Clients; c++) bulk_passed[c] = 0;
+    end else if ((wr_req_valid & wr_req_ready & ~urgent) != '0) begin
+      for (int c = 0; c < Clients; c++) begin
+        if (urgent[c]) continue;
+        if (wr_req_ready[c]) begin
+          bulk_passed[c] = 0;
+        end else if (wr_req_valid[c]) begin
+          bulk_passed[c]++;
+          if (bulk_passed[c] > $countones(~urgent) - 1) begin
+            $error("bulk write client %0d passed over %0d times", c, bulk_passed[c]);
+            errors++;
+          end
+        end
       end
     end
   end
@@ -724,9 +770,10 @@ module tb_hal_dma;
     if (!rst_n) begin
       bme <= '1;
       quiesce <= '0;
+      for (int f = 0; f < NUM_FN; f++) busy_open[f] = 0;
     end else if (toggle_functions && cycle % 97 == 0) begin
       int f;
-      f = $urandom_range(NUM_FN - 1);
+      f = toggle_fn0_only ? 0 : $urandom_range(NUM_FN - 1);
       if (chance(50)) bme[f] <= !bme[f];
       else quiesce[f] <= !quiesce[f];
     end
@@ -741,15 +788,6 @@ module tb_hal_dma;
     return 1'b1;
   endfunction
 
-  function automatic bit expected_byte(int c, longint unsigned a, logic [7:0] value);
-    case (c)
-      0: return g_wr[0].expected.exists(a) && g_wr[0].expected[a] == value;
-      1: return g_wr[1].expected.exists(a) && g_wr[1].expected[a] == value;
-      2: return g_wr[2].expected.exists(a) && g_wr[2].expected[a] == value;
-      default: return g_wr[3].expected.exists(a) && g_wr[3].expected[a] == value;
-    endcase
-  endfunction
-
   task automatic check_memory();
     int checked;
     checked = 0;
@@ -759,17 +797,14 @@ module tb_hal_dma;
       if (c >= Clients) begin
         $error("write to unexpected address %h", a);
         errors++;
-      end else if (!expected_byte(c, a, host_written[a])) begin
+      end else if (!host_expected.exists(a) || host_expected[a] != host_written[a]) begin
         if (errors < 20) $error("host byte %h = %h is not expected", a, host_written[a]);
         errors++;
       end
       checked++;
     end
-    if (checked != g_wr[0].expected.size() + g_wr[1].expected.size() +
-        g_wr[2].expected.size() + g_wr[3].expected.size()) begin
-      $error(
-          "host memory holds %0d written bytes, %0d expected", checked,
-          g_wr[0].expected.size() + g_wr[1].expected.size() + g_wr[2].expected.size() + g_wr[3].expected.size());
+    if (checked != host_expected.size()) begin
+      $error("host memory holds %0d written bytes, %0d expected", checked, host_expected.size());
       errors++;
     end
     $display("host memory: %0d written bytes checked", checked);
@@ -782,8 +817,13 @@ module tb_hal_dma;
       @(posedge clk);
       waited++;
       if (waited > limit) begin
-        $fatal(1, "watchdog: traffic not finished after %0d cycles (reads %0d %0d %0d %0d)", limit,
-               rd_done[0], rd_done[1], rd_done[2], rd_done[3]);
+        string done;
+        done = "";
+        for (int c = 0; c < Clients; c++) begin
+          done = {done, $sformatf(" %0d/%0d", rd_done[c], wr_done[c])};
+        end
+        $fatal(1, "watchdog: traffic not finished after %0d cycles (reads/writes done%s)", limit,
+               done);
       end
     end
     repeat (20) @(posedge clk);
@@ -863,6 +903,8 @@ module tb_hal_dma;
     read_clients_on = '1;
     write_clients_on = '1;
     stall_client = -1;
+    stall_until_others_done = 1'b0;
+    toggle_fn0_only = 1'b0;
     reset_at = 0;
     case (scenario)
       "random": begin
@@ -882,8 +924,31 @@ module tb_hal_dma;
         beat_ready_percent = 100;
         errors_enabled = 1'b0;
         full_chunks = 1'b1;
-        read_clients_on = 4'b0001 << DMA_RD_H2D;
+        read_clients_on = Clients'(1) << DMA_RD_H2D;
         write_clients_on = '0;
+      end
+      "hmb_stall": begin
+        // the buffer client holds its reads while the data mover keeps the read rate
+        requests_per_client = 1200;
+        latency_min = 400;
+        latency_max = 400;
+        long_latency_percent = 0;
+        ar_ready_percent = 100;
+        r_gap_percent = 0;
+        rd_req_percent = 100;
+        beat_ready_percent = 100;
+        errors_enabled = 1'b0;
+        full_chunks = 1'b1;
+        read_clients_on = (Clients'(1) << DMA_RD_H2D) | (Clients'(1) << DMA_RD_HMB);
+        write_clients_on = '0;
+        stall_client = DMA_RD_HMB;
+        stall_until_others_done = 1'b1;
+      end
+      "hmb_retire": begin
+        toggle_functions = 1'b1;
+        toggle_fn0_only  = 1'b1;
+        rd_req_percent   = 80;
+        wr_req_percent   = 60;
       end
       "read_slots": begin
         requests_per_client = 600;
@@ -909,7 +974,7 @@ module tb_hal_dma;
         errors_enabled = 1'b0;
         full_chunks = 1'b1;
         read_clients_on = '0;
-        write_clients_on = 4'b0001 << DMA_WR_D2H;
+        write_clients_on = Clients'(1) << DMA_WR_D2H;
       end
       "reset": begin
         toggle_functions = 1'b1;
@@ -928,7 +993,7 @@ module tb_hal_dma;
     end
     fork
       begin
-        if (scenario == "read_rate") measure_read_rate();
+        if (scenario == "read_rate" || scenario == "hmb_stall") measure_read_rate();
         if (scenario == "write_rate") measure_write_rate();
       end
       run_until_done(400000);
