@@ -54,6 +54,7 @@ module hal_ctrl
     input  logic              [     NUM_FN-1:0]                fn_fetch_busy_i,
     input  logic              [     NUM_FN-1:0]                fn_dma_busy_i,
     input  logic              [     NUM_FN-1:0]                fn_msix_busy_i,
+    input  logic                                               hmb_busy_i,
     output logic                                               be_abort_valid_o,
     input  logic                                               be_abort_ready_i,
     output fn_t                                                be_abort_fn_o,
@@ -109,6 +110,7 @@ module hal_ctrl
   logic [NUM_FN-1:0] fn_event_grant;
   hal_event_e [NUM_FN-1:0] fn_event_kind;
   logic [NUM_FN-1:0][15:0] fn_event_arg0;
+  logic [NUM_FN-1:0] fn_host_busy;
 
   // bar holding registers
   logic aw_valid_q;
@@ -505,6 +507,9 @@ module hal_ctrl
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // host accesses still open, the buffer's on function 0
+  assign fn_host_busy = fn_dma_busy_i | NUM_FN'(hmb_busy_i);
+
   // function controllers
   for (genvar f = 0; f < NUM_FN; f++) begin : g_fn
     hal_ctrl_fn u_fn (
@@ -519,7 +524,7 @@ module hal_ctrl
         .tags_held_i     (fn_tags_held_i[f]),
         .aer_held_i      (fn_aer_held_i[f]),
         .fetch_busy_i    (fn_fetch_busy_i[f]),
-        .dma_busy_i      (fn_dma_busy_i[f]),
+        .dma_busy_i      (fn_host_busy[f]),
         .msix_busy_i     (fn_msix_busy_i[f]),
         .doorbell_held_i (fn_doorbell_held[f]),
         .shn_ack_i       (shn_ack_valid_i && shn_ack_fn_i == fn_t'(f)),
@@ -580,6 +585,7 @@ module hal_ctrl
   `HAL_ASSERT(abort_requested_a, abort_valid_q |-> fn_abort_request[abort_fn_q])
   `HAL_ASSERT(clear_in_quiesce_a, (fn_clear_o & ~fn_quiesce_o) == '0)
   `HAL_ASSERT(running_not_quiesced_a, (fn_running_o & fn_quiesce_o) == '0)
+  `HAL_ASSERT(hmb_idle_before_clear_a, fn_clear_o[0] |-> !$past(hmb_busy_i))
   `HAL_COVER(write_every_second_cycle_c, write_exec ##2 write_exec)
   `HAL_COVER(read_write_meet_c, read_can && write_can)
 

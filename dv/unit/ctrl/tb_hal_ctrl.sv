@@ -51,6 +51,7 @@ interface hal_ctrl_tb_if;
   logic [NUM_FN-1:0] fn_fetch_busy;
   logic [NUM_FN-1:0] fn_dma_busy;
   logic [NUM_FN-1:0] fn_msix_busy;
+  logic hmb_busy;
   logic be_abort_valid;
   logic be_abort_ready;
   fn_t be_abort_fn;
@@ -276,6 +277,7 @@ module tb_hal_ctrl;
       vif.fn_fetch_busy = '0;
       vif.fn_dma_busy = '0;
       vif.fn_msix_busy = '0;
+      vif.hmb_busy = 0;
       vif.shn_ack_valid = 0;
       vif.shn_ack_fn = '0;
       vif.fetch_fatal_valid = 0;
@@ -1564,6 +1566,70 @@ module tb_hal_ctrl;
       check_sq_model(ADMIN_QIDX_BASE + 1, "admin sq after reset");
     endtask
 
+    // host memory buffer accesses hold function 0's reset and no other
+    task test_hmb_busy();
+      int other;
+      test_name = "hmb_busy";
+      other = 6;
+      enable_function(0);
+      enable_function(other);
+
+      vif.hmb_busy = 1;
+      step(20);
+      check(vif.fn_running[0], "buffer traffic leaves function 0 running");
+
+      // controller reset of function 0
+      bar_write(0, REG_CC, cc_value(0));
+      step(1);
+      check(vif.fn_quiesce[0], "quiesce");
+      expect_event(ctrl_events, EVT_CTRL_RESET, 0, .message("reset event"));
+      step(200);
+      check_value(clear_count[0], 0, "no clear while the buffer is busy");
+      check(vif.fn_status[0].rdy, "ready while the buffer is busy");
+      expect_read(0, REG_CSTS, 1, "csts.rdy reads 1 while the buffer is busy");
+
+      // a reset of another function is not held by the buffer
+      bar_write(other, REG_CC, cc_value(0));
+      expect_event(ctrl_events, EVT_CTRL_RESET, other, .message("other reset event"));
+      `WAIT_FOR(!vif.fn_status[other].rdy, 50, "other function's reset ends")
+      check_value(clear_count[other], 1, "other function cleared");
+
+      @(negedge vif.clk);
+      vif.hmb_busy = 0;
+      `WAIT_FOR(vif.fn_clear[0], 20, "clear after the buffer drains")
+      `WAIT_FOR(!vif.fn_status[0].rdy, 10, "ready falls")
+      step(1);
+      check_value(rdy_fall_cycle[0], clear_cycle[0] + 4, "ready falls four cycles after clear");
+      expect_read(0, REG_CSTS, 0, "csts.rdy reads 0 after the buffer drains");
+      check_value(clear_count[0], 1, "one clear");
+      model_clear(0);
+      model_clear(other);
+
+      // flr of function 0
+      enable_function(0);
+      vif.hmb_busy = 1;
+      @(negedge vif.clk);
+      vif.flr[0] = 1;
+      step(1);
+      check(vif.fn_flr[0] && vif.fn_quiesce[0], "flr and quiesce");
+      expect_event(ctrl_events, EVT_FLR, 0, .message("flr event"));
+      step(200);
+      check_value(clear_count[0], 1, "no clear in the flr while the buffer is busy");
+      check(!vif.flr_done[0], "no flr done while the buffer is busy");
+
+      @(negedge vif.clk);
+      vif.hmb_busy = 0;
+      `WAIT_FOR(vif.flr_done[0], 20, "flr done")
+      step(1);
+      check_value(flr_done_cycle[0], clear_cycle[0] + 4, "done four cycles after clear");
+      check_value(clear_count[0], 2, "second clear");
+      @(negedge vif.clk);
+      vif.flr[0] = 0;
+      step(2);
+      check(!vif.flr_done[0], "done falls after flr");
+      expect_no_event(ctrl_events, "no stray event");
+    endtask
+
     task run(string name);
       apply_reset();
       unique case (name)
@@ -1579,6 +1645,7 @@ module tb_hal_ctrl;
         "fatal": test_fatal();
         "event_burst": test_event_burst();
         "rst_mid_traffic": test_rst_mid_traffic();
+        "hmb_busy": test_hmb_busy();
         default: $fatal(1, "unknown test %s", name);
       endcase
       step(5);
@@ -1605,6 +1672,7 @@ module tb_hal_ctrl;
         run("fatal");
         run("event_burst");
         run("rst_mid_traffic");
+        run("hmb_busy");
       end else begin
         run(selected);
       end
@@ -1679,6 +1747,7 @@ module tb_hal_ctrl;
       .fn_fetch_busy_i    (tb_if.fn_fetch_busy),
       .fn_dma_busy_i      (tb_if.fn_dma_busy),
       .fn_msix_busy_i     (tb_if.fn_msix_busy),
+      .hmb_busy_i         (tb_if.hmb_busy),
       .be_abort_valid_o   (tb_if.be_abort_valid),
       .be_abort_ready_i   (tb_if.be_abort_ready),
       .be_abort_fn_o      (tb_if.be_abort_fn),
