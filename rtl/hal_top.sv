@@ -126,6 +126,20 @@ module hal_top
   output logic            be_ruh_ready_o,
   input  hal_ruh_update_t be_ruh_i,
 
+  // host memory buffer access
+  input  logic           hmb_req_valid_i,
+  output logic           hmb_req_ready_o,
+  input  hal_hmb_req_t   hmb_req_i,
+  input  logic           hmb_wdata_valid_i,
+  output logic           hmb_wdata_ready_o,
+  input  hal_hmb_wbeat_t hmb_wdata_i,
+  output logic           hmb_rdata_valid_o,
+  input  logic           hmb_rdata_ready_i,
+  output hal_hmb_rbeat_t hmb_rdata_o,
+  output logic           hmb_wrsp_valid_o,
+  input  logic           hmb_wrsp_ready_i,
+  output hal_hmb_wrsp_t  hmb_wrsp_o,
+
   // power manager
   output logic            pm_req_o,
   output logic [PS_W-1:0] pm_ps_o,
@@ -200,6 +214,21 @@ module hal_top
   hal_regbus_req_t fdp_reg;
   hal_regbus_rdata_t fdp_reg_rdata;
   logic fdp_cfg_error;
+  hal_regbus_req_t hmb_reg;
+  hal_regbus_rdata_t hmb_reg_rdata;
+  logic hmb_cfg_error;
+
+  // host memory buffer
+  logic hmb_set_valid;
+  logic hmb_set_ready;
+  hal_hmb_set_t hmb_set;
+  logic hmb_done_valid;
+  logic hmb_done_ready;
+  hal_hmb_done_t hmb_done;
+  hal_hmb_attr_t hmb_attr;
+  logic hmb_busy;
+  logic hmb_close;
+  logic hmb_closed;
 
   // flexible data placement
   hal_fdp_cfg_t fdp_cfg;
@@ -456,6 +485,7 @@ module hal_top
     .fn_fetch_busy_i      (fn_fetch_busy),
     .fn_dma_busy_i        (fn_dma_busy),
     .fn_msix_busy_i       (fn_msix_busy),
+    .hmb_busy_i           (hmb_busy),
     .be_abort_valid_o     (be_abort_valid),
     .be_abort_ready_i     (be_abort_ready),
     .be_abort_fn_o        (be_abort_fn),
@@ -788,6 +818,16 @@ module hal_top
     .fdp_reg_o         (fdp_reg),
     .fdp_reg_rdata_i   (fdp_reg_rdata),
     .fdp_cfg_error_i   (fdp_cfg_error),
+    .hmb_reg_o         (hmb_reg),
+    .hmb_reg_rdata_i   (hmb_reg_rdata),
+    .hmb_cfg_error_i   (hmb_cfg_error),
+    .hmb_set_valid_o   (hmb_set_valid),
+    .hmb_set_ready_i   (hmb_set_ready),
+    .hmb_set_o         (hmb_set),
+    .hmb_done_valid_i  (hmb_done_valid),
+    .hmb_done_ready_o  (hmb_done_ready),
+    .hmb_done_i        (hmb_done),
+    .hmb_attr_i        (hmb_attr),
     .move_req_valid_o  (move_req_valid),
     .move_req_ready_i  (move_req_ready),
     .move_req_o        (move_req),
@@ -857,6 +897,7 @@ module hal_top
     .host_ps_valid_o(host_ps_valid),
     .host_ps_o      (host_ps),
     .device_ps_i    (device_ps),
+    .hmb_attr_i     (hmb_attr),
     .evt_valid_o    (evt_valid[EVT_SRC_FEATURES]),
     .evt_ready_i    (evt_ready[EVT_SRC_FEATURES]),
     .evt_o          (evt[EVT_SRC_FEATURES])
@@ -887,6 +928,8 @@ module hal_top
     .pm_req_o        (pm_req_o),
     .pm_ps_o         (pm_ps_o),
     .pm_ack_i        (pm_ack_i),
+    .hmb_close_o     (hmb_close),
+    .hmb_closed_i    (hmb_closed),
     .temp_valid_i    (temp_valid_i),
     .temp_kelvin_i   (temp_kelvin_i),
     .reg_i           (pwr_reg),
@@ -921,6 +964,55 @@ module hal_top
     .cpl_valid_o    (fdp_cpl_valid),
     .cpl_ready_i    (fdp_cpl_ready),
     .cpl_o          (fdp_cpl)
+  );
+
+  hal_hmb u_hmb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .hmb_req_valid_i  (hmb_req_valid_i),
+    .hmb_req_ready_o  (hmb_req_ready_o),
+    .hmb_req_i        (hmb_req_i),
+    .hmb_wdata_valid_i(hmb_wdata_valid_i),
+    .hmb_wdata_ready_o(hmb_wdata_ready_o),
+    .hmb_wdata_i      (hmb_wdata_i),
+    .hmb_rdata_valid_o(hmb_rdata_valid_o),
+    .hmb_rdata_ready_i(hmb_rdata_ready_i),
+    .hmb_rdata_o      (hmb_rdata_o),
+    .hmb_wrsp_valid_o (hmb_wrsp_valid_o),
+    .hmb_wrsp_ready_i (hmb_wrsp_ready_i),
+    .hmb_wrsp_o       (hmb_wrsp_o),
+    .rd_req_valid_o   (dma_rd_req_valid[DMA_RD_HMB]),
+    .rd_req_ready_i   (dma_rd_req_ready[DMA_RD_HMB]),
+    .rd_req_o         (dma_rd_req[DMA_RD_HMB]),
+    .rd_beat_valid_i  (dma_rd_beat_valid[DMA_RD_HMB]),
+    .rd_beat_ready_o  (dma_rd_beat_ready[DMA_RD_HMB]),
+    .rd_beat_i        (dma_rd_beat[DMA_RD_HMB]),
+    .wr_req_valid_o   (dma_wr_req_valid[DMA_WR_HMB]),
+    .wr_req_ready_i   (dma_wr_req_ready[DMA_WR_HMB]),
+    .wr_req_o         (dma_wr_req[DMA_WR_HMB]),
+    .wr_beat_valid_o  (dma_wr_beat_valid[DMA_WR_HMB]),
+    .wr_beat_ready_i  (dma_wr_beat_ready[DMA_WR_HMB]),
+    .wr_beat_o        (dma_wr_beat[DMA_WR_HMB]),
+    .wr_rsp_valid_i   (dma_wr_rsp_valid[DMA_WR_HMB]),
+    .wr_rsp_i         (dma_wr_rsp[DMA_WR_HMB]),
+    .set_valid_i      (hmb_set_valid),
+    .set_ready_o      (hmb_set_ready),
+    .set_i            (hmb_set),
+    .done_valid_o     (hmb_done_valid),
+    .done_ready_i     (hmb_done_ready),
+    .done_o           (hmb_done),
+    .attr_o           (hmb_attr),
+    .reg_i            (hmb_reg),
+    .reg_rdata_o      (hmb_reg_rdata),
+    .cfg_error_o      (hmb_cfg_error),
+    .evt_valid_o      (evt_valid[EVT_SRC_HMB]),
+    .evt_ready_i      (evt_ready[EVT_SRC_HMB]),
+    .evt_o            (evt[EVT_SRC_HMB]),
+    .cc_mps_i         (cc_mps[0]),
+    .reset_i          (fn_quiesce[0]),
+    .busy_o           (hmb_busy),
+    .close_i          (hmb_close),
+    .closed_o         (hmb_closed)
   );
 
   hal_prp_sgl u_prp_sgl (

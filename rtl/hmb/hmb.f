@@ -1,0 +1,1 @@
+rtl/hmb/hal_hmb.sv
