@@ -145,7 +145,10 @@ the busy counts select the raised count after the answers are taken off
 (456.9 ps for reads, 392.9 ps for writes). The worst path of both units
 starts at a unit input port. That of ``hal_dma`` runs from the length of a
 write request through the room check and the accept to the AW buffer, and
-four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
+four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps. With the
+fifth read and write client for the host memory buffer, ``make synth-units``
+with ``SYNTH_UNITS="hal_dma=dma"`` gave 96,925 cells, 32,698.1 um2 and 65.7 ps
+on the same path. The table keeps the row measured before that change.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with flexible data placement

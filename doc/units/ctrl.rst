@@ -94,8 +94,16 @@ cycle, ``EVT_CTRL_RESET`` or ``EVT_FLR`` is queued and one ``be_abort`` is
 requested. The sequence waits until every one of these holds: the abort was
 accepted, ``fn_tags_held`` is 0, ``fn_fetch_busy``, ``fn_dma_busy`` and
 ``fn_msix_busy`` are low, the function's events have entered the event FIFO, and no doorbell of
-the function waits in the doorbell register. ``fn_clear`` is then high for
-one cycle (cycle T).
+the function waits in the doorbell register. Function 0 also waits for
+``hmb_busy_i`` to be low, because host memory buffer accesses on the host
+must finish before its reset is reported. ``fn_clear`` is then high for one
+cycle (cycle T).
+
+The buffer unit takes ``fn_quiesce[0]`` as its reset, so it starts no access
+while it waits. A reset of another function does not look at
+``hmb_busy_i``. The unit test ``ctrl_hmb_busy`` holds ``hmb_busy_i`` high
+through a controller reset and an FLR of function 0 and through a controller
+reset of another function.
 
 In cycle T + 4 the reset is reported: CSTS.RDY, CFS and SHST read 0, and
 ``fn_quiesce`` falls. A controller reset keeps CC as written. An FLR resets
@@ -243,7 +251,9 @@ Assertions
 Both modules assert that their handshake outputs have no X on valid and a
 stable payload until accepted, that no FIFO overflows, that one enable is
 checked at a time, that ``fn_clear`` lasts one cycle inside ``fn_quiesce``
-and that no event bit is lost. ``hal_qstate_pointer`` also asserts that a
-commit never passes the tail and a land never passes the fetch pointer, and
+and that no event bit is lost. ``hal_ctrl`` asserts that function 0 is
+cleared only after a cycle with ``hmb_busy_i`` low. ``hal_qstate_pointer``
+also asserts that a commit never passes the tail and a land never passes the
+fetch pointer, and
 ``hal_qstate`` that a CQ write never fills its ring, a detach never takes an
 attached count below 0, and ``fn_has_ioq`` matches the valid queues.

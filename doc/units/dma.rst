@@ -26,10 +26,26 @@ A request moves 1 to 512 bytes and must stay inside one 512-byte block, so
 no burst crosses 4 KiB. Both paths assert this at their client ports and on
 the bus.
 
+Each path has five clients, numbered by the constants of ``hal_pkg``.
+
+====== ================== ===================== ===========
+client read               write                 write class
+====== ================== ===================== ===========
+0      SQ fetch           CQ entries            urgent
+1      PRP and SGL walk   MSI-X messages        urgent
+2      host-to-device     device-to-host        bulk
+3      admin mover        admin mover           bulk
+4      host memory buffer host memory buffer    bulk
+====== ================== ===================== ===========
+
+The buffer's requests always carry function 0, which ``hal_dma`` asserts, so
+its reads and writes are retired and counted in ``fn_dma_busy_o[0]`` like any
+other request of function 0.
+
 Read path
 ~~~~~~~~~
 
-The four read clients are arbitrated round robin. A request is accepted when
+The five read clients are arbitrated round robin. A request is accepted when
 a slot is free and the AR queue (two entries) has room, whether or not it is
 retired. An accepted request takes one of 128 read slots, and the slot
 number is the ARID. Slots come first from a counter after reset and then
@@ -47,7 +63,11 @@ oldest slot is complete and whose output buffer (4 beats) has room. It reads
 one row per cycle, so landing and drain each sustain one beat per cycle. A
 slot is drained only when complete, because every beat carries the response
 of the whole request. The slot is freed when its last beat is read. A client
-that holds ``rd_beat_ready_i`` low fills only its own buffer.
+that holds ``rd_beat_ready_i`` low fills only its own buffer, but its
+completed reads keep their slots. The buffer unit therefore has at most
+``HMB_READS`` (32) reads open, which leaves 96 slots to the other clients. With
+the buffer client stalled on 32 full reads, the host-to-device client still
+reads one beat per cycle at 400 cycles of host latency (``dma_hmb_stall``).
 
 The two oldest slots of each client are moved out of the order FIFO into
 registers that hold the slot, its last beat, its retired flag and its own
@@ -64,15 +84,18 @@ returns DMA_RETIRED with zero data on every beat.
 Write path
 ~~~~~~~~~~
 
-CQ entries and MSI-X messages have strict priority over device-to-host and
-admin data, with round robin inside each group. A request is accepted only
+CQ entries and MSI-X messages have strict priority over the bulk clients
+(device-to-host data, admin data and the host memory buffer), with round
+robin inside each group. A request is accepted only
 when a write ID (64, from a counter and then a free FIFO), a place in the AW
 buffer and room for all of its beats in the 16-beat W buffer are available.
 The AW entry is queued at acceptance. ``wr_beat_ready_o`` is high for the
 accepted client from the next cycle until its last beat, and each beat gets
 its strobes (partial first and last beats) as it enters the W buffer. The
 next request can be accepted in the cycle of the previous last beat, so one
-client can stream one beat per cycle. W data follow AW order.
+client can stream one beat per cycle. W data follow AW order. The path waits
+for the beats of the accepted request, so a client must request a write only
+when it can deliver every beat without waiting for another event.
 
 The W channel is driven by a port stage of two registers that are filled
 and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage, and
@@ -266,12 +289,22 @@ turns at packet starts), the drop of status packets under bus master enable
 clear and function reset, every row shape (RGIF 0 to 15, NRG 0 to 7, NPH 0
 to 8), a full table and function aborts after translated beats.
 
+In ``tb_hal_dma`` the fifth client of each path behaves as the buffer unit
+does: it uses function 0 and keeps at most 32 reads and 16 writes open. The
+testbench checks in every scenario that a waiting bulk write sees each other
+bulk client served at most once before its own turn. ``dma_hmb_stall`` holds
+the buffer client's read beats until the host-to-device client has finished
+1,200 full reads, and ``dma_hmb_retire`` toggles bus master enable and
+quiesce of function 0 alone under traffic on every client.
+
 ========================= ===================================== ==================
 test                      measure                               result (seed 1)
 ========================= ===================================== ==================
 dma_read_rate             read beats per cycle, latency 400     1.000
 dma_write_rate            write beats per cycle, B latency 400  1.000
 dma_read_slots            most reads on the bus, latency 400    128
+dma_hmb_stall             read beats per cycle, latency 400,    1.000
+                          buffer client stalled on 32 reads
 be_port_read_limit        longest wait of a QD1 read behind a   4 cycles
                           flooding function (limit 64 units)
 be_port_fdp_merge_rate    merged read beats per cycle while a   1.000
