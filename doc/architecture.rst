@@ -105,6 +105,8 @@ hal_power       tick prescaler, power states, power manager handshake, thermal
                 stages and SMART counters
 hal_fdp         placement registers and namespace rows, reclaim unit handle
                 status memory, status data source, placement event queue
+hal_hmb         host memory buffer registers, Set Features 0Dh sequence,
+                descriptor table, offset translation, access queues
 hal_top         wiring only
 =============== ==================================================================
 
@@ -241,8 +243,10 @@ their credits to its own count and then reports ``h2d_done``.
 Host DMA clients
 ~~~~~~~~~~~~~~~~
 
-Read clients are SQ fetch, walker, host-to-device data and admin data. Write
-clients are CQ entries, MSI-X messages, device-to-host data and admin data.
+Read clients are SQ fetch, walker, host-to-device data, admin data and the
+host memory buffer. Write clients are CQ entries, MSI-X messages,
+device-to-host data, admin data and the host memory buffer. The buffer's
+requests are those of function 0.
 A request never crosses a 512-byte host boundary and moves 1 to 512 bytes.
 Read beats return to each client in its own issue order, host aligned (beat
 k of a request covers host bytes ``(addr & ~63) + 64k``), with the response
