@@ -48,6 +48,16 @@ module hal_admin
     output hal_regbus_req_t                                        fdp_reg_o,
     input  hal_regbus_rdata_t                                      fdp_reg_rdata_i,
     input  logic                                                   fdp_cfg_error_i,
+    output hal_regbus_req_t                                        hmb_reg_o,
+    input  hal_regbus_rdata_t                                      hmb_reg_rdata_i,
+    input  logic                                                   hmb_cfg_error_i,
+    output logic                                                   hmb_set_valid_o,
+    input  logic                                                   hmb_set_ready_i,
+    output hal_hmb_set_t                                           hmb_set_o,
+    input  logic                                                   hmb_done_valid_i,
+    output logic                                                   hmb_done_ready_o,
+    input  hal_hmb_done_t                                          hmb_done_i,
+    input  hal_hmb_attr_t                                          hmb_attr_i,
     output logic                                                   move_req_valid_o,
     input  logic                                                   move_req_ready_i,
     output hal_move_req_t                                          move_req_o,
@@ -129,6 +139,7 @@ module hal_admin
   fn_t exec_move_fn;
   logic exec_move_done;
   logic exec_move_error;
+  logic [127:0] hmb_head;
 
   hal_admin_fw_if u_fw_if (
       .clk_i           (clk_i),
@@ -172,7 +183,9 @@ module hal_admin
       .pwr_reg_o       (pwr_reg_o),
       .pwr_reg_rdata_i (pwr_reg_rdata_i),
       .fdp_reg_o       (fdp_reg_o),
-      .fdp_reg_rdata_i (fdp_reg_rdata_i)
+      .fdp_reg_rdata_i (fdp_reg_rdata_i),
+      .hmb_reg_o       (hmb_reg_o),
+      .hmb_reg_rdata_i (hmb_reg_rdata_i)
   );
 
   hal_admin_cfg u_cfg (
@@ -190,6 +203,7 @@ module hal_admin
       .evt_pending_i   (evt_pending),
       .cpl_tag_error_i (cpl_tag_error),
       .fdp_cfg_error_i (fdp_cfg_error_i),
+      .hmb_cfg_error_i (hmb_cfg_error_i),
       .fw_irq_o        (fw_irq_o),
       .grant_o         (grant_o),
       .quota_o         (quota_o),
@@ -243,6 +257,9 @@ module hal_admin
       .exec_cpl_valid_i(exec_cpl_valid),
       .exec_cpl_ready_o(exec_cpl_ready),
       .exec_cpl_i      (exec_cpl),
+      .hmb_done_valid_i(hmb_done_valid_i),
+      .hmb_done_ready_o(hmb_done_ready_o),
+      .hmb_done_i      (hmb_done_i),
       .cpl_valid_o     (cpl_valid_o),
       .cpl_ready_i     (cpl_ready_i),
       .cpl_o           (cpl_o),
@@ -287,7 +304,8 @@ module hal_admin
       .apst_wr_row_o    (apst_wr_row_o),
       .apst_wr_data_o   (apst_wr_data_o),
       .apst_rd_row_o    (apst_rd_row_o),
-      .apst_rd_data_i   (apst_rd_data_i)
+      .apst_rd_data_i   (apst_rd_data_i),
+      .hmb_head_i       (hmb_head)
   );
 
   hal_admin_cmd u_cmd (
@@ -323,8 +341,32 @@ module hal_admin
       .mbx_aer_o       (push_aer),
       .cpl_valid_o     (exec_cpl_valid),
       .cpl_ready_i     (exec_cpl_ready),
-      .cpl_o           (exec_cpl)
+      .cpl_o           (exec_cpl),
+      .hmb_set_valid_o (hmb_set_valid_o),
+      .hmb_set_ready_i (hmb_set_ready_i),
+      .hmb_set_o       (hmb_set_o),
+      .hmb_attr_i      (hmb_attr_i),
+      .hmb_head_o      (hmb_head)
   );
+
+  // sets handed to the buffer unit and not yet answered
+  logic [TAG_CNT_W-1:0] hmb_open_q;
+  logic hmb_set_fire;
+  logic hmb_done_fire;
+
+  assign hmb_set_fire  = hmb_set_valid_o && hmb_set_ready_i;
+  assign hmb_done_fire = hmb_done_valid_i && hmb_done_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hmb_open_q <= '0;
+    end else begin
+      hmb_open_q <= hmb_open_q + TAG_CNT_W'(hmb_set_fire) - TAG_CNT_W'(hmb_done_fire);
+    end
+  end
+
+  `HAL_ASSERT(hmb_done_answers_set_a, hmb_done_fire |-> hmb_open_q != '0 || hmb_set_fire)
+  `HAL_ASSERT(hmb_open_bound_a, 32'(hmb_open_q) <= NUM_TAGS)
 
   `HAL_ASSERT(cmd_stable_a, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
   `HAL_ASSERT(move_done_expected_a, move_done_valid_i |-> !move_req_valid_o)
@@ -332,5 +374,6 @@ module hal_admin
   `HAL_ASSERT_KNOWN(qop_ready_known_a, qop_ready_i)
   `HAL_ASSERT_KNOWN(cpl_ready_known_a, cpl_ready_i)
   `HAL_ASSERT_KNOWN(irq_known_a, fw_irq_o)
+  `HAL_ASSERT_KNOWN(hmb_set_ready_known_a, hmb_set_ready_i)
 
 endmodule

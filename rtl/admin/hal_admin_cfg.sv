@@ -15,6 +15,7 @@ module hal_admin_cfg
     input  logic                                               evt_pending_i,
     input  logic                                               cpl_tag_error_i,
     input  logic                                               fdp_cfg_error_i,
+    input  logic                                               hmb_cfg_error_i,
     output logic                                               fw_irq_o,
     output hal_grant_t     [    NUM_FN-1:0]                    grant_o,
     output hal_quota_t     [    NUM_FN-1:0]                    quota_o,
@@ -48,7 +49,8 @@ module hal_admin_cfg
   localparam int unsigned ErrSegOrder = 6;
   localparam int unsigned ErrCplTag = 7;
   localparam int unsigned ErrFdp = CFG_ERROR_FDP;
-  localparam int unsigned ErrBits = ErrFdp + 1;
+  localparam int unsigned ErrHmb = CFG_ERROR_HMB;
+  localparam int unsigned ErrBits = ErrHmb + 1;
 
   localparam int unsigned FnBlockEnd = 32'(FW_FN_BASE) + NUM_FN * FW_FN_STRIDE;
   localparam int unsigned NsBlockEnd = 32'(FW_NS_BASE) + NUM_NS * FW_NS_STRIDE;
@@ -327,6 +329,9 @@ module hal_admin_cfg
       if (fdp_cfg_error_i) begin
         error_q[ErrFdp] <= 1'b1;
       end
+      if (hmb_cfg_error_i) begin
+        error_q[ErrHmb] <= 1'b1;
+      end
     end
   end
 
@@ -449,6 +454,8 @@ module hal_admin_cfg
   `HAL_ASSERT_KNOWN(shn_ack_known_a, shn_ack_valid_o)
   `HAL_ASSERT_KNOWN(fdp_cfg_error_known_a, fdp_cfg_error_i)
   `HAL_ASSERT(fdp_error_kept_a, fdp_cfg_error_i |=> error_q[ErrFdp])
+  `HAL_ASSERT_KNOWN(hmb_cfg_error_known_a, hmb_cfg_error_i)
+  `HAL_ASSERT(hmb_error_kept_a, hmb_cfg_error_i |=> error_q[ErrHmb])
   `HAL_COVER(rejected_c, state_q == StCommit && check_errors_q != '0)
 
 endmodule

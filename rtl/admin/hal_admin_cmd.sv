@@ -33,7 +33,12 @@ module hal_admin_cmd
     output logic                                 mbx_aer_o,
     output logic                                 cpl_valid_o,
     input  logic                                 cpl_ready_i,
-    output hal_cpl_req_t                         cpl_o
+    output hal_cpl_req_t                         cpl_o,
+    output logic                                 hmb_set_valid_o,
+    input  logic                                 hmb_set_ready_i,
+    output hal_hmb_set_t                         hmb_set_o,
+    input  hal_hmb_attr_t                        hmb_attr_i,
+    output logic           [         127:0]      hmb_head_o
 );
 
   `include "hal_assert.svh"
@@ -41,6 +46,8 @@ module hal_admin_cmd
   localparam int unsigned NumSlots = 8;
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned ApstBytes = APST_ENTRIES * 8;
+  localparam int unsigned HmbAttrBytes = 4096;
+  localparam int unsigned SvBit = 31;
   localparam int unsigned PageOffsetWidth = MIN_PAGE_SHIFT + MPSMAX;
 
   // queue state must show an accepted operation within this many cycles
@@ -62,7 +69,8 @@ module hal_admin_cmd
     StMailbox,
     StCpl,
     StDeleteQop,
-    StDeleteSettle
+    StDeleteSettle,
+    StHmbSet
   } state_e;
 
   typedef enum logic [2:0] {
@@ -71,7 +79,8 @@ module hal_admin_cmd
     KindDeleteSq,
     KindDeleteCq,
     KindFeature,
-    KindMailbox
+    KindMailbox,
+    KindHmbSet
   } kind_e;
 
   function automatic logic queue_bit(logic [NUM_QUEUES-1:0] bits, qidx_t index);
@@ -141,7 +150,8 @@ module hal_admin_cmd
   assign fid = cdw10[7:0];
   assign hardware_fid = fid == FID_ARBITRATION || fid == FID_POWER_MGMT || fid == FID_VWC ||
                         fid == FID_NUM_QUEUES || fid == FID_INT_COALESCING ||
-                        fid == FID_INT_VECTOR_CFG || fid == FID_APST || fid == FID_HCTM;
+                        fid == FID_INT_VECTOR_CFG || fid == FID_APST || fid == FID_HMB ||
+                        fid == FID_HCTM;
 
   // queue base offset bits of the function's memory page size
   assign page_offset_mask = ~({PageOffsetWidth{1'b1}} << (MIN_PAGE_SHIFT + 32'(cc_mps_i[fn])));
@@ -152,7 +162,14 @@ module hal_admin_cmd
       OPC_ADM_CREATE_SQ: kind = KindCreateSq;
       OPC_ADM_DELETE_SQ: kind = KindDeleteSq;
       OPC_ADM_DELETE_CQ: kind = KindDeleteCq;
-      OPC_ADM_GET_FEATURES, OPC_ADM_SET_FEATURES: kind = hardware_fid ? KindFeature : KindMailbox;
+      OPC_ADM_GET_FEATURES: kind = hardware_fid ? KindFeature : KindMailbox;
+      OPC_ADM_SET_FEATURES: begin
+        if (fid == FID_HMB) begin
+          kind = KindHmbSet;
+        end else begin
+          kind = hardware_fid ? KindFeature : KindMailbox;
+        end
+      end
       default: kind = KindMailbox;
     endcase
   end
@@ -172,6 +189,7 @@ module hal_admin_cmd
   vec_t  vector_q;
   logic  is_set_q;
   logic  apst_q;
+  logic  hmb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,6 +207,7 @@ module hal_admin_cmd
       vector_q <= '0;
       is_set_q <= 1'b0;
       apst_q <= 1'b0;
+      hmb_q <= 1'b0;
     end else if (state_q == StDecode) begin
       kind_q <= kind;
       sq_id_bad_q <= qid == '0 || 32'(qid) > 32'(grant.sq_count);
@@ -204,6 +223,7 @@ module hal_admin_cmd
       vector_q <= grant.vec_base + vec_t'(iv[VEC_W-1:0]);
       is_set_q <= opcode == OPC_ADM_SET_FEATURES;
       apst_q <= fid == FID_APST;
+      hmb_q <= fid == FID_HMB;
     end
   end
 
@@ -258,6 +278,13 @@ module hal_admin_cmd
           check_status = status_specific(SC_INVALID_QUEUE_ID);
         end else if (queue_bit(cq_attached_i, cq_index_q)) begin
           check_status = status_specific(SC_INVALID_QUEUE_DELETION);
+        end
+      end
+      KindHmbSet: begin
+        if (fn != '0) begin
+          check_status = status_generic(SC_INVALID_FIELD);
+        end else if (cdw10[SvBit]) begin
+          check_status = status_specific(SC_FEATURE_NOT_SAVEABLE);
         end
       end
       default: ;
@@ -338,6 +365,9 @@ module hal_admin_cmd
               KindMailbox: begin
                 state_q <= StMailbox;
               end
+              KindHmbSet: begin
+                state_q <= StHmbSet;
+              end
               KindDeleteSq: begin
                 if (slot_free) begin
                   state_q <= StQop;
@@ -412,6 +442,11 @@ module hal_admin_cmd
             state_q  <= StDeleteSettle;
           end
         end
+        StHmbSet: begin
+          if (hmb_set_ready_i) begin
+            state_q <= StIdle;
+          end
+        end
         default: begin
           settle_q <= settle_q - 2'd1;
           if (settle_q == '0) begin
@@ -424,6 +459,12 @@ module hal_admin_cmd
       // a successful get of apst sends the staging buffer after the response
       if (state_q == StFeatWait && feat_rsp_valid_i && !is_set_q && apst_q &&
           feat_rsp_i.status == STATUS_SUCCESS && cdw10[10:8] < 3'(SEL_CAPABILITIES)) begin
+        state_q <= StMove;
+      end
+
+      // every successful get of the buffer sends its attributes, also for sel 3
+      if (state_q == StFeatWait && feat_rsp_valid_i && hmb_q &&
+          feat_rsp_i.status == STATUS_SUCCESS) begin
         state_q <= StMove;
       end
     end
@@ -487,10 +528,10 @@ module hal_admin_cmd
   assign move_o = '{
           tag: cmd_q.tag,
           dir: is_set_q ? MOVE_FROM_HOST : MOVE_TO_HOST,
-          buffer: MOVE_BUF_APST,
-          total: XFER_LEN_W'(ApstBytes),
+          buffer: hmb_q ? MOVE_BUF_HMB : MOVE_BUF_APST,
+          total: XFER_LEN_W'(hmb_q ? HmbAttrBytes : ApstBytes),
           cmd_offset: '0,
-          length: 13'(ApstBytes),
+          length: 13'(hmb_q ? HmbAttrBytes : ApstBytes),
           buf_row: '0
       };
   assign move_fn_o = fn;
@@ -501,6 +542,49 @@ module hal_admin_cmd
 
   assign cpl_valid_o = state_q == StCpl;
   assign cpl_o = cpl_q;
+
+  // set features 0dh goes to the buffer unit, which completes it later
+  assign hmb_set_valid_o = state_q == StHmbSet;
+  assign hmb_set_o = '{
+          tag: cmd_q.tag,
+          ehm: cdw11[0],
+          mr: cdw11[1],
+          hmnare: cdw11[2],
+          hsize: cmd_q.sqe.cdw12,
+          list_addr: {cmd_q.sqe.cdw14, cmd_q.sqe.cdw13[31:4], 4'b0},
+          list_count: cmd_q.sqe.cdw15
+      };
+
+  // The attributes are sampled while the features unit executes the get, one
+  // cycle before its response, so that DW0 and the data come from one cycle.
+  hal_hmb_attr_t hmb_attr_q;
+  logic hmb_default_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hmb_attr_q <= '0;
+      hmb_default_q <= 1'b0;
+    end else if (state_q == StFeatWait && !feat_rsp_valid_i) begin
+      hmb_attr_q <= hmb_attr_i;
+      hmb_default_q <= cdw10[10:8] == 3'(SEL_DEFAULT) || cdw10[10:8] == 3'(SEL_SAVED);
+    end
+  end
+
+  // bytes 3:0 hsize, 11:4 list address, 15:12 list count
+  assign hmb_head_o = hmb_default_q ? '0 : {
+          hmb_attr_q.list_count,
+          hmb_attr_q.list_addr[63:4],
+          4'b0,
+          hmb_attr_q.hsize
+      };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // dw0 flags and the ignored list address bits are not part of the data
+  logic [3:0] unused_attr;
+  assign unused_attr = {
+    hmb_attr_q.ehm, hmb_attr_q.mr, hmb_attr_q.hmnare, |hmb_attr_q.list_addr[3:0]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // every slot names a different queue
   logic slots_distinct;
@@ -524,6 +608,11 @@ module hal_admin_cmd
   `HAL_ASSERT(stop_has_slot_a, state_q == StQop && qop_q.op == QOP_STOP_SQ |-> slot_free)
   `HAL_ASSERT(pool_queues_only_a, qop_valid_o |-> 32'(qop_o.qidx) < NUM_POOL_QUEUES)
   `HAL_ASSERT(response_expected_a, feat_rsp_valid_i |-> state_q == StFeatWait)
+  `HAL_ASSERT(hmb_set_stable_a, hmb_set_valid_o && !hmb_set_ready_i |=> hmb_set_valid_o && $stable
+                                (hmb_set_o))
+  `HAL_ASSERT(hmb_set_checked_a, hmb_set_valid_o |-> fn == '0 && !cdw10[SvBit])
+  `HAL_ASSERT(hmb_never_to_features_a, feat_req_valid_o && hmb_q |-> !is_set_q)
+  `HAL_ASSERT_KNOWN(hmb_set_valid_known_a, hmb_set_valid_o)
   `HAL_ASSERT_KNOWN(qop_valid_known_a, qop_valid_o)
   `HAL_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
   `HAL_ASSERT_KNOWN(feat_valid_known_a, feat_req_valid_o)

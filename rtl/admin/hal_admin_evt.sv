@@ -61,12 +61,14 @@ module hal_admin_evt
       .grant_valid_o(grant_valid)
   );
 
-  // placement events wait for room, because their own queue counts what it
-  // loses; a granted event of another source is taken and dropped when full
+  // Placement events wait for room because their own queue counts what it
+  // loses. Buffer events wait because a lost one would stall the Set Features
+  // that raised it. A granted event of another source is dropped when full.
   always_comb begin
     request = evt_valid_i & {EVT_SOURCES{active_q}};
     if (!in_ready) begin
       request[EVT_SRC_FDP] = 1'b0;
+      request[EVT_SRC_HMB] = 1'b0;
     end
   end
 
@@ -147,6 +149,7 @@ module hal_admin_evt
   `HAL_ASSERT(overflow_when_full_a, grant_valid && !in_ready |=> overflow_q)
   `HAL_ASSERT(count_range_a, 32'(count) <= Depth)
   `HAL_ASSERT(placement_waits_a, grant[EVT_SRC_FDP] |-> in_ready)
+  `HAL_ASSERT(buffer_waits_a, grant[EVT_SRC_HMB] |-> in_ready)
   `HAL_ASSERT_KNOWN(ready_known_a, evt_ready_o)
   `HAL_COVER(overflow_c, grant_valid && !in_ready)
   `HAL_COVER(two_sources_c, $countones(evt_valid_i) > 1)

@@ -42,7 +42,9 @@ module hal_admin_fw_if
     output hal_regbus_req_t                     pwr_reg_o,
     input  hal_regbus_rdata_t                   pwr_reg_rdata_i,
     output hal_regbus_req_t                     fdp_reg_o,
-    input  hal_regbus_rdata_t                   fdp_reg_rdata_i
+    input  hal_regbus_rdata_t                   fdp_reg_rdata_i,
+    output hal_regbus_req_t                     hmb_reg_o,
+    input  hal_regbus_rdata_t                   hmb_reg_rdata_i
 );
 
   `include "hal_assert.svh"
@@ -64,7 +66,7 @@ module hal_admin_fw_if
     StReadResp
   } state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TargetNone,
     TargetCfg,
     TargetMbx,
@@ -72,7 +74,8 @@ module hal_admin_fw_if
     TargetEvt,
     TargetFeat,
     TargetPwr,
-    TargetFdp
+    TargetFdp,
+    TargetHmb
   } target_e;
 
   // protection and byte strobes are not used, every write is a whole dword
@@ -122,6 +125,8 @@ module hal_admin_fw_if
       return TargetPwr;
     end else if (addr >= FW_FDP_BASE && addr <= FW_FDP_END) begin
       return TargetFdp;
+    end else if (addr >= FW_HMB_BASE && addr <= FW_HMB_END) begin
+      return TargetHmb;
     end else if (addr >= MbxBase && addr < MoveBase) begin
       return TargetMbx;
     end else if ((addr >= MoveBase && addr <= MoveEnd) ||
@@ -169,12 +174,14 @@ module hal_admin_fw_if
     endcase
   end
 
-  assign sub_block = target_q == TargetFeat || target_q == TargetPwr || target_q == TargetFdp;
+  assign sub_block = target_q == TargetFeat || target_q == TargetPwr || target_q == TargetFdp ||
+                     target_q == TargetHmb;
 
   always_comb begin
     unique case (target_q)
       TargetFeat: sub_block_rdata = feat_reg_rdata_i;
       TargetPwr: sub_block_rdata = pwr_reg_rdata_i;
+      TargetHmb: sub_block_rdata = hmb_reg_rdata_i;
       default: sub_block_rdata = fdp_reg_rdata_i;
     endcase
   end
@@ -265,6 +272,7 @@ module hal_admin_fw_if
     feat_reg_o = '0;
     pwr_reg_o  = '0;
     fdp_reg_o  = '0;
+    hmb_reg_o  = '0;
     if (state_q == StAccess && target_q == TargetFeat) begin
       feat_reg_o = '{
           valid: 1'b1,
@@ -289,6 +297,14 @@ module hal_admin_fw_if
           wdata: w_data_q
       };
     end
+    if (state_q == StAccess && target_q == TargetHmb) begin
+      hmb_reg_o = '{
+          valid: 1'b1,
+          write: write_q,
+          addr: 12'(addr_q - FW_HMB_BASE),
+          wdata: w_data_q
+      };
+    end
   end
 
   assign s_fw_bvalid_o = state_q == StWriteResp;
@@ -301,7 +317,8 @@ module hal_admin_fw_if
                               (s_fw_rdata_o))
   `HAL_ASSERT(bvalid_held_a, s_fw_bvalid_o && !s_fw_bready_i |=> s_fw_bvalid_o)
   `HAL_ASSERT(one_target_a, $onehot0({cfg_valid_o, mbx_valid_o, move_valid_o, evt_valid_o,
-                                      feat_reg_o.valid, pwr_reg_o.valid, fdp_reg_o.valid}))
+                                      feat_reg_o.valid, pwr_reg_o.valid, fdp_reg_o.valid,
+                                      hmb_reg_o.valid}))
   `HAL_ASSERT(sub_block_one_cycle_a, state_q == StAccess && sub_block |=> state_q == StSubBlock)
   `HAL_ASSERT(write_has_both_a, state_q != StIdle && write_q |-> aw_full_q && w_full_q)
   `HAL_ASSERT_KNOWN(awready_known_a, s_fw_awready_o)

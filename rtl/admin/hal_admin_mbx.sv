@@ -21,6 +21,9 @@ module hal_admin_mbx
     input  logic                                          exec_cpl_valid_i,
     output logic                                          exec_cpl_ready_o,
     input  hal_cpl_req_t                                  exec_cpl_i,
+    input  logic                                          hmb_done_valid_i,
+    output logic                                          hmb_done_ready_o,
+    input  hal_hmb_done_t                                 hmb_done_i,
     output logic                                          cpl_valid_o,
     input  logic                                          cpl_ready_i,
     output hal_cpl_req_t                                  cpl_o,
@@ -275,12 +278,31 @@ module hal_admin_mbx
   assign access_done_o = simple_done_q || cpl_done;
   assign access_rdata_o = rdata_q;
 
-  // completions from firmware and from the command unit
-  assign cpl_push = fw_cpl_valid || exec_cpl_valid_i;
-  assign cpl_in = fw_cpl_valid ?
-      '{tag: cpl_tag_q, status: cpl_status_q, dw0: cpl_dw0_q}
-      : exec_cpl_i;
-  assign exec_cpl_ready_o = cpl_in_ready && !fw_cpl_valid;
+  // Completions from firmware, the buffer unit and the command unit, in that
+  // order. A dropped buffer set still sends its completion, with Command Abort
+  // Requested: function 0 is quiesced, so the CQ frees the tag without posting.
+  hal_cpl_req_t hmb_cpl;
+
+  assign hmb_cpl = '{
+          tag: hmb_done_i.tag,
+          status: hmb_done_i.drop ? status_generic(SC_ABORT_REQUESTED) : hmb_done_i.status,
+          dw0: '0
+      };
+
+  always_comb begin
+    cpl_push = 1'b1;
+    cpl_in   = exec_cpl_i;
+    if (fw_cpl_valid) begin
+      cpl_in = '{tag: cpl_tag_q, status: cpl_status_q, dw0: cpl_dw0_q};
+    end else if (hmb_done_valid_i) begin
+      cpl_in = hmb_cpl;
+    end else begin
+      cpl_push = exec_cpl_valid_i;
+    end
+  end
+
+  assign hmb_done_ready_o = cpl_in_ready && !fw_cpl_valid;
+  assign exec_cpl_ready_o = cpl_in_ready && !fw_cpl_valid && !hmb_done_valid_i;
 
   hal_fifo #(
       .data_t(hal_cpl_req_t),
@@ -335,6 +357,10 @@ module hal_admin_mbx
   `HAL_ASSERT_KNOWN(push_ready_known_a, push_ready_o)
   `HAL_COVER(cmd_fifo_full_c, !cmd_in_ready)
   `HAL_COVER(cpl_tag_error_c, cpl_tag_error_o)
+  `HAL_ASSERT_KNOWN(hmb_done_valid_known_a, hmb_done_valid_i)
+  `HAL_ASSERT(hmb_done_stable_a,
+              hmb_done_valid_i && !hmb_done_ready_o |=> hmb_done_valid_i && $stable(hmb_done_i))
   `HAL_COVER(both_completions_c, fw_cpl_valid && exec_cpl_valid_i)
+  `HAL_COVER(buffer_meets_command_c, hmb_done_valid_i && exec_cpl_valid_i)
 
 endmodule

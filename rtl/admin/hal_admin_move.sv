@@ -36,7 +36,8 @@ module hal_admin_move
     output logic          [            1:0] apst_wr_row_o,
     output logic          [HOST_DATA_W-1:0] apst_wr_data_o,
     output logic          [            1:0] apst_rd_row_o,
-    input  logic          [HOST_DATA_W-1:0] apst_rd_data_i
+    input  logic          [HOST_DATA_W-1:0] apst_rd_data_i,
+    input  logic          [          127:0] hmb_head_i
 );
 
   `include "hal_assert.svh"
@@ -222,9 +223,13 @@ module hal_admin_move
     end
   end
 
-  // mailbox data buffer, the apst staging buffer while an apst move runs
+  // mailbox data buffer, the apst staging buffer while an apst move runs, and
+  // the buffer attributes (row 0 from hmb_head_i, zero beyond) in a buffer move
   logic apst_route;
+  logic hmb_route;
   logic rd_apst_q;
+  logic rd_hmb_q;
+  logic rd_hmb_head_q;
   logic prp_read;
   logic prp_write;
   buffer_e buffer_q;
@@ -243,8 +248,9 @@ module hal_admin_move
 
   assign apst_route = (engine_q == EngIssue || engine_q == EngWait) &&
                       req_q.buffer == MOVE_BUF_APST;
-  assign prp_read = buf_rd_valid_i && !apst_route;
-  assign prp_write = buf_wr_valid_i && !apst_route;
+  assign hmb_route = (engine_q == EngIssue || engine_q == EngWait) && req_q.buffer == MOVE_BUF_HMB;
+  assign prp_read = buf_rd_valid_i && !apst_route && !hmb_route;
+  assign prp_write = buf_wr_valid_i && !apst_route && !hmb_route;
   assign fw_row = access_addr_i[6+:RowWidth];
   assign fw_dword = access_addr_i[5:2];
   assign fw_read = buffer_q == BufRead && !prp_read;
@@ -304,12 +310,25 @@ module hal_admin_move
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_apst_q <= 1'b0;
+      rd_hmb_q <= 1'b0;
+      rd_hmb_head_q <= 1'b0;
     end else begin
       rd_apst_q <= buf_rd_valid_i && apst_route;
+      rd_hmb_q <= buf_rd_valid_i && hmb_route;
+      rd_hmb_head_q <= buf_rd_row_i == '0;
     end
   end
 
-  assign buf_rd_data_o   = rd_apst_q ? apst_rd_data_i : ram_read_data;
+  always_comb begin
+    if (rd_apst_q) begin
+      buf_rd_data_o = apst_rd_data_i;
+    end else if (rd_hmb_q) begin
+      buf_rd_data_o = rd_hmb_head_q ? HOST_DATA_W'(hmb_head_i) : '0;
+    end else begin
+      buf_rd_data_o = ram_read_data;
+    end
+  end
+
   assign apst_rd_row_o   = buf_rd_row_i[1:0];
   assign apst_wr_valid_o = buf_wr_valid_i && apst_route;
   assign apst_wr_row_o   = buf_wr_row_i[1:0];
@@ -327,6 +346,7 @@ module hal_admin_move
   `HAL_ASSERT(
       apst_rows_a,
       apst_route && (buf_rd_valid_i || buf_wr_valid_i) |-> (buf_rd_valid_i ? buf_rd_row_i : buf_wr_row_i) < 6'd4)
+  `HAL_ASSERT(hmb_to_host_only_a, hmb_route |-> !buf_wr_valid_i)
   `HAL_ASSERT(exec_one_at_a_time_a, exec_valid_i && !exec_ready_o |=> exec_valid_i)
   `HAL_ASSERT_KNOWN(move_req_valid_known_a, move_req_valid_o)
   `HAL_ASSERT_KNOWN(buf_rd_known_a, buf_rd_valid_i)

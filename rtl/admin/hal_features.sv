@@ -29,6 +29,7 @@ module hal_features
     output logic                                       host_ps_valid_o,
     output logic              [        PS_W-1:0]       host_ps_o,
     input  logic              [        PS_W-1:0]       device_ps_i,
+    input  hal_hmb_attr_t                              hmb_attr_i,
     output logic                                       evt_valid_o,
     input  logic                                       evt_ready_i,
     output hal_event_t                                 evt_o
@@ -247,6 +248,11 @@ module hal_features
         changeable = function0_q;
         value_invalid = apst_invalid;
       end
+      FID_HMB: begin
+        value_current = {29'b0, hmb_attr_i.hmnare, hmb_attr_i.mr, hmb_attr_i.ehm};
+        saveable = 1'b0;
+        value_invalid = is_set || !function0_q;
+      end
       FID_HCTM: begin
         value_current = device_current;
         value_default = device_default;
@@ -287,7 +293,10 @@ module hal_features
     end else begin
       if (req_q.fid != FID_ARBITRATION && req_q.fid != FID_POWER_MGMT && req_q.fid != FID_VWC &&
           req_q.fid != FID_NUM_QUEUES && req_q.fid != FID_INT_COALESCING &&
-          req_q.fid != FID_INT_VECTOR_CFG && req_q.fid != FID_APST && req_q.fid != FID_HCTM) begin
+          req_q.fid != FID_INT_VECTOR_CFG && req_q.fid != FID_APST && req_q.fid != FID_HMB &&
+          req_q.fid != FID_HCTM) begin
+        status = status_generic(SC_INVALID_FIELD);
+      end else if (req_q.fid == FID_HMB && value_invalid) begin
         status = status_generic(SC_INVALID_FIELD);
       end else if (req_q.sel == SEL_CAPABILITIES) begin
         dw0 = capabilities;
@@ -304,6 +313,12 @@ module hal_features
       end
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the size and list of the buffer reach the host through the admin unit's data move
+  hal_hmb_attr_t unused_hmb_attr;
+  assign unused_hmb_attr = hmb_attr_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // apst tables and staging buffer
   logic apst_load;
@@ -550,6 +565,7 @@ module hal_features
   assign coalesce_o  = ic_current;
 
   `HAL_ASSERT(req_stable_a, state_q != StIdle |-> !req_ready_o)
+  `HAL_ASSERT(hmb_get_only_a, req_valid_i && req_ready_o && req_i.fid == FID_HMB |-> !req_i.set)
   `HAL_ASSERT(one_response_a, rsp_valid_o |=> !rsp_valid_o)
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
   `HAL_ASSERT(

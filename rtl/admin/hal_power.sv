@@ -25,6 +25,8 @@ module hal_power
     output logic                                                pm_req_o,
     output logic              [        PS_W-1:0]                pm_ps_o,
     input  logic                                                pm_ack_i,
+    output logic                                                hmb_close_o,
+    input  logic                                                hmb_closed_i,
     input  logic                                                temp_valid_i,
     input  logic              [      TEMP_W-1:0]                temp_kelvin_i,
     input  hal_regbus_req_t                                     reg_i,
@@ -166,6 +168,23 @@ module hal_power
   logic wake_due;
   assign wake_due = ps_nonop_i[device_ps_q] && work_pending_q;
 
+  // A non-operational state is requested only while the buffer is closed, so
+  // such a request waits for the closure and lets the others pass meanwhile.
+  // A wake never waits.
+  logic close_q;
+  logic closed;
+  logic host_due;
+  logic host_ready;
+  logic apst_ready;
+  logic close_wanted;
+
+  assign closed = close_q && hmb_closed_i;
+  assign host_due = host_pending_q && host_ps_q != device_ps_q;
+  assign host_ready = host_due && (!ps_nonop_i[host_ps_q] || closed);
+  assign apst_ready = apst_due && (!ps_nonop_i[itps] || closed);
+  assign close_wanted = !pm_req_q && ((host_due && ps_nonop_i[host_ps_q]) ||
+                                      (apst_due && ps_nonop_i[itps]));
+
   logic issue;
   logic [PS_W-1:0] issue_ps;
   logic [7:0] issue_reason;
@@ -175,13 +194,13 @@ module hal_power
     issue_ps = host_ps_q;
     issue_reason = ReasonHost;
     if (!pm_req_q) begin
-      if (host_pending_q && host_ps_q != device_ps_q) begin
+      if (host_ready) begin
         issue = 1'b1;
       end else if (wake_due) begin
         issue = 1'b1;
         issue_ps = last_operational_q;
         issue_reason = ReasonWake;
-      end else if (apst_due) begin
+      end else if (apst_ready) begin
         issue = 1'b1;
         issue_ps = itps;
         issue_reason = ReasonAutonomous;
@@ -196,11 +215,29 @@ module hal_power
     end else if (host_ps_valid_i) begin
       host_pending_q <= 1'b1;
       host_ps_q <= host_ps_i;
-    end else if (!pm_req_q) begin
+    end else if (!pm_req_q && (!host_due || (issue && issue_reason == ReasonHost))) begin
       // a request of the state the device is already in needs no handshake
       host_pending_q <= 1'b0;
     end
   end
+
+  // Closure from the first wanted non-operational request until the
+  // acknowledge of the operational state that ends the stay. It also falls
+  // when the wanted request goes away before it was issued.
+  logic close_held;
+
+  assign close_held = (pm_req_q && ps_nonop_i[pm_ps_q]) ||
+                      (ps_nonop_i[device_ps_q] && !(acknowledge && !ps_nonop_i[pm_ps_q]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= 1'b0;
+    end else begin
+      close_q <= close_wanted || close_held;
+    end
+  end
+
+  assign hmb_close_o = close_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,6 +427,13 @@ module hal_power
   `HAL_ASSERT(no_pick_nonop_a, ps_nonop_i[device_ps_o] |-> !pick_allow_o)
   `HAL_ASSERT(no_issue_while_pending_a, pm_req_q |-> !issue)
   `HAL_ASSERT(host_changes_state_a, issue && issue_reason == ReasonHost |-> issue_ps != device_ps_q)
+  `HAL_ASSERT(nonop_only_closed_a, issue && ps_nonop_i[issue_ps] |-> close_q && hmb_closed_i)
+  `HAL_ASSERT(close_held_in_nonop_a, ps_nonop_i[device_ps_q] && !acknowledge |=> close_q)
+  `HAL_ASSERT(close_held_while_requested_a, pm_req_q && ps_nonop_i[pm_ps_q] |=> close_q)
+  `HAL_ASSERT(wake_not_held_a, !pm_req_q && wake_due |-> issue)
+  `HAL_ASSERT_KNOWN(hmb_close_known_a, hmb_close_o)
+  `HAL_COVER(closure_wait_c, close_wanted && !issue && close_q && !hmb_closed_i)
+  `HAL_COVER(closure_withdrawn_c, close_q && !close_wanted && !close_held)
   `HAL_ASSERT_KNOWN(pm_req_known_a, pm_req_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
   `HAL_ASSERT_KNOWN(pick_allow_known_a, pick_allow_o)

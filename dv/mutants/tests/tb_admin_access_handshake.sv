@@ -50,6 +50,7 @@ module tb_admin_access_handshake;
   logic [1:0] move_apst_wr_row;
   logic [HOST_DATA_W-1:0] move_apst_wr_data;
   logic [1:0] move_apst_rd_row;
+  logic mbx_hmb_done_ready;
 
   hal_admin_mbx u_mbx (
       .clk_i           (clk),
@@ -72,6 +73,9 @@ module tb_admin_access_handshake;
       .exec_cpl_valid_i(1'b0),
       .exec_cpl_ready_o(mbx_exec_cpl_ready),
       .exec_cpl_i      ('0),
+      .hmb_done_valid_i(1'b0),
+      .hmb_done_ready_o(mbx_hmb_done_ready),
+      .hmb_done_i      ('0),
       .cpl_valid_o     (mbx_cpl_valid),
       .cpl_ready_i     (1'b1),
       .cpl_o           (mbx_cpl),
@@ -116,7 +120,8 @@ module tb_admin_access_handshake;
       .apst_wr_row_o    (move_apst_wr_row),
       .apst_wr_data_o   (move_apst_wr_data),
       .apst_rd_row_o    (move_apst_rd_row),
-      .apst_rd_data_i   ('0)
+      .apst_rd_data_i   ('0),
+      .hmb_head_i       ('0)
   );
 
   // a block answers only an access it has been given

@@ -60,6 +60,10 @@ module tb_admin_first_access;
   logic shn_ack_valid;
   fn_t shn_ack_fn;
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] aer_held;
+  hal_regbus_req_t hmb_reg;
+  logic hmb_set_valid;
+  hal_hmb_set_t hmb_set;
+  logic hmb_done_ready;
 
   hal_admin u_dut (
       .clk_i            (clk),
@@ -109,6 +113,16 @@ module tb_admin_first_access;
       .fdp_reg_o        (fdp_reg),
       .fdp_reg_rdata_i  ('0),
       .fdp_cfg_error_i  (1'b0),
+      .hmb_reg_o        (hmb_reg),
+      .hmb_reg_rdata_i  ('0),
+      .hmb_cfg_error_i  (1'b0),
+      .hmb_set_valid_o  (hmb_set_valid),
+      .hmb_set_ready_i  (1'b1),
+      .hmb_set_o        (hmb_set),
+      .hmb_done_valid_i (1'b0),
+      .hmb_done_ready_o (hmb_done_ready),
+      .hmb_done_i       ('0),
+      .hmb_attr_i       ('0),
       .move_req_valid_o (move_req_valid),
       .move_req_ready_i (1'b1),
       .move_req_o       (move_req),
