@@ -47,6 +47,8 @@ package admin_tb_pkg;
     int npss;
     int device_ps;
     bit apst_table_invalid;
+    // EHM, MR and HMNARE of the enabled host memory buffer, zero while disabled
+    logic [2:0] hmb_flags;
     // expected side effects of the last request
     bit save_event;
     int save_fid;
@@ -81,6 +83,7 @@ package admin_tb_pkg;
       npss = 0;
       device_ps = 0;
       apst_table_invalid = 0;
+      hmb_flags = 0;
     endfunction
 
     static int fids[7] = '{'h01, 'h02, 'h06, 'h08, 'h09, 'h0C, 'h10};
@@ -90,7 +93,17 @@ package admin_tb_pkg;
     endfunction
 
     static function bit known(int fid);
-      return fid inside {'h01, 'h02, 'h06, 'h07, 'h08, 'h09, 'h0C, 'h10};
+      return fid inside {'h01, 'h02, 'h06, 'h07, 'h08, 'h09, 'h0C, 'h0D, 'h10};
+    endfunction
+
+    // Get Features 0Dh: function 0 only, not saveable, changeable; a Set of
+    // 0Dh never reaches the features unit
+    function void hmb_get(int fn, int sel, output logic [14:0] st, output logic [31:0] dw0);
+      st  = Success;
+      dw0 = 0;
+      if (fn != 0 || sel > 3) st = InvalidField;
+      else if (sel == 3) dw0 = 4;
+      else if (sel == 0) dw0 = 32'(hmb_flags);
     endfunction
 
     // the stored form of a value: reserved bits are not kept
@@ -146,6 +159,10 @@ package admin_tb_pkg;
       vector = vec_base[fn] + cdw11[15:0];
       if (!known(fid)) begin
         st = InvalidField;
+        return;
+      end
+      if (fid == 'h0D) begin
+        hmb_get(fn, sel, st, dw0);
         return;
       end
       if (set) begin

@@ -92,6 +92,24 @@ module tb_hal_admin;
   hal_fn_status_t [NUM_FN-1:0] fn_status;
   logic tags_ready;
 
+  // host memory buffer unit stand-in
+  hal_regbus_req_t hmb_reg;
+  hal_regbus_rdata_t hmb_reg_rdata;
+  logic hmb_cfg_error;
+  logic hmb_set_valid;
+  logic hmb_set_ready;
+  hal_hmb_set_t hmb_set;
+  logic hmb_done_valid;
+  logic hmb_done_ready;
+  hal_hmb_done_t hmb_done;
+  hal_hmb_attr_t hmb_attr;
+  logic hmb_source_valid;
+  hal_event_t hmb_source_event;
+  logic [31:0] hmb_regs[int];
+  hal_regbus_req_t hmb_accesses[$];
+  hal_hmb_set_t hmb_sets[$];
+  int hmb_set_ready_percent;
+
   // features and power
   logic [NUM_FN-1:0] fn_has_ioq;
   logic [NUM_FN-1:0] fn_clear;
@@ -155,6 +173,8 @@ module tb_hal_admin;
   assign evt[EVT_SRC_MSIX] = source_event[2];
   assign evt_valid[EVT_SRC_FDP] = fdp_source_valid;
   assign evt[EVT_SRC_FDP] = fdp_source_event;
+  assign evt_valid[EVT_SRC_HMB] = hmb_source_valid;
+  assign evt[EVT_SRC_HMB] = hmb_source_event;
 
   hal_admin u_admin (
       .clk_i            (clk),
@@ -204,6 +224,16 @@ module tb_hal_admin;
       .fdp_reg_o        (fdp_reg),
       .fdp_reg_rdata_i  (fdp_reg_rdata),
       .fdp_cfg_error_i  (fdp_cfg_error),
+      .hmb_reg_o        (hmb_reg),
+      .hmb_reg_rdata_i  (hmb_reg_rdata),
+      .hmb_cfg_error_i  (hmb_cfg_error),
+      .hmb_set_valid_o  (hmb_set_valid),
+      .hmb_set_ready_i  (hmb_set_ready),
+      .hmb_set_o        (hmb_set),
+      .hmb_done_valid_i (hmb_done_valid),
+      .hmb_done_ready_o (hmb_done_ready),
+      .hmb_done_i       (hmb_done),
+      .hmb_attr_i       (hmb_attr),
       .move_req_valid_o (move_req_valid),
       .move_req_ready_i (move_req_ready),
       .move_req_o       (move_req),
@@ -273,6 +303,7 @@ module tb_hal_admin;
       .host_ps_valid_o(host_ps_valid),
       .host_ps_o      (host_ps),
       .device_ps_i    (device_ps),
+      .hmb_attr_i     (hmb_attr),
       .evt_valid_o    (evt_valid[EVT_SRC_FEATURES]),
       .evt_ready_i    (evt_ready[EVT_SRC_FEATURES]),
       .evt_o          (evt[EVT_SRC_FEATURES])
@@ -303,6 +334,8 @@ module tb_hal_admin;
       .pm_req_o        (pm_req),
       .pm_ps_o         (pm_ps),
       .pm_ack_i        (pm_req),
+      .hmb_close_o     (),
+      .hmb_closed_i    (1'b1),
       .temp_valid_i    (1'b0),
       .temp_kelvin_i   ('0),
       .reg_i           (pwr_reg),
@@ -328,6 +361,16 @@ module tb_hal_admin;
       end else begin
         fdp_reg_rdata <= fdp_regs.exists(int'(fdp_reg.addr)) ? fdp_regs[int'(fdp_reg.addr)] :
             32'hF0D0_0000 | 32'(fdp_reg.addr);
+      end
+    end
+    hmb_reg_rdata <= 32'hDEAD_BEEF;
+    if (rst_n && hmb_reg.valid) begin
+      hmb_accesses.push_back(hmb_reg);
+      if (hmb_reg.write) begin
+        hmb_regs[int'(hmb_reg.addr)] = hmb_reg.wdata;
+      end else begin
+        hmb_reg_rdata <= hmb_regs.exists(int'(hmb_reg.addr)) ? hmb_regs[int'(hmb_reg.addr)] :
+            32'h4B0B_0000 | 32'(hmb_reg.addr);
       end
     end
     if (rst_n && feat_reg.valid) feat_accesses++;
@@ -372,6 +415,27 @@ module tb_hal_admin;
     end
     return mask;
   endfunction
+
+  // buffer unit: takes sets with some back-pressure and answers when told
+  always @(posedge clk) begin
+    if (rst_n && hmb_set_valid && hmb_set_ready) hmb_sets.push_back(hmb_set);
+  end
+
+  always @(negedge clk) begin
+    hmb_set_ready <= rst_n && $urandom_range(99) < hmb_set_ready_percent;
+  end
+
+  task automatic hmb_answer(int tag, bit drop, logic [14:0] status);
+    hmb_done_valid = 1'b1;
+    hmb_done = '{tag: tag_t'(tag), drop: drop, status: status};
+    #1;
+    while (!hmb_done_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    hmb_done_valid = 1'b0;
+  endtask
 
   // completion sink with some back-pressure
   always @(posedge clk) begin
@@ -1301,8 +1365,8 @@ module tb_hal_admin;
 
     // neighbours of the region
     fw_read('h10FC, data);
-    fw_write('h1200, 32'h1234_5678);
-    fw_expect("above the region", 'h1200, 0);
+    fw_write('h1300, 32'h1234_5678);
+    fw_expect("above the region", 'h1300, 0);
     check("neighbours not forwarded", fdp_accesses.size(), 0);
     check("power access below the region", pwr_accesses, 1);
 
@@ -1385,6 +1449,308 @@ module tb_hal_admin;
     fw_expect("events popped", int'(FW_EVT_STATUS), 0);
   endtask
 
+  // Set Features 0Dh: the checks of the admin unit, the handover to the
+  // buffer unit, and its answers posted later while other commands go on
+  function automatic hal_sqe_t hmb_set_sqe(bit sv, logic [31:0] cdw11, logic [31:0] hsize,
+                                           logic [63:0] list, logic [31:0] count);
+    hal_sqe_t sqe;
+    sqe = make_sqe(OPC_ADM_SET_FEATURES, 16'h0D0D, {sv, 23'b0, 8'h0D}, cdw11, 64'hA000);
+    sqe.cdw12 = hsize;
+    sqe.cdw13 = list[31:0];
+    sqe.cdw14 = list[63:32];
+    sqe.cdw15 = count;
+    return sqe;
+  endfunction
+
+  task automatic expect_handover(string what, int tag, hal_sqe_t sqe);
+    for (int waited = 0; waited < 50 && hmb_sets.size() == 0; waited++) @(negedge clk);
+    check($sformatf("%s handed over once", what), hmb_sets.size(), 1);
+    if (hmb_sets.size() == 0) return;
+    check($sformatf("%s tag", what), hmb_sets[0].tag, tag);
+    check($sformatf("%s ehm", what), hmb_sets[0].ehm, sqe.cdw11[0]);
+    check($sformatf("%s mr", what), hmb_sets[0].mr, sqe.cdw11[1]);
+    check($sformatf("%s hmnare", what), hmb_sets[0].hmnare, sqe.cdw11[2]);
+    check($sformatf("%s hsize", what), hmb_sets[0].hsize, sqe.cdw12);
+    check($sformatf("%s list address", what), hmb_sets[0].list_addr, {
+          sqe.cdw14, sqe.cdw13 & 32'hFFFF_FFF0});
+    check($sformatf("%s list count", what), hmb_sets[0].list_count, sqe.cdw15);
+    hmb_sets.delete();
+  endtask
+
+  task automatic test_hmb_set();
+    hal_sqe_t sqe;
+    hal_cpl_req_t found;
+    logic [31:0] data;
+    hmb_set_ready_percent = 60;
+    hmb_sets.delete();
+    sqe = hmb_set_sqe(0, 32'h7, 32'h100, 64'h0000_0012_3456_789F, 32'd4);
+    command("set 0dh on a virtual function", 600, 3, sqe, InvalidField);
+    command("set 0dh with sv", 601, 0, hmb_set_sqe(1, 32'h1, 32'h100, 64'h1000, 32'd1),
+            NotSaveable);
+    command("set 0dh with sv on a virtual function", 602, 5, hmb_set_sqe(
+            1, 32'h1, 32'h100, 64'h1000, 32'd1), InvalidField);
+    fn_quiesce[0] = 1'b1;
+    command("set 0dh of a quiesced function", 603, 0, sqe, AbortRequested);
+    fn_quiesce[0] = 1'b0;
+    repeat (10) @(negedge clk);
+    check("refused sets not handed over", hmb_sets.size(), 0);
+
+    // an enable is handed over and the admin path goes on without it
+    send(610, 0, sqe);
+    expect_handover("enable", 610, sqe);
+    command("get arbitration while the enable runs", 611, 0, make_sqe(
+            OPC_ADM_GET_FEATURES, 0, 32'h0000_0301, 0, 0), Success, 5);
+    send(612, 4, make_sqe(OPC_ADM_IDENTIFY, 16'h612, 32'h1, 0, 64'h4000));
+    repeat (10) @(negedge clk);
+    fw_expect("identify reached firmware", int'(FW_MBX_STATUS), 1);
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    sqe = hmb_set_sqe(0, 32'h0, 32'hFFFF_FFFF, '1, '1);
+    send(613, 0, sqe);
+    expect_handover("disable during the enable", 613, sqe);
+    check("no completion of a handed-over set", completions.size(), 0);
+
+    // answers in any order, each posted once with DW0 0
+    hmb_answer(613, 0, SequenceError);
+    wait_completion(613, found);
+    check("second set status", found.status, SequenceError);
+    check("second set dw0", found.dw0, 0);
+    hmb_answer(610, 0, Success);
+    wait_completion(610, found);
+    check("enable status", found.status, Success);
+    check("enable dw0", found.dw0, 0);
+
+    // a set dropped by a reset of function 0 frees its tag through the
+    // completion path with Command Abort Requested, which the CQ discards
+    sqe = hmb_set_sqe(0, 32'h3, 32'h8, 64'h0000_0000_8000_0000, 32'd2);
+    send(620, 0, sqe);
+    expect_handover("enable before a reset", 620, sqe);
+    hmb_answer(620, 1, Success);
+    wait_completion(620, found);
+    check("dropped set status", found.status, AbortRequested);
+    check("dropped set dw0", found.dw0, 0);
+    send(621, 0, sqe);
+    expect_handover("enable with a list read error", 621, sqe);
+    hmb_answer(621, 0, DataTransferError);
+    wait_completion(621, found);
+    check("list read error status", found.status, DataTransferError);
+
+    // a buffer answer, a firmware completion and a queue command complete in one cycle
+    send(630, 2, make_sqe(OPC_ADM_IDENTIFY, 16'h630, 32'h1, 0, 64'h4000));
+    send(631, 0, sqe);
+    expect_handover("enable beside other completions", 631, sqe);
+    repeat (10) @(negedge clk);
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    hold_completions = 1'b1;
+    send(632, 0, delete_queue(OPC_ADM_DELETE_SQ, 0));
+    send(633, 0, delete_queue(OPC_ADM_DELETE_CQ, 0));
+    fw_write(int'(FW_MBX_CPL_TAG), 630);
+    fw_write(int'(FW_MBX_CPL_DW0), 32'h0630_0630);
+    fork
+      fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+      hmb_answer(631, 0, InvalidField);
+      send(634, 0, delete_queue(OPC_ADM_DELETE_SQ, 0));
+    join_none
+    repeat (20) @(negedge clk);
+    hold_completions = 1'b0;
+    for (int waited = 0; waited < 300 && completions.size() < 5; waited++) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check("five completions", completions.size(), 5);
+    foreach (completions[i]) begin
+      if (completions[i].tag == tag_t'(631)) begin
+        check("buffer answer status", completions[i].status, InvalidField);
+        check("buffer answer dw0", completions[i].dw0, 0);
+      end else if (completions[i].tag == tag_t'(630)) begin
+        check("firmware answer dw0", completions[i].dw0, 32'h0630_0630);
+      end else begin
+        check($sformatf("tag %0d status", completions[i].tag), completions[i].status,
+              InvalidQueueId);
+      end
+    end
+    begin
+      bit seen_tag[int];
+      foreach (completions[i]) seen_tag[int'(completions[i].tag)] = 1'b1;
+      check("each tag once", seen_tag.num(), 5);
+    end
+    completions.delete();
+    check("no set left", hmb_sets.size(), 0);
+    hmb_set_ready_percent = 100;
+  endtask
+
+  // Get Features 0Dh: DW0 from the features unit and the 4 KiB attributes
+  // data moved to the host, for every SEL
+  task automatic expect_hmb_data(string what, int tag, bit zero);
+    logic [7:0] expected[16];
+    int wrong;
+    for (int b = 0; b < 4; b++) begin
+      expected[b] = hmb_attr.hsize[8*b+:8];
+      expected[4+b] = hmb_attr.list_addr[8*b+:8];
+      expected[8+b] = hmb_attr.list_addr[32+8*b+:8];
+      expected[12+b] = hmb_attr.list_count[8*b+:8];
+    end
+    expected[4] = expected[4] & 8'hF0;
+    wrong = 0;
+    for (int b = 0; b < 4096; b++) begin
+      logic [7:0] want;
+      want = b < 16 && !zero ? expected[b] : 8'h00;
+      if (!host_data.exists(tag) || !host_data[tag].exists(b)) begin
+        wrong++;
+      end else if (host_data[tag][b] !== want) begin
+        if (wrong < 4) check($sformatf("%s byte %0d", what, b), host_data[tag][b], want);
+        wrong++;
+      end
+    end
+    check($sformatf("%s bytes wrong", what), wrong, 0);
+  endtask
+
+  task automatic test_hmb_get();
+    logic [31:0] expected_dw0;
+    hmb_attr = '{
+        ehm: 1'b1,
+        mr: 1'b1,
+        hmnare: 1'b0,
+        hsize: 32'h0001_2345,
+        list_addr: 64'hFEDC_BA98_7654_321F,
+        list_count: 32'd17
+    };
+    expected_dw0 = 32'h3;
+    for (int sel = 0; sel < 4; sel++) begin
+      int tag = 700 + sel;
+      moves.delete();
+      command($sformatf("get 0dh sel %0d", sel), tag, 0, make_sqe(
+              OPC_ADM_GET_FEATURES, 0, {21'b0, 3'(sel), 8'h0D}, 0, 64'h8000), Success,
+              sel == 0 ? expected_dw0 : (sel == 3 ? 32'h4 : 32'h0));
+      check($sformatf("sel %0d one move", sel), moves.size(), 1);
+      if (moves.size() > 0) begin
+        check($sformatf("sel %0d move buffer", sel), moves[0].buffer, MOVE_BUF_HMB);
+        check($sformatf("sel %0d move direction", sel), moves[0].dir, MOVE_TO_HOST);
+        check($sformatf("sel %0d move length", sel), moves[0].length, 4096);
+        check($sformatf("sel %0d move total", sel), moves[0].total, 4096);
+        check($sformatf("sel %0d move offset", sel), moves[0].cmd_offset, 0);
+      end
+      expect_hmb_data($sformatf("sel %0d data", sel), tag, sel == 1 || sel == 2);
+    end
+
+    // other flags, and a disabled buffer
+    hmb_attr.mr = 1'b0;
+    hmb_attr.hmnare = 1'b1;
+    command("get 0dh with hmnare", 710, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0D, 0, 0), Success,
+            32'h5);
+    expect_hmb_data("hmnare data", 710, 0);
+    hmb_attr = '0;
+    command("get 0dh disabled", 711, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0D, 0, 0), Success,
+            0);
+    expect_hmb_data("disabled data", 711, 1);
+
+    // refusals move nothing
+    hmb_attr.ehm = 1'b1;
+    moves.delete();
+    command("get 0dh on a virtual function", 720, 6, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0D, 0, 0
+            ), InvalidField);
+    command("get 0dh sel 3 on a virtual function", 721, 6, make_sqe(
+            OPC_ADM_GET_FEATURES, 0, 32'h30D, 0, 0), InvalidField);
+    command("get 0dh sel 4", 722, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h40D, 0, 0),
+            InvalidField);
+    check("no move for a refused get", moves.size(), 0);
+    move_fail = 1'b1;
+    command("get 0dh with a failed move", 723, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0D, 0, 0),
+            DataTransferError);
+    move_fail = 1'b0;
+    hmb_attr  = '0;
+  endtask
+
+  // buffer register region, its error bit and its event source
+  task automatic test_hmb_region();
+    int offsets[] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h14, 'h18, 'h1C, 'h20, 'hFC};
+    logic [31:0] data;
+    hal_event_t enabled;
+    hmb_accesses.delete();
+    fdp_accesses.delete();
+    feat_accesses = 0;
+    pwr_accesses  = 0;
+    foreach (offsets[i]) begin
+      data = 32'h5A00_0000 | 32'(offsets[i] << 8) | 32'(i);
+      fw_write('h1200 + offsets[i], data);
+      check($sformatf("write of %0h forwarded once", offsets[i]), hmb_accesses.size(), 1);
+      if (hmb_accesses.size() == 1) begin
+        check($sformatf("write of %0h", offsets[i]), hmb_accesses[0].write, 1);
+        check($sformatf("write of %0h offset", offsets[i]), hmb_accesses[0].addr, offsets[i]);
+        check($sformatf("write of %0h data", offsets[i]), hmb_accesses[0].wdata, data);
+      end
+      hmb_accesses.delete();
+      fw_expect($sformatf("read of %0h", offsets[i]), 'h1200 + offsets[i], data);
+      check($sformatf("read of %0h forwarded once", offsets[i]), hmb_accesses.size(), 1);
+      if (hmb_accesses.size() == 1) begin
+        check($sformatf("read of %0h", offsets[i]), hmb_accesses[0].write, 0);
+      end
+      hmb_accesses.delete();
+    end
+    fw_expect("read of an unwritten word", 'h1240, 32'h4B0B_0040);
+    hmb_accesses.delete();
+    fw_read('h11FC, data);
+    fw_read('h1300, data);
+    check("neighbours not forwarded", hmb_accesses.size(), 0);
+    check("placement below the region", fdp_accesses.size(), 1);
+    check("no features or power access", feat_accesses + pwr_accesses, 0);
+
+    // FW_CFG_ERROR bit 9
+    fw_expect("no error", int'(FW_CFG_ERROR), 0);
+    @(negedge clk);
+    hmb_cfg_error = 1'b1;
+    @(negedge clk);
+    hmb_cfg_error = 1'b0;
+    fw_expect("buffer error", int'(FW_CFG_ERROR), 32'h200);
+    fw_write(int'(FW_CFG_ERROR), 32'h1FF);
+    fw_expect("other bits leave it set", int'(FW_CFG_ERROR), 32'h200);
+    fw_write(int'(FW_CFG_ERROR), 32'h200);
+    fw_expect("buffer error cleared", int'(FW_CFG_ERROR), 0);
+
+    // a buffer event waits for room in a full FIFO instead of being dropped
+    enabled = '{
+        kind: EVT_HMB_ENABLED,
+        reason: 8'h01,
+        fn: 4'd0,
+        reserved: '0,
+        arg0: 16'd17,
+        arg1: 32'h0001_2345
+    };
+    for (int i = 0; i < 32; i++) begin
+      source_valid[1] = 1'b1;
+      source_event[1] = '{
+          kind: EVT_BAD_DOORBELL,
+          reason: 8'h1,
+          fn: 4'd3,
+          reserved: '0,
+          arg0: 16'(i),
+          arg1: 32'(i)
+      };
+      #1;
+      while (!evt_ready[EVT_SRC_QSTATE]) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      source_valid[1] = 1'b0;
+    end
+    fw_expect("fifo full", int'(FW_EVT_STATUS), 32);
+    accepted.delete();
+    hmb_source_valid = 1'b1;
+    hmb_source_event = enabled;
+    repeat (40) @(negedge clk);
+    check("buffer event waits", accepted.size(), 0);
+    fw_expect("no overflow", int'(FW_EVT_STATUS), 32);
+    // the fifo is full again once the event is in, so no second copy enters
+    fw_write(int'(FW_EVT_POP), 0);
+    for (int waited = 0; waited < 20 && accepted.size() == 0; waited++) @(negedge clk);
+    hmb_source_valid = 1'b0;
+    check("buffer event taken after a pop", accepted.size(), 1);
+    for (int i = 1; i < 32; i++) fw_write(int'(FW_EVT_POP), 0);
+    fw_expect("buffer event last", int'(FW_EVT_DW0), {12'b0, 4'd0, 8'h01, 8'(EVT_HMB_ENABLED)});
+    fw_expect("buffer event hsize", int'(FW_EVT_DW1), 32'h0001_2345);
+    fw_expect("buffer event count", int'(FW_EVT_ARG0), 17);
+    fw_write(int'(FW_EVT_POP), 0);
+    fw_expect("events popped", int'(FW_EVT_STATUS), 0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1422,6 +1788,13 @@ module tb_hal_admin;
     fdp_source_valid = 1'b0;
     fdp_source_event = '0;
     fdp_cfg_error = 1'b0;
+    hmb_cfg_error = 1'b0;
+    hmb_done_valid = 1'b0;
+    hmb_done = '0;
+    hmb_attr = '0;
+    hmb_source_valid = 1'b0;
+    hmb_source_event = '0;
+    hmb_set_ready_percent = 100;
     foreach (attach_count[q]) attach_count[q] = 0;
     foreach (created_cq[q]) created_cq[q] = -1;
     repeat (4) @(negedge clk);
@@ -1444,6 +1817,9 @@ module tb_hal_admin;
       "read_write_race": test_read_write_race();
       "read_during_move": test_read_during_move();
       "fdp_region": test_fdp_region();
+      "hmb_set": test_hmb_set();
+      "hmb_get": test_hmb_get();
+      "hmb_region": test_hmb_region();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

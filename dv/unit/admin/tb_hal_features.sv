@@ -33,6 +33,7 @@ module tb_hal_features;
   logic host_ps_valid;
   logic [PS_W-1:0] host_ps;
   logic [PS_W-1:0] device_ps;
+  hal_hmb_attr_t hmb_attr;
   logic evt_valid;
   logic evt_ready;
   hal_event_t evt;
@@ -78,6 +79,7 @@ module tb_hal_features;
       .host_ps_valid_o(host_ps_valid),
       .host_ps_o      (host_ps),
       .device_ps_i    (device_ps),
+      .hmb_attr_i     (hmb_attr),
       .evt_valid_o    (evt_valid),
       .evt_ready_i    (evt_ready),
       .evt_o          (evt)
@@ -532,6 +534,33 @@ module tb_hal_features;
     check("set met a firmware write of its function", 64'(meetings > 0), 1);
   endtask
 
+  // Get Features 0Dh with every SEL on function 0 and virtual functions,
+  // against buffer attributes that change between requests
+  task automatic test_hmb();
+    for (int i = 0; i < 400; i++) begin
+      int fn;
+      int sel;
+      fn = $urandom_range(3) == 0 ? $urandom_range(1, NUM_FN - 1) : 0;
+      sel = i < 16 ? i % 8 : $urandom_range(7);
+      if (i % 5 == 0) begin
+        hmb_attr = '0;
+        if ($urandom_range(3) != 0) begin
+          hmb_attr.ehm = 1'b1;
+          hmb_attr.mr = 1'($urandom_range(1));
+          hmb_attr.hmnare = 1'($urandom_range(1));
+          hmb_attr.hsize = $urandom();
+          hmb_attr.list_addr = {$urandom(), $urandom() & 32'hFFFF_FFF0};
+          hmb_attr.list_count = 32'($urandom_range(1, 32));
+        end
+        model.hmb_flags = {hmb_attr.hmnare, hmb_attr.mr, hmb_attr.ehm};
+      end
+      expect_feature($sformatf("hmb get %0d fn %0d sel %0d", i, fn, sel), 0, fn, 'h0D, sel, 0,
+                     $urandom());
+    end
+    hmb_attr = '0;
+    model.hmb_flags = '0;
+  endtask
+
   function automatic logic [63:0] current_bits();
     logic [63:0] bits;
     for (int v = 0; v < 64; v++) bits[v] = model.ivc_current[v];
@@ -561,6 +590,7 @@ module tb_hal_features;
     npss = '0;
     fn_clear = '0;
     device_ps = '0;
+    hmb_attr = '0;
     evt_ready = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -580,6 +610,7 @@ module tb_hal_features;
         test_random();
       end
       "restore_many": test_restore_many();
+      "hmb": test_hmb();
       "set_meets_fw_write": test_set_meets_fw_write();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

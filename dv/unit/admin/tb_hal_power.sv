@@ -35,6 +35,8 @@ module tb_hal_power;
   logic evt_valid;
   logic evt_ready;
   hal_event_t evt;
+  logic hmb_close;
+  logic hmb_closed;
 
   int errors;
   int checks;
@@ -55,6 +57,16 @@ module tb_hal_power;
   hal_event_t events[$];
   longint request_cycles[$];
   int request_states[$];
+  string test_name;
+  int closure_latency;
+  bit closure_blocked;
+  bit hmnare_off;
+  int close_cycles;
+  bit in_stay;
+  bit past_close;
+  bit past_closed;
+  bit past_req;
+  longint close_rise_cycle;
 
   initial begin
     clk = 1'b0;
@@ -86,6 +98,8 @@ module tb_hal_power;
       .pm_req_o        (pm_req),
       .pm_ps_o         (pm_ps),
       .pm_ack_i        (pm_ack),
+      .hmb_close_o     (hmb_close),
+      .hmb_closed_i    (hmb_closed),
       .temp_valid_i    (temp_valid),
       .temp_kelvin_i   (temp),
       .reg_i           (reg_req),
@@ -114,6 +128,39 @@ module tb_hal_power;
         pm_ack = 1'b0;
       end
     end
+  end
+
+  // Buffer unit stand-in: closed some cycles after the closure is asked for,
+  // never while blocked, and always when HMNARE is not in effect.
+  always @(negedge clk) begin
+    if (!rst_n || !hmb_close) close_cycles = 0;
+    else close_cycles++;
+    hmb_closed <= hmnare_off || (hmb_close && close_cycles >= closure_latency && !closure_blocked);
+  end
+
+  // The closure protocol: a non-operational state is requested only while
+  // the closure has been asked for and is in effect, and the closure is held
+  // until the operational state that ends the stay is acknowledged.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hmb_close && !past_close) close_rise_cycle = cycle;
+      if (pm_req && !past_req && ps_nonop[pm_ps]) begin
+        checks++;
+        if (!(past_close && past_closed)) begin
+          errors++;
+          $error("PS%0d requested without the closure", pm_ps);
+        end
+        in_stay = 1'b1;
+      end
+      if (in_stay && !hmb_close) begin
+        errors++;
+        $error("closure dropped during a non-operational stay");
+      end
+      if (pm_req && pm_ack && !ps_nonop[pm_ps]) in_stay = 1'b0;
+    end
+    past_close  = hmb_close;
+    past_closed = hmb_closed;
+    past_req    = pm_req;
   end
 
   // event sink, cycle count, picks limited by pick_allow like the arbiter
@@ -510,9 +557,132 @@ module tb_hal_power;
     us_prescale = 16'd359;
   endtask
 
+  // a request to a non-operational state waits for the closure, a wake and
+  // an operational request do not, and nothing waits forever
+  task automatic test_hmb_closure();
+    logic [31:0] word;
+    longint start;
+    us_prescale = 16'd0;
+    npss = 5'd3;
+    ps_nonop = 32'b1100;
+    apst_table = '0;
+    apst_table[0] = 64'h0000_0110;
+    apst_table[1] = 64'h0000_0118;
+    request_cycles.delete();
+    request_states.delete();
+    closure_latency = 6;
+
+    // autonomous PS2 held back while the buffer stays open
+    closure_blocked = 1'b1;
+    apst_enable = 1'b1;
+    repeat (5000) @(negedge clk);
+    check("no request while the buffer is open", request_cycles.size(), 0);
+    check("closure asked for", hmb_close, 1);
+    check("picks go on while waiting", pick_allow, 1);
+    reg_read(FW_PWR_STATE, word);
+    check("no request pending", word[16], 0);
+    check("still PS0", device_ps, 0);
+
+    // the closure comes and the request follows
+    closure_blocked = 1'b0;
+    start = cycle;
+    wait_state(2, 200);
+    check("one request", request_cycles.size(), 1);
+    if (request_cycles.size() > 0) begin
+      check("request to PS2", request_states[0], 2);
+      check_range("request soon after the closure", request_cycles[0] - start, 1,
+                  closure_latency + 4);
+    end
+    check("closure held in PS2", hmb_close, 1);
+
+    // a wake does not wait for the closure, which falls after the acknowledge
+    closure_blocked = 1'b1;
+    repeat (20) @(negedge clk);
+    request_cycles.delete();
+    request_states.delete();
+    running[2] = 1'b1;
+    has_ready[2] = 1'b1;
+    start = cycle;
+    wait_state(0, AckLatency + 20);
+    check("wake request", request_cycles.size(), 1);
+    if (request_cycles.size() > 0) check_range("wake at once", request_cycles[0] - start, 0, 4);
+    repeat (2) @(negedge clk);
+    check("closure falls after the wake", hmb_close, 0);
+    has_ready[2] = 1'b0;
+    running[2]   = 1'b0;
+    apst_enable  = 1'b0;
+
+    // a host request of PS3 waits, one of PS1 passes it and the closure falls
+    request_cycles.delete();
+    request_states.delete();
+    host_ps_valid = 1'b1;
+    host_ps = 5'd3;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    repeat (300) @(negedge clk);
+    check("host PS3 waits", request_cycles.size(), 0);
+    check("closure asked for by the host", hmb_close, 1);
+    host_ps_valid = 1'b1;
+    host_ps = 5'd1;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    wait_state(1, 200);
+    check("host PS1 passes", request_cycles.size(), 1);
+    repeat (3) @(negedge clk);
+    check("closure withdrawn", hmb_close, 0);
+
+    // the host asks for PS3 again and gets it once the buffer closes
+    host_ps_valid = 1'b1;
+    host_ps = 5'd3;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    repeat (100) @(negedge clk);
+    check("PS3 still waits", device_ps, 1);
+    closure_blocked = 1'b0;
+    wait_state(3, 200);
+    check("host PS3 after the closure", request_cycles.size(), 2);
+    host_ps_valid = 1'b1;
+    host_ps = 5'd0;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    wait_state(0, 200);
+    repeat (3) @(negedge clk);
+    check("closure falls in PS0", hmb_close, 0);
+
+    // without HMNARE the buffer is closed at once
+    hmnare_off = 1'b1;
+    closure_blocked = 1'b1;
+    request_cycles.delete();
+    request_states.delete();
+    start = cycle;
+    host_ps_valid = 1'b1;
+    host_ps = 5'd2;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    wait_state(2, 200);
+    if (request_cycles.size() > 0)
+      check_range("no wait without HMNARE", request_cycles[0] - start, 0, 4);
+    host_ps_valid = 1'b1;
+    host_ps = 5'd0;
+    @(negedge clk);
+    host_ps_valid = 1'b0;
+    wait_state(0, 200);
+    hmnare_off = 1'b0;
+    closure_blocked = 1'b0;
+    us_prescale = 16'd359;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    closure_latency = 1;
+    closure_blocked = 1'b0;
+    hmnare_off = 1'b0;
+    in_stay = 1'b0;
+    past_close = 1'b0;
+    past_closed = 1'b0;
+    past_req = 1'b0;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
@@ -549,13 +719,19 @@ module tb_hal_power;
     check("reset state", device_ps, 0);
     check("reset allows picks", pick_allow, 1);
 
-    test_prescaler();
-    test_apst_scenario();
-    test_wake();
-    test_host_and_idle();
-    test_host_same_state();
-    test_thermal();
-    test_throttle_pipeline();
+    case (test_name)
+      "all": begin
+        test_prescaler();
+        test_apst_scenario();
+        test_wake();
+        test_host_and_idle();
+        test_host_same_state();
+        test_thermal();
+        test_throttle_pipeline();
+      end
+      "hmb":   test_hmb_closure();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
     if (errors == 0) begin
       $display("checks: %0d", checks);
