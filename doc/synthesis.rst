@@ -146,9 +146,12 @@ the busy counts select the raised count after the answers are taken off
 starts at a unit input port. That of ``hal_dma`` runs from the length of a
 write request through the room check and the accept to the AW buffer, and
 four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps. With the
-fifth read and write client for the host memory buffer, ``make synth-units``
-with ``SYNTH_UNITS="hal_dma=dma"`` gave 96,925 cells, 32,698.1 um2 and 65.7 ps
-on the same path. The table keeps the row measured before that change.
+fifth read and write client for the host memory buffer, and the clients
+selected by their one-hot grants, ``make synth-units`` with
+``SYNTH_UNITS="hal_dma=dma"`` gave 98,025 cells, 32,757.4 um2 and 92.3 ps,
+from the length of a write request to ``wr_req_ready_o``, a path from input
+port to output port (21 cells). The table keeps the row measured before that
+change.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with flexible data placement

@@ -119,7 +119,6 @@ module hal_dma_rd
   logic [DMA_RD_CLIENTS-1:0] req_request;
   logic [DMA_RD_CLIENTS-1:0] req_grant;
   logic [DMA_RD_CLIENTS-1:0] client_retire;
-  client_t req_client;
   logic req_any;
   logic req_accept;
   hal_dma_rd_req_t req;
@@ -139,7 +138,10 @@ module hal_dma_rd
       .request_i    (req_request),
       .advance_i    (req_accept),
       .grant_o      (req_grant),
-      .grant_index_o(req_client),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the request is selected by the one-hot grant
+      .grant_index_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .grant_valid_o(req_any)
   );
 
@@ -148,7 +150,16 @@ module hal_dma_rd
     assign client_retire[c] = !pcie_bme_i[rd_req_i[c].fn] || fn_quiesce_i[rd_req_i[c].fn];
   end
 
-  assign req = rd_req_i[req_client];
+  // one-hot selects, because the client count is not a power of two
+  always_comb begin
+    logic [$bits(hal_dma_rd_req_t)-1:0] picked;
+    picked = '0;
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      picked |= rd_req_i[c] & {$bits(hal_dma_rd_req_t) {req_grant[c]}};
+    end
+    req = hal_dma_rd_req_t'(picked);
+  end
+
   assign req_retire = |(req_grant & client_retire);
   assign req_end_beat = beat_t'((req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1))) >> 6);
   assign req_last_beat = req_end_beat - req.addr[8:6];
@@ -401,9 +412,16 @@ module hal_dma_rd
       .grant_valid_o(drain_fire)
   );
 
-  assign drain_slot = head_q[drain_client][0].slot;
-  assign drain_retired = head_q[drain_client][0].retired;
-  assign drain_beat = cursor_q[drain_client];
+  always_comb begin
+    drain_slot = '0;
+    drain_retired = 1'b0;
+    drain_beat = '0;
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      drain_slot |= head_q[c][0].slot & {SlotWidth{drain_grant[c]}};
+      drain_retired |= head_q[c][0].retired && drain_grant[c];
+      drain_beat |= cursor_q[c] & {BeatWidth{drain_grant[c]}};
+    end
+  end
   assign drain_last = |(drain_grant & head_at_last);
 
   always_comb begin

@@ -128,6 +128,7 @@ module hal_dma_wr
   // burst in progress
   logic burst_active_q;
   client_t burst_client_q;
+  logic [DMA_WR_CLIENTS-1:0] burst_grant_q;
   logic burst_retire_q;
   beat_t burst_beat_q;
   beat_t burst_last_q;
@@ -139,14 +140,12 @@ module hal_dma_wr
   logic burst_ending;
   logic w_push_ready;
 
-  assign burst_beat_fire = burst_active_q && wr_beat_valid_i[burst_client_q] &&
+  assign burst_beat_fire = burst_active_q && |(wr_beat_valid_i & burst_grant_q) &&
       (burst_retire_q || w_push_ready);
   assign burst_ending = burst_beat_fire && burst_beat_q == burst_last_q;
 
-  always_comb begin
-    wr_beat_ready_o = '0;
-    wr_beat_ready_o[burst_client_q] = burst_active_q && (burst_retire_q || w_push_ready);
-  end
+  assign wr_beat_ready_o = burst_grant_q &
+      {DMA_WR_CLIENTS{burst_active_q && (burst_retire_q || w_push_ready)}};
 
   // request arbitration
   logic [DMA_WR_CLIENTS-1:0] req_request;
@@ -220,10 +219,21 @@ module hal_dma_wr
         DataDepth;
   end
 
-  assign req = wr_req_i[req_client];
+  // one-hot selects, because the client count is not a power of two
+  always_comb begin
+    logic [$bits(hal_dma_wr_req_t)-1:0] picked;
+    picked = '0;
+    req_end_byte = '0;
+    req_last_beat = '0;
+    for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+      picked |= wr_req_i[c] & {$bits(hal_dma_wr_req_t) {req_grant[c]}};
+      req_end_byte |= client_end[c][5:0] & {6{req_grant[c]}};
+      req_last_beat |= client_last_beat[c] & {BeatWidth{req_grant[c]}};
+    end
+    req = hal_dma_wr_req_t'(picked);
+  end
+
   assign req_retire = |(req_grant & client_retire);
-  assign req_end_byte = client_end[req_client][5:0];
-  assign req_last_beat = client_last_beat[req_client];
   assign data_space = |(req_grant & client_space);
 
   assign req_accept = req_any && (!burst_active_q || burst_ending) &&
@@ -243,12 +253,14 @@ module hal_dma_wr
     if (!rst_ni) begin
       burst_active_q <= 1'b0;
       burst_client_q <= '0;
+      burst_grant_q  <= '0;
       burst_retire_q <= 1'b0;
       burst_beat_q   <= '0;
       burst_last_q   <= '0;
     end else if (req_accept) begin
       burst_active_q <= 1'b1;
       burst_client_q <= req_client;
+      burst_grant_q  <= req_grant;
       burst_retire_q <= req_retire;
       burst_beat_q   <= '0;
       burst_last_q   <= req_last_beat;
@@ -315,7 +327,10 @@ module hal_dma_wr
   assign strobe_high = burst_beat_q == burst_last_q ? burst_end_byte_q : 6'd63;
 
   always_comb begin
-    w_push_entry.data = wr_beat_i[burst_client_q].data;
+    w_push_entry.data = '0;
+    for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+      w_push_entry.data |= wr_beat_i[c].data & {HOST_DATA_W{burst_grant_q[c]}};
+    end
     w_push_entry.last = burst_beat_q == burst_last_q;
     for (int unsigned i = 0; i < HOST_STRB_W; i++) begin
       w_push_entry.strb[i] = 6'(i) >= strobe_low && 6'(i) <= strobe_high;
@@ -527,9 +542,14 @@ module hal_dma_wr
     assign fn_busy_o[f] = busy_q[f] != '0;
   end
 
-  // assertion state: ids on the bus and beats of the open burst
+  // assertion state: ids on the bus, beats of the open burst and last flags
   logic [WRITE_IDS-1:0] on_bus_q;
   beat_t w_count_q;
+  logic [DMA_WR_CLIENTS-1:0] beat_lasts;
+
+  for (genvar c = 0; c < DMA_WR_CLIENTS; c++) begin : g_beat_last
+    assign beat_lasts[c] = wr_beat_i[c].last;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -564,7 +584,9 @@ module hal_dma_wr
   end
 
   `HAL_ASSERT(beat_last_a,
-              burst_beat_fire |-> wr_beat_i[burst_client_q].last == (burst_beat_q == burst_last_q))
+              burst_beat_fire |-> |(burst_grant_q & beat_lasts) == (burst_beat_q == burst_last_q))
+  `HAL_ASSERT(burst_grant_a,
+              burst_active_q |-> burst_grant_q == DMA_WR_CLIENTS'(1) << burst_client_q)
   `HAL_ASSERT(aw_stable_a, m_host_awvalid_o && !m_host_awready_i |=> m_host_awvalid_o && $stable
                            ({m_host_awid_o, m_host_awaddr_o, m_host_awlen_o, m_host_awuser_o}))
   `HAL_ASSERT(w_stable_a, m_host_wvalid_o && !m_host_wready_i |=> m_host_wvalid_o && $stable
