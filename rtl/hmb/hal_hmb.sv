@@ -134,6 +134,8 @@ module hal_hmb
   hmb_host_page_t [HMB_DESCS-1:0] table_bias;
   hmb_sum_t [HMB_DESCS-1:0] table_size;
   logic reads_idle;
+  logic xlate_stale;
+  logic issue_stale;
   logic host_idle;
   logic enabled;
   logic released;
@@ -182,6 +184,7 @@ module hal_hmb
       .table_read_index_o(table_read_index),
       .table_read_desc_i (table_read_desc),
       .reads_idle_i      (reads_idle),
+      .stale_i           (xlate_stale || issue_stale),
       .host_idle_i       (host_idle),
       .enabled_o         (enabled),
       .released_o        (released),
@@ -231,6 +234,7 @@ module hal_hmb
       .out_ready_i(access_ready),
       .out_o      (access),
       .busy_o     (xlate_busy),
+      .stale_o    (xlate_stale),
       .enabled_i  (enabled),
       .epoch_i    (epoch),
       .hsize_i    (hsize),
@@ -301,6 +305,7 @@ module hal_hmb
       .slot_release_i      (slot_release),
       .slot_release_index_i(slot_release_index),
       .busy_o              (issue_busy),
+      .stale_o             (issue_stale),
       .reads_idle_o        (reads_idle),
       .host_idle_o         (host_idle)
   );

@@ -58,6 +58,7 @@ module hal_hmb_issue
     input  hmb_write_idx_t   slot_release_index_i,
 
     output logic busy_o,
+    output logic stale_o,
     output logic reads_idle_o,
     output logic host_idle_o
 );
@@ -410,6 +411,7 @@ module hal_hmb_issue
   assign reads_idle_o = reads_q == '0;
   assign host_idle_o = reads_q == '0 && write_on_host_q == '0;
   assign busy_o = issue_valid_q || feed_active_q;
+  assign stale_o = issue_valid_q && !issue_q.disabled && issue_q.epoch != epoch_i;
 
   // a served write of the back end carries exactly its beats
   hmb_beat_t feed_beat_q;

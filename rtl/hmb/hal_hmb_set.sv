@@ -54,6 +54,7 @@ module hal_hmb_set
 
     // access path
     input logic reads_idle_i,
+    input logic stale_i,
     input logic host_idle_i,
 
     // buffer state
@@ -337,7 +338,7 @@ module hal_hmb_set
       SET_CHECK: begin
         if (abort_q || !check_ok) begin
           state_d = SET_FINISH;
-        end else if (reads_idle_i) begin
+        end else if (reads_idle_i && !stale_i) begin
           state_d = SET_LIST_REQ;
         end
       end

@@ -16,6 +16,7 @@ module hal_hmb_xlate
     input  logic        out_ready_i,
     output hmb_access_t out_o,
     output logic        busy_o,
+    output logic        stale_o,
 
     // buffer and active table
     input logic                            enabled_i,
@@ -188,6 +189,12 @@ module hal_hmb_xlate
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || out_valid_q;
+
+  // a request translated with a table that is no longer the active one
+  assign stale_o = (s1_valid_q && s1_enabled_q && s1_epoch_q != epoch_i) ||
+      (s2_valid_q && !s2_disabled_q && s2_epoch_q != epoch_i) ||
+      (s3_valid_q && !s3_disabled_q && s3_epoch_q != epoch_i) ||
+      (out_valid_q && !out_q.disabled && out_q.epoch != epoch_i);
 
   // start offsets of a loaded table rise, so at most one descriptor holds
   `HAL_ASSERT(holder_onehot_a, s3_space && s2_valid_q |-> $onehot0(s2_holder))

@@ -1,0 +1,423 @@
+  // reference model of the buffer, written from the specification
+
+  typedef struct {
+    longint badd;
+    longint bsize;
+  } desc_t;
+
+  // firmware limits as written
+  longint m_hmmin;
+  int m_hmmaxd;
+  bit m_hmnar;
+
+  // enabled buffer and kept record
+  bit m_enabled;
+  bit m_released;
+  bit m_hmnare;
+  bit m_closed;
+  desc_t m_desc[$];
+  longint m_page;
+  longint m_hsize;
+  longint m_list;
+  bit m_record;
+  desc_t r_desc[$];
+  longint r_hsize;
+  int r_mps;
+  longint r_list;
+
+  // what the back end wrote, by offset
+  byte unsigned shadow[longint];
+  bit unknown[longint];
+
+  // answers expected in request order
+  typedef struct {
+    logic [HMB_ID_W-1:0] id;
+    longint offset;
+    int length;
+    int allowed;
+    bit check_data;
+    byte unsigned data[$];
+  } expect_t;
+
+  expect_t exp_reads[$];
+  expect_t exp_writes[$];
+  int racy_mask;
+  int status_seen[8];
+
+  function automatic int bit_of(hal_hmb_status_e status);
+    return 1 << int'(status);
+  endfunction
+
+  function automatic longint page_bytes(int mps);
+    return longint'(4096) << mps;
+  endfunction
+
+  function automatic longint translate(longint offset);
+    longint start;
+    start = 0;
+    foreach (m_desc[d]) begin
+      if (offset < start + m_desc[d].bsize * m_page) return m_desc[d].badd + offset - start;
+      start += m_desc[d].bsize * m_page;
+    end
+    return -1;
+  endfunction
+
+  function automatic hal_hmb_status_e predict(hal_hmb_req_t req);
+    longint host;
+    if (fn_reset) return HMB_ABORTED;
+    if (!m_enabled || m_released) return HMB_DISABLED;
+    if (req.length == 0 || req.length > 512 || (req.offset % 512) + req.length > 512 ||
+        req.offset + req.length > m_hsize) begin
+      return HMB_OUT_OF_RANGE;
+    end
+    if (m_closed && m_hmnare && !req.admin) return HMB_RESTRICTED;
+    host = translate(req.offset);
+    if (!bme || in_error(host)) return HMB_HOST_ERROR;
+    return HMB_SUCCESS;
+  endfunction
+
+  function automatic int beats_of_request(longint offset, int length);
+    if (length == 0) return 1;
+    return int'(((offset % 64) + length + 63) / 64);
+  endfunction
+
+  // a write is taken into the shadow in request order, as the window order requires
+  function automatic void accept(hal_hmb_req_t req, byte unsigned bytes[$]);
+    expect_t entry;
+    hal_hmb_status_e status;
+    status = predict(req);
+    entry.id = req.id;
+    entry.offset = req.offset;
+    entry.length = int'(req.length);
+    entry.allowed = bit_of(status) | racy_mask;
+    entry.check_data = racy_mask == 0 && status == HMB_SUCCESS;
+    if (req.write) begin
+      for (int i = 0; i < int'(req.length); i++) begin
+        if (racy_mask != 0) begin
+          unknown[req.offset+i] = 1'b1;
+        end else if (status == HMB_SUCCESS) begin
+          shadow[req.offset+i] = bytes[i];
+        end
+      end
+      exp_writes.push_back(entry);
+    end else begin
+      for (int i = 0; i < int'(req.length) && entry.check_data; i++) begin
+        longint off;
+        off = req.offset + i;
+        if (unknown.exists(off)) entry.data.push_back(8'h00);
+        else if (shadow.exists(off)) entry.data.push_back(shadow[off]);
+        else entry.data.push_back(pattern(translate(off)));
+      end
+      exp_reads.push_back(entry);
+    end
+  endfunction
+
+  // back-end requests and write data
+  hal_hmb_req_t req_queue[$];
+  byte unsigned req_bytes[$][$];
+  hal_hmb_wbeat_t wbeat_queue[$];
+  int rdata_beat;
+  longint last_accept;
+  longint last_rdata_first;
+  int accepted;
+
+  task automatic queue_request(bit write, bit admin, longint offset, int length);
+    hal_hmb_req_t req;
+    byte unsigned bytes[$];
+    req = '{write: write, admin: admin, offset: offset, length: length, id: 8'($urandom)};
+    for (int i = 0; i < length; i++) bytes.push_back(8'($urandom));
+    req_queue.push_back(req);
+    req_bytes.push_back(bytes);
+    if (write) queue_beats(offset, length, bytes);
+  endtask
+
+  task automatic queue_beats(longint offset, int length, byte unsigned bytes[$]);
+    int beats;
+    longint first;
+    beats = beats_of_request(offset, length);
+    first = offset & ~longint'(63);
+    for (int b = 0; b < beats; b++) begin
+      hal_hmb_wbeat_t beat;
+      beat.data = {16{32'($urandom)}};
+      beat.keep = '0;
+      beat.last = b == beats - 1;
+      for (int i = 0; i < 64; i++) begin
+        longint off;
+        int index;
+        off = first + 64 * b + i;
+        index = int'(off - offset);
+        if (off >= offset && off < offset + length) begin
+          beat.data[8*i+:8] = bytes[index];
+          beat.keep[i] = 1'b1;
+        end
+      end
+      wbeat_queue.push_back(beat);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && hmb_req_valid && hmb_req_ready) begin
+      accept(req_queue[0], req_bytes[0]);
+      void'(req_queue.pop_front());
+      void'(req_bytes.pop_front());
+      last_accept = cycle;
+      accepted++;
+    end
+    if (rst_n && hmb_rdata_valid && hmb_rdata_ready) take_rdata(hmb_rdata);
+    if (rst_n && hmb_wrsp_valid && hmb_wrsp_ready) take_wrsp(hmb_wrsp);
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n && cycle < 2) begin
+      hmb_req_valid <= 1'b0;
+      hmb_wdata_valid <= 1'b0;
+    end else if (!hmb_req_valid || hmb_req_ready) begin
+      hmb_req_valid <= 1'b0;
+      if (req_queue.size() != 0 && chance(req_percent)) begin
+        hmb_req_valid <= 1'b1;
+        hmb_req <= req_queue[0];
+      end
+    end
+    if (!rst_n && cycle < 2) begin
+      hmb_req <= '0;
+    end else if (!hmb_wdata_valid || hmb_wdata_ready) begin
+      hmb_wdata_valid <= 1'b0;
+      if (wbeat_queue.size() != 0 && chance(req_percent)) begin
+        hmb_wdata_valid <= 1'b1;
+        hmb_wdata <= wbeat_queue.pop_front();
+      end
+    end
+    hmb_rdata_ready <= chance(rdata_ready_percent);
+    hmb_wrsp_ready  <= chance(wrsp_ready_percent);
+  end
+
+  function automatic void take_rdata(hal_hmb_rbeat_t beat);
+    expect_t entry;
+    int beats;
+    longint first;
+    if (exp_reads.size() == 0) begin
+      fail("read beat without a request");
+      return;
+    end
+    entry = exp_reads[0];
+    beats = beats_of_request(entry.offset, entry.length);
+    first = (entry.offset & ~longint'(63)) + 64 * rdata_beat;
+    if (rdata_beat == 0) last_rdata_first = cycle;
+    check("read id", beat.id, entry.id);
+    check("read status allowed", (entry.allowed >> int'(beat.status)) & 1, 1);
+    status_seen[int'(beat.status)]++;
+    check("read last", beat.last, rdata_beat == beats - 1);
+    for (int i = 0; i < 64; i++) begin
+      longint off;
+      bit want;
+      int index;
+      off  = first + i;
+      want = entry.length != 0 && off >= entry.offset && off < entry.offset + entry.length;
+      if (beat.keep[i] != want) begin
+        check($sformatf("read keep lane %0d", i), beat.keep[i], want);
+        break;
+      end
+      if (want && beat.status == HMB_SUCCESS && entry.check_data && !unknown.exists(off)) begin
+        index = int'(off - entry.offset);
+        check($sformatf("read data at %0h", off), beat.data[8*i+:8], entry.data[index]);
+      end
+      if (beat.status inside {HMB_DISABLED, HMB_OUT_OF_RANGE, HMB_RESTRICTED, HMB_ABORTED}) begin
+        if (beat.data[8*i+:8] != 0) check("refused read data zero", beat.data[8*i+:8], 0);
+      end
+    end
+    if (rdata_beat == beats - 1 || beat.last) begin
+      rdata_beat = 0;
+      void'(exp_reads.pop_front());
+    end else begin
+      rdata_beat++;
+    end
+  endfunction
+
+  function automatic void take_wrsp(hal_hmb_wrsp_t rsp);
+    if (exp_writes.size() == 0) begin
+      fail("write response without a request");
+      return;
+    end
+    check("write id", rsp.id, exp_writes[0].id);
+    check("write status allowed", (exp_writes[0].allowed >> int'(rsp.status)) & 1, 1);
+    status_seen[int'(rsp.status)]++;
+    void'(exp_writes.pop_front());
+  endfunction
+
+  // firmware side
+  hal_event_t events[$];
+  tag_t next_tag;
+
+  always @(posedge clk) begin
+    if (rst_n && evt_valid && evt_ready) events.push_back(evt);
+  end
+
+  task automatic reg_write(logic [7:0] offset, logic [31:0] data);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: 12'(offset), wdata: data};
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic reg_read(logic [7:0] offset, output logic [31:0] data);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: 12'(offset), wdata: '0};
+    @(negedge clk);
+    reg_req = '0;
+    data = reg_rdata;
+  endtask
+
+  task automatic set_limits(longint hmmin, int hmmaxd, bit hmnar);
+    reg_write(FW_HMB_MIN, 32'(hmmin));
+    reg_write(FW_HMB_CONFIG, 32'(hmmaxd) | (32'(hmnar) << HMB_CONFIG_HMNAR));
+    m_hmmin  = hmmin;
+    m_hmmaxd = hmmaxd;
+    m_hmnar  = hmnar;
+  endtask
+
+  // sends one set features and waits for its answer
+  task automatic send_set(hal_hmb_set_t value, output hal_hmb_done_t answer);
+    @(negedge clk);
+    set_valid = 1'b1;
+    set = value;
+    do @(posedge clk); while (!set_ready);
+    @(negedge clk);
+    set_valid = 1'b0;
+    wait_done(value.tag, answer);
+  endtask
+
+  // done_ready stays high, so every answer shows for one cycle
+  task automatic wait_done(tag_t tag, output hal_hmb_done_t answer);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(done_valid && done.tag == tag) && waited < 200000);
+    if (!done_valid) fail("set answered");
+    answer = done;
+    @(negedge clk);
+  endtask
+
+  function automatic hal_hmb_set_t make_set(bit ehm, bit mr, bit hmnare, longint hsize,
+                                            longint list, longint count);
+    next_tag++;
+    return '{tag: next_tag, ehm: ehm, mr: mr, hmnare: hmnare, hsize: 32'(hsize),
+             list_addr: 64'(list), list_count: 32'(count)};
+  endfunction
+
+  // writes a descriptor list into host memory
+  function automatic void write_list(longint list, desc_t descs[$]);
+    foreach (descs[d]) begin
+      for (int i = 0; i < 8; i++) host_mem[list+16*d+i] = 8'(descs[d].badd >> (8 * i));
+      for (int i = 0; i < 4; i++) host_mem[list+16*d+8+i] = 8'(descs[d].bsize >> (8 * i));
+      for (int i = 12; i < 16; i++) host_mem[list+16*d+i] = 8'($urandom);
+    end
+  endfunction
+
+  function automatic void make_descs(int count, int mps, output desc_t descs[$]);
+    descs = {};
+    for (int d = 0; d < count; d++) begin
+      desc_t desc;
+      desc.badd = HostBase + HostStride * d + page_bytes(mps) * pick(0, 7);
+      desc.bsize = pick(1, 3);
+      descs.push_back(desc);
+    end
+  endfunction
+
+  function automatic longint total_pages(desc_t descs[$]);
+    longint sum;
+    sum = 0;
+    foreach (descs[d]) sum += descs[d].bsize;
+    return sum;
+  endfunction
+
+  function automatic bit same_record(desc_t descs[$], longint hsize, int mps, longint list);
+    if (!m_record || hsize != r_hsize || mps != r_mps || (list & ~longint'(15)) != r_list ||
+        descs.size() != r_desc.size()) begin
+      return 1'b0;
+    end
+    foreach (descs[d]) begin
+      if (descs[d].badd != r_desc[d].badd || descs[d].bsize != r_desc[d].bsize) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // enable through the set path; returns the answer and checks the event
+  task automatic enable(desc_t descs[$], longint hsize, longint list, bit mr, bit hmnare,
+                        output hal_hmb_done_t answer);
+    bit returned;
+    int prior;
+    returned = mr && same_record(descs, hsize, int'(cc_mps), list);
+    prior = events.size();
+    write_list(list, descs);
+    send_set(make_set(1'b1, mr, hmnare, hsize, list, descs.size()), answer);
+    if (answer.status == STATUS_SUCCESS && !answer.drop) begin
+      check("enabled event", events.size(), prior + 1);
+      if (events.size() == prior + 1) check_enable_event(events[$], returned, descs.size(), hsize);
+      adopt(descs, hsize, list, hmnare);
+    end else if (!answer.drop && answer.status.sc != SC_COMMAND_SEQUENCE_ERROR) begin
+      check("no event on a failed enable", events.size(), prior);
+    end
+  endtask
+
+  task automatic check_enable_event(hal_event_t event_seen, bit returned, int count,
+                                    longint hsize);
+    check("event kind", event_seen.kind, EVT_HMB_ENABLED);
+    check("event returned", event_seen.reason[0], returned);
+    check("event arg0", event_seen.arg0, count);
+    check("event arg1", event_seen.arg1, hsize);
+    check("event fn", event_seen.fn, 0);
+  endtask
+
+  function automatic void adopt(desc_t descs[$], longint hsize, longint list, bit hmnare);
+    m_enabled = 1'b1;
+    m_released = 1'b0;
+    m_desc = descs;
+    m_page = page_bytes(int'(cc_mps));
+    m_hsize = hsize * m_page;
+    m_list = list & ~longint'(15);
+    m_hmnare = hmnare && m_hmnar;
+    m_record = 1'b1;
+    r_desc = descs;
+    r_hsize = hsize;
+    r_mps = int'(cc_mps);
+    r_list = m_list;
+    shadow.delete();
+    unknown.delete();
+  endfunction
+
+  // disable with the firmware handshake
+  task automatic disable_buffer();
+    hal_hmb_done_t answer;
+    hal_hmb_set_t value;
+    int prior;
+    prior = events.size();
+    @(negedge clk);
+    set_valid = 1'b1;
+    value = make_set(1'b0, 1'b0, 1'b0, 0, 0, 0);
+    set = value;
+    do @(posedge clk); while (!set_ready);
+    @(negedge clk);
+    set_valid = 1'b0;
+    wait_event(prior);
+    if (events.size() > prior) check("disable event", events[prior].kind, EVT_HMB_DISABLE_REQUEST);
+    check("no answer before release", done_valid && done.tag == value.tag, 0);
+    reg_write(FW_HMB_RELEASE, 1);
+    m_released = 1'b1;
+    wait_done(value.tag, answer);
+    check("disable answered after the host finished", host_quiet(), 1);
+    check("disable status", answer.status, STATUS_SUCCESS);
+    check("disable not dropped", answer.drop, 0);
+    m_enabled  = 1'b0;
+    m_released = 1'b0;
+  endtask
+
+  task automatic wait_event(int prior);
+    int waited;
+    waited = 0;
+    while (events.size() == prior && waited < 10000) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
