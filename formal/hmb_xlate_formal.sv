@@ -134,6 +134,7 @@ module hmb_xlate_formal
       .out_o      (out),
       .busy_o     (busy),
       .stale_o    (stale),
+      .reset_i    (1'b0),
       .enabled_i  (enabled_q),
       .epoch_i    (epoch_q),
       .hsize_i    (hsize_q),
@@ -159,8 +160,8 @@ module hmb_xlate_formal
   endfunction
 
   function automatic logic lands(hmb_granule_t granule, hmb_host_page_t page, int unsigned d);
-    return holds(granule, d) && page == ref_page_q[d] + hmb_host_page_t'(hmb_sum_t'(granule) -
-        ref_start_q[d]);
+    return holds(granule, d) &&
+        page == ref_page_q[d] + hmb_host_page_t'(hmb_sum_t'(granule) - ref_start_q[d]);
   endfunction
 
   function automatic logic translated(logic [HMB_OFF_W-1:0] offset, haddr_t addr);
@@ -181,7 +182,9 @@ module hmb_xlate_formal
   logic out_matches;
 
   assign in_descriptor = !(out_valid && !out.disabled && !out.out_of_range && out.epoch == epoch_q) ||
-      translated(out.offset, out.addr);
+      translated(
+      out.offset, out.addr
+  );
 
   always_comb begin
     table_matches = hsize_q <= OffsetGranules && 32'(count_q) <= DESCS &&
@@ -209,7 +212,7 @@ module hmb_xlate_formal
             ref_stage_size_q[(d+DESCS-1)%DESCS]);
       end
     end
-    stage_matches &= loaded_q == '0 || ref_stage_sum_q ==
+    stage_matches &= loaded_q == '0 ? ref_stage_sum_q == '0 : ref_stage_sum_q ==
         ref_stage_start_q[IndexWidth'(loaded_q - 1'b1)] + ref_stage_size_q[IndexWidth'(loaded_q - 1'b1)];
   end
 
@@ -225,7 +228,8 @@ module hmb_xlate_formal
         hmb_sum_t'(u_xlate.s2_q.offset[HMB_OFF_W-1:MIN_PAGE_SHIFT]) < hsize_q));
     s3_matches = !(u_xlate.s3_valid_q && !u_xlate.s3_disabled_q && u_xlate.s3_epoch_q == epoch_q) ||
         ((u_xlate.s3_out_of_range_q ||
-        translated(u_xlate.s3_q.offset, {u_xlate.s3_page, u_xlate.s3_q.offset[MIN_PAGE_SHIFT-1:0]})));
+        translated(u_xlate.s3_q.offset, {u_xlate.s3_page, u_xlate.s3_q.offset[MIN_PAGE_SHIFT-1:0]}))
+        );
     out_matches = !(u_xlate.s1_valid_q && u_xlate.s1_enabled_q && u_xlate.s1_epoch_q == epoch_q) ||
         count_q != '0;
   end
@@ -264,10 +268,8 @@ module hmb_xlate_formal
   legal_commit_a :
   assume property (@(posedge clk_i) disable iff (!rst_ni) legal_commit);
 
-  inside_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid && !out.disabled && !out.out_of_range && out.epoch == epoch_q |->
-      translated(out.offset, out.addr));
+  in_descriptor_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_descriptor);
   table_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_matches);
   stage_matches_a :

@@ -6,7 +6,7 @@ module tb_hmb_xlate_formal;
 
   logic clk;
   logic rst_n;
-  int cycles;
+  int   cycles;
 
   initial begin
     clk = 1'b0;
@@ -87,17 +87,18 @@ module tb_hmb_xlate_formal;
       disable_buffer <= 1'b0;
       if (u_formal.enabled_q) begin
         disable_buffer <= chance(1);
-      end else if (u_formal.loaded_q == 0 || (chance(30) && u_formal.loaded_q < Descs &&
-                   !start && !commit)) begin
+      end else if (!load_valid && !start && !commit && (u_formal.loaded_q == 0 || (chance(
+              30
+          ) && u_formal.loaded_q < Descs))) begin
         if (u_formal.loaded_q == 0 && !load_valid && !start && chance(50)) begin
           start <= 1'b1;
         end else if (!start) begin
           load_valid <= 1'b1;
-          load_page <= hmb_host_page_t'({$urandom, $urandom});
-          load_size <= HMB_BSIZE_W'(1 + $urandom % 3);
+          load_page  <= hmb_host_page_t'({$urandom, $urandom});
+          load_size  <= HMB_BSIZE_W'(1 + $urandom % 3);
           loads++;
         end
-      end else if (!load_valid && !start && !u_formal.stale && chance(20)) begin
+      end else if (!load_valid && !start && !commit && !u_formal.stale && chance(20)) begin
         commit <= 1'b1;
         commits++;
         buffer_bytes = longint'(u_formal.ref_stage_sum_q) << MIN_PAGE_SHIFT;

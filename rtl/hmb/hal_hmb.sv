@@ -235,6 +235,7 @@ module hal_hmb
       .out_o      (access),
       .busy_o     (xlate_busy),
       .stale_o    (xlate_stale),
+      .reset_i    (reset_i),
       .enabled_i  (enabled),
       .epoch_i    (epoch),
       .hsize_i    (hsize),

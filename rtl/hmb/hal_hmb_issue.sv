@@ -162,7 +162,7 @@ module hal_hmb_issue
   always_comb begin
     refuse = 1'b1;
     refuse_status = HMB_SUCCESS;
-    if (reset_i) begin
+    if (reset_i || issue_q.aborted) begin
       refuse_status = HMB_ABORTED;
     end else if (issue_q.disabled || !enabled_i || released_i || issue_q.epoch != epoch_i) begin
       refuse_status = HMB_DISABLED;

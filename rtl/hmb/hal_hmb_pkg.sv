@@ -48,6 +48,7 @@ package hal_hmb_pkg;
     logic empty;
     haddr_t addr;
     logic epoch;
+    logic aborted;
     logic disabled;
     logic out_of_range;
   } hmb_access_t;

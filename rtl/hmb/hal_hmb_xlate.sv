@@ -19,6 +19,7 @@ module hal_hmb_xlate
     output logic        stale_o,
 
     // buffer and active table
+    input logic                            reset_i,
     input logic                            enabled_i,
     input logic                            epoch_i,
     input hmb_sum_t                        hsize_i,
@@ -74,12 +75,14 @@ module hal_hmb_xlate
   hal_hmb_req_t s1_q;
   logic s1_enabled_q;
   logic s1_epoch_q;
+  logic s1_aborted_q;
 
   always_ff @(posedge clk_i) begin
     if (s1_space && req_valid_i) begin
       s1_q <= req_i;
       s1_enabled_q <= enabled_i;
       s1_epoch_q <= epoch_i;
+      s1_aborted_q <= reset_i;
     end
   end
 
@@ -110,6 +113,7 @@ module hal_hmb_xlate
 
   hal_hmb_req_t s2_q;
   logic [DESCS-1:0] s2_above_q;
+  logic s2_aborted_q;
   logic s2_disabled_q;
   logic s2_out_of_range_q;
   logic s2_epoch_q;
@@ -120,6 +124,7 @@ module hal_hmb_xlate
     if (s2_space && s1_valid_q) begin
       s2_q <= s1_q;
       s2_above_q <= s1_above;
+      s2_aborted_q <= s1_aborted_q;
       s2_disabled_q <= !s1_enabled_q;
       s2_out_of_range_q <= !(s1_length_ok && s1_window_ok && s1_inside);
       s2_epoch_q <= s1_epoch_q;
@@ -142,6 +147,7 @@ module hal_hmb_xlate
 
   hal_hmb_req_t s3_q;
   hmb_host_page_t s3_bias_q;
+  logic s3_aborted_q;
   logic s3_disabled_q;
   logic s3_out_of_range_q;
   logic s3_epoch_q;
@@ -152,6 +158,7 @@ module hal_hmb_xlate
     if (s3_space && s2_valid_q) begin
       s3_q <= s2_q;
       s3_bias_q <= s2_bias;
+      s3_aborted_q <= s2_aborted_q;
       s3_disabled_q <= s2_disabled_q;
       s3_out_of_range_q <= s2_out_of_range_q;
       s3_epoch_q <= s2_epoch_q;
@@ -180,6 +187,7 @@ module hal_hmb_xlate
           empty: s3_q.length == '0,
           addr: {s3_page, s3_q.offset[MIN_PAGE_SHIFT-1:0]},
           epoch: s3_epoch_q,
+          aborted: s3_aborted_q,
           disabled: s3_disabled_q,
           out_of_range: s3_out_of_range_q
       };

@@ -48,7 +48,10 @@
   endfunction
 
   // read requests and beats
+  bit rd_beat_taken;
+
   always @(posedge clk) begin
+    rd_beat_taken = rst_n && rd_beat_valid && rd_beat_ready;
     if (rst_n && rd_req_valid && rd_req_ready) begin
       if ((rd_req.addr & 511) + rd_req.length > 512 || rd_req.length == 0) fail("dma read block");
       rd_jobs.push_back(make_job(rd_req.addr, int'(rd_req.length), rd_latency_min,
@@ -85,7 +88,7 @@
     if (!rst_n) begin
       rd_beat_valid <= 1'b0;
       rd_beat <= '0;
-    end else if (!rd_beat_valid || rd_beat_ready) begin
+    end else if (!rd_beat_valid || rd_beat_taken) begin
       if (rd_jobs.size() != 0 && rd_jobs[0].due <= cycle && chance(beat_ready_percent)) begin
         rd_beat_valid <= 1'b1;
         rd_beat <= make_beat(rd_jobs[0], rd_beat_index);

@@ -106,7 +106,7 @@
         off = req.offset + i;
         if (unknown.exists(off)) entry.data.push_back(8'h00);
         else if (shadow.exists(off)) entry.data.push_back(shadow[off]);
-        else entry.data.push_back(pattern(translate(off)));
+        else entry.data.push_back(host_byte(translate(off)));
       end
       exp_reads.push_back(entry);
     end
@@ -155,8 +155,14 @@
     end
   endtask
 
+  // handshakes are taken at the clock edge, the next offer is made at the falling edge
+  bit req_taken;
+  bit wdata_taken;
+
   always @(posedge clk) begin
-    if (rst_n && hmb_req_valid && hmb_req_ready) begin
+    req_taken = rst_n && hmb_req_valid && hmb_req_ready;
+    wdata_taken = rst_n && hmb_wdata_valid && hmb_wdata_ready;
+    if (req_taken) begin
       accept(req_queue[0], req_bytes[0]);
       void'(req_queue.pop_front());
       void'(req_bytes.pop_front());
@@ -171,7 +177,7 @@
     if (!rst_n && cycle < 2) begin
       hmb_req_valid <= 1'b0;
       hmb_wdata_valid <= 1'b0;
-    end else if (!hmb_req_valid || hmb_req_ready) begin
+    end else if (!hmb_req_valid || req_taken) begin
       hmb_req_valid <= 1'b0;
       if (req_queue.size() != 0 && chance(req_percent)) begin
         hmb_req_valid <= 1'b1;
@@ -179,8 +185,8 @@
       end
     end
     if (!rst_n && cycle < 2) begin
-      hmb_req <= '0;
-    end else if (!hmb_wdata_valid || hmb_wdata_ready) begin
+      hmb_wdata <= '0;
+    end else if (!hmb_wdata_valid || wdata_taken) begin
       hmb_wdata_valid <= 1'b0;
       if (wbeat_queue.size() != 0 && chance(req_percent)) begin
         hmb_wdata_valid <= 1'b1;
@@ -204,7 +210,9 @@
     first = (entry.offset & ~longint'(63)) + 64 * rdata_beat;
     if (rdata_beat == 0) last_rdata_first = cycle;
     check("read id", beat.id, entry.id);
-    check("read status allowed", (entry.allowed >> int'(beat.status)) & 1, 1);
+    if (((entry.allowed >> int'(beat.status)) & 1) == 0) begin
+      check($sformatf("read status %0d of id %0h allowed", beat.status, beat.id), entry.allowed, 0);
+    end
     status_seen[int'(beat.status)]++;
     check("read last", beat.last, rdata_beat == beats - 1);
     for (int i = 0; i < 64; i++) begin
@@ -239,13 +247,17 @@
       return;
     end
     check("write id", rsp.id, exp_writes[0].id);
-    check("write status allowed", (exp_writes[0].allowed >> int'(rsp.status)) & 1, 1);
+    if (((exp_writes[0].allowed >> int'(rsp.status)) & 1) == 0) begin
+      check($sformatf("write status %0d of id %0h allowed", rsp.status, rsp.id), exp_writes[0].allowed,
+            0);
+    end
     status_seen[int'(rsp.status)]++;
     void'(exp_writes.pop_front());
   endfunction
 
   // firmware side
   hal_event_t events[$];
+  int release_delay;
   tag_t next_tag;
 
   always @(posedge clk) begin
@@ -403,6 +415,7 @@
     wait_event(prior);
     if (events.size() > prior) check("disable event", events[prior].kind, EVT_HMB_DISABLE_REQUEST);
     check("no answer before release", done_valid && done.tag == value.tag, 0);
+    idle(release_delay);
     reg_write(FW_HMB_RELEASE, 1);
     m_released = 1'b1;
     wait_done(value.tag, answer);

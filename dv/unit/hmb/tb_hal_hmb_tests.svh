@@ -14,6 +14,8 @@
     error_low = 0;
     error_high = 0;
     racy_mask = 0;
+    release_delay = 0;
+    next_tag = '0;
     cc_mps = '0;
     fn_reset = 1'b0;
     close = 1'b0;
@@ -196,6 +198,7 @@
     desc_t descs[$];
     hal_hmb_done_t first;
     hal_hmb_done_t second;
+    set_limits(4, 32, 0);
     make_descs(16, 1, descs);
     write_list(ListBase, descs);
     rd_latency_min = 200;
@@ -212,6 +215,7 @@
     adopt(descs, total_pages(descs), ListBase, 0);
     rd_latency_min = 2;
     rd_latency_max = 40;
+    release_delay = 40;
     fork
       disable_buffer();
       begin
@@ -221,6 +225,7 @@
         check("set while disabling", second.status, status_generic(SC_COMMAND_SEQUENCE_ERROR));
       end
     join
+    release_delay = 0;
   endtask
 
   task automatic test_limit_register();
@@ -267,7 +272,9 @@
     changed[0].bsize += 1;
     returned_case("other size", changed, ListBase + 64, 1'b1);
     cc_mps = 4'd1;
+    make_descs(8, 1, changed);
     returned_case("other page size", changed, ListBase + 64, 1'b1);
+    returned_case("same at the other page size", changed, ListBase + 64, 1'b1);
   endtask
 
   task automatic test_statuses();
