@@ -7,8 +7,9 @@ the queue (``hal_fifo``), the round-robin arbiters (``hal_rr_arb`` and
 linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``),
 completion posting (``hal_cq_post`` with ``hal_cq_store``), tag ownership
 (``hal_tag_ctx`` with ``hal_tag_quota``), the prefetch blocks of
-``hal_sq_fetch``, the weighted rounds of ``hal_arb`` and the packet merge of
-the back-end port (``hal_be_merge``). Each block is
+``hal_sq_fetch``, the weighted rounds of ``hal_arb``, the packet merge of
+the back-end port (``hal_be_merge``) and the translation of the host memory
+buffer (``hal_hmb_xlate`` with ``hal_hmb_table``). Each block is
 instantiated small inside a wrapper in ``formal/`` next to a reference model
 written from the block's contract, and the wrapper compares the two every
 cycle. ``make formal`` runs ``formal/run_formal.py``, which runs every
@@ -21,12 +22,15 @@ The RTL is read unchanged. Where a block takes a size from the package, it has
 a parameter whose default is the package value, and only the wrapper sets a
 smaller one: ``QUEUES`` of ``hal_cq_post``, ``TAGS`` of ``hal_tag_ctx`` and
 ``hal_tag_quota``, and ``BLOCKS`` of ``hal_sq_fetch``, which passes its block
-index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``.
+index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``, and ``DESCS`` of
+``hal_hmb_table`` and ``hal_hmb_xlate``.
 
 Every property is written twice. The wrapper's ``FORMAL`` branch states it as
 an immediate assertion on a named signal, the form the proof reads. For the
-first five blocks and the packet merge the wrapper's other branch states it
-as concurrent SVA, which ``tb_formal`` (``tb_merge_formal`` for the merge)
+first five blocks, the packet merge and the buffer translation the
+wrapper's other branch states it as concurrent SVA, which ``tb_formal``
+(``tb_merge_formal`` for the merge, ``tb_hmb_xlate_formal`` for the
+translation)
 runs in the simulator and in Verilator through ``formal/tests.list`` with
 constrained random stimulus, and the environment constraints are concurrent
 ``assume property`` checks there. For the last four
@@ -137,6 +141,15 @@ Properties
      - a beat is taken in every cycle in which ``out_ready_i`` is asserted and
        a source that may send is valid (either source at a packet boundary,
        the packet's own source inside it)
+   * - ``hal_hmb_xlate``
+     - every request that leaves translation enabled, in range and of the
+       current table lies inside exactly the descriptor whose region holds
+       its offset, at that descriptor's BADD plus the offset's distance from
+       the region's start, with bits 11:0 unchanged
+   * - ``hal_hmb_table``
+     - the start offsets and biases of the active and the staging table
+       equal those of a reference list built from the same loads, and the
+       running sum equals the reference sum
 
 The list environments append a tag only while it is on no list, or in the
 cycle it is popped, so each tag has exactly one owner. A pop is issued only
@@ -197,6 +210,17 @@ for the run, and a restart input lets a tag begin its offsets again while no
 packet of it is open or waiting, as when a tag is reused. Beat data are
 reduced to the tag and offset, which is sound because the merge only selects
 its data. ``tb_merge_formal`` drives 16 tags with 16-bit offsets.
+
+The translation environment loads up to four list entries in order after a
+start, each with a nonzero BSIZE, free BADD and a page size of CC.MPS 0 to 4
+held for the run, and commits them only while the buffer is disabled, with
+a sum of at most 2^40 bytes and no request of an earlier table in flight,
+which is the rule the set sequence keeps. It disables the buffer at any
+time, and requests and the output ready are free. The reference keeps its
+own list of BADD, start and size, and the property is checked at the output
+register. Helper invariants on the table, the staging table and pipeline
+stages 2 and 3 make it inductive. ``tb_hmb_xlate_formal`` drives the same
+rules with sizes of 1 to 3 pages and offsets mostly inside the buffer.
 
 The RAM-backed queue is checked with sequence numbers in place of free data.
 Each push carries the count of earlier pushes and each pop must return the

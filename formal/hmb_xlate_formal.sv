@@ -26,13 +26,11 @@ module hmb_xlate_formal
   logic req_ready;
   logic out_valid;
   hmb_access_t out;
-  logic busy;
   logic stale;
   hmb_sum_t table_sum;
   hmb_desc_t table_desc;
   hmb_granule_t [DESCS-1:0] table_start;
   hmb_host_page_t [DESCS-1:0] table_bias;
-  hmb_sum_t [DESCS-1:0] table_size;
 
   // the environment: loads in list order, a commit only with the pipeline empty
   logic [CountWidth-1:0] loaded_q;
@@ -117,8 +115,7 @@ module hmb_xlate_formal
       .read_index_i('0),
       .read_desc_o (table_desc),
       .start_o     (table_start),
-      .bias_o      (table_bias),
-      .size_o      (table_size)
+      .bias_o      (table_bias)
   );
 
   hal_hmb_xlate #(
@@ -132,7 +129,6 @@ module hmb_xlate_formal
       .out_valid_o(out_valid),
       .out_ready_i(out_ready_i),
       .out_o      (out),
-      .busy_o     (busy),
       .stale_o    (stale),
       .reset_i    (1'b0),
       .enabled_i  (enabled_q),
@@ -205,7 +201,7 @@ module hmb_xlate_formal
         stage_matches &= u_table.stage_start_q[d] == hmb_granule_t'(ref_stage_start_q[d]) &&
             u_table.stage_bias_q[d] == ref_stage_page_q[d] -
             hmb_host_page_t'(ref_stage_start_q[d]) &&
-            u_table.stage_size_q[d] == ref_stage_size_q[d] && ref_stage_size_q[d] != '0 &&
+            ref_stage_size_q[d] != '0 &&
             ref_stage_size_q[d] < EntryGranules && ref_stage_start_q[d] < EntryGranules * DESCS &&
             (d == 0 ? ref_stage_start_q[d] == '0 :
             ref_stage_start_q[d] == ref_stage_start_q[(d+DESCS-1)%DESCS] +

@@ -132,7 +132,6 @@ module hal_hmb
   hmb_desc_t table_read_desc;
   hmb_granule_t [HMB_DESCS-1:0] table_start_offsets;
   hmb_host_page_t [HMB_DESCS-1:0] table_bias;
-  hmb_sum_t [HMB_DESCS-1:0] table_size;
   logic reads_idle;
   logic xlate_stale;
   logic issue_stale;
@@ -209,8 +208,7 @@ module hal_hmb
       .read_index_i(table_read_index),
       .read_desc_o (table_read_desc),
       .start_o     (table_start_offsets),
-      .bias_o      (table_bias),
-      .size_o      (table_size)
+      .bias_o      (table_bias)
   );
 
   // translation
@@ -219,7 +217,6 @@ module hal_hmb
   logic access_valid;
   logic access_ready;
   hmb_access_t access;
-  logic xlate_busy;
 
   assign req_valid = hmb_req_valid_i && running;
   assign hmb_req_ready_o = req_ready && running;
@@ -233,7 +230,6 @@ module hal_hmb
       .out_valid_o(access_valid),
       .out_ready_i(access_ready),
       .out_o      (access),
-      .busy_o     (xlate_busy),
       .stale_o    (xlate_stale),
       .reset_i    (reset_i),
       .enabled_i  (enabled),
@@ -259,10 +255,8 @@ module hal_hmb
   logic read_done;
   logic slot_release;
   hmb_write_idx_t slot_release_index;
-  logic issue_busy;
   logic access_beat_valid;
   logic access_beat_ready;
-  logic return_busy;
 
   assign wdata_valid = hmb_wdata_valid_i && running;
   assign hmb_wdata_ready_o = wdata_ready && running;
@@ -305,7 +299,6 @@ module hal_hmb
       .read_done_i         (read_done),
       .slot_release_i      (slot_release),
       .slot_release_index_i(slot_release_index),
-      .busy_o              (issue_busy),
       .stale_o             (issue_stale),
       .reads_idle_o        (reads_idle),
       .host_idle_o         (host_idle)
@@ -343,18 +336,11 @@ module hal_hmb
       .rdata_o             (hmb_rdata_o),
       .wrsp_valid_o        (hmb_wrsp_valid_o),
       .wrsp_ready_i        (hmb_wrsp_ready_i),
-      .wrsp_o              (hmb_wrsp_o),
-      .busy_o              (return_busy)
+      .wrsp_o              (hmb_wrsp_o)
   );
 
   assign busy_o = !host_idle || list_busy;
 
-  // the table size feeds the proof only
-  logic unused_sizes;
-  logic unused_busy;
-
-  assign unused_sizes = ^table_size;
-  assign unused_busy  = xlate_busy ^ issue_busy ^ return_busy;
 
   `HAL_ASSERT(req_ready_in_reset_a, !running |-> !hmb_req_ready_o && !hmb_wdata_ready_o)
   `HAL_ASSERT(rd_beat_stable_a,

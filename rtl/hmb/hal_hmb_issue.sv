@@ -57,7 +57,6 @@ module hal_hmb_issue
     input  logic             slot_release_i,
     input  hmb_write_idx_t   slot_release_index_i,
 
-    output logic busy_o,
     output logic stale_o,
     output logic reads_idle_o,
     output logic host_idle_o
@@ -410,7 +409,6 @@ module hal_hmb_issue
 
   assign reads_idle_o = reads_q == '0;
   assign host_idle_o = reads_q == '0 && write_on_host_q == '0;
-  assign busy_o = issue_valid_q || feed_active_q;
   assign stale_o = issue_valid_q && !issue_q.disabled && issue_q.epoch != epoch_i;
 
   // a served write of the back end carries exactly its beats

@@ -30,9 +30,7 @@ module hal_hmb_return
     output hal_hmb_rbeat_t rdata_o,
     output logic           wrsp_valid_o,
     input  logic           wrsp_ready_i,
-    output hal_hmb_wrsp_t  wrsp_o,
-
-    output logic busy_o
+    output hal_hmb_wrsp_t  wrsp_o
 );
 
   `include "hal_assert.svh"
@@ -202,7 +200,6 @@ module hal_hmb_return
 
   assign wrsp_valid_o = wrsp_valid_q;
   assign wrsp_o = wrsp_q;
-  assign busy_o = read_valid || rdata_valid_q || write_valid || wrsp_valid_q;
 
   `HAL_ASSERT(rdata_stable_a, rdata_valid_o && !rdata_ready_i |=> rdata_valid_o && $stable(rdata_o))
   `HAL_ASSERT(wrsp_stable_a, wrsp_valid_o && !wrsp_ready_i |=> wrsp_valid_o && $stable(wrsp_o))

@@ -24,8 +24,7 @@ module hal_hmb_table
 
     // active table
     output hmb_granule_t   [DESCS-1:0] start_o,
-    output hmb_host_page_t [DESCS-1:0] bias_o,
-    output hmb_sum_t       [DESCS-1:0] size_o
+    output hmb_host_page_t [DESCS-1:0] bias_o
 );
 
   `include "hal_assert.svh"
@@ -34,7 +33,6 @@ module hal_hmb_table
   hmb_desc_t [DESCS-1:0] stage_desc_q;
   hmb_granule_t [DESCS-1:0] stage_start_q;
   hmb_host_page_t [DESCS-1:0] stage_bias_q;
-  hmb_sum_t [DESCS-1:0] stage_size_q;
   hmb_sum_t sum_q;
   hmb_sum_t load_granules;
 
@@ -56,12 +54,10 @@ module hal_hmb_table
       stage_desc_q  <= '0;
       stage_start_q <= '0;
       stage_bias_q  <= '0;
-      stage_size_q  <= '0;
     end else if (load_valid_i) begin
       stage_desc_q[load_index_i]  <= '{page: load_page_i, size: load_size_i};
       stage_start_q[load_index_i] <= hmb_granule_t'(sum_q);
       stage_bias_q[load_index_i]  <= load_page_i - hmb_host_page_t'(sum_q);
-      stage_size_q[load_index_i]  <= load_granules;
     end
   end
 
@@ -69,19 +65,16 @@ module hal_hmb_table
   hmb_desc_t [DESCS-1:0] desc_q;
   hmb_granule_t [DESCS-1:0] start_q;
   hmb_host_page_t [DESCS-1:0] bias_q;
-  hmb_sum_t [DESCS-1:0] size_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_q  <= '0;
       start_q <= '0;
       bias_q  <= '0;
-      size_q  <= '0;
     end else if (commit_i) begin
       desc_q  <= stage_desc_q;
       start_q <= stage_start_q;
       bias_q  <= stage_bias_q;
-      size_q  <= stage_size_q;
     end
   end
 
@@ -89,7 +82,6 @@ module hal_hmb_table
   assign read_desc_o = desc_q[read_index_i];
   assign start_o = start_q;
   assign bias_o = bias_q;
-  assign size_o = size_q;
 
   `HAL_ASSERT_INIT(descs_check_a, DESCS >= 2 && DESCS <= HMB_DESCS)
   `HAL_ASSERT(no_load_at_commit_a, commit_i |-> !load_valid_i && !start_i)

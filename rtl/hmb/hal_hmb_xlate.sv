@@ -15,7 +15,6 @@ module hal_hmb_xlate
     output logic        out_valid_o,
     input  logic        out_ready_i,
     output hmb_access_t out_o,
-    output logic        busy_o,
     output logic        stale_o,
 
     // buffer and active table
@@ -196,8 +195,6 @@ module hal_hmb_xlate
 
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || out_valid_q;
-
   // a request translated with a table that is no longer the active one
   assign stale_o = (s1_valid_q && s1_enabled_q && s1_epoch_q != epoch_i) ||
       (s2_valid_q && !s2_disabled_q && s2_epoch_q != epoch_i) ||
