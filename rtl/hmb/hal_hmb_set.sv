@@ -353,7 +353,7 @@ module hal_hmb_set
         end
       end
       SET_DECIDE: begin
-        state_d = (abort_q || !list_ok) ? SET_FINISH : SET_ENABLE_EVENT;
+        state_d = (abort_q || reset_i || !list_ok) ? SET_FINISH : SET_ENABLE_EVENT;
       end
       SET_ENABLE_EVENT: begin
         if (evt_ready_i) begin
@@ -424,8 +424,9 @@ module hal_hmb_set
   logic commit;
   logic record_drop;
 
-  assign commit = state_q == SET_DECIDE && !abort_q && list_ok;
-  assign record_drop = state_q == SET_DECIDE && !abort_q && !list_ok;
+  // a reset in the decide cycle already leaves table and record alone
+  assign commit = state_q == SET_DECIDE && !abort_q && !reset_i && list_ok;
+  assign record_drop = state_q == SET_DECIDE && !abort_q && !reset_i && !list_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
