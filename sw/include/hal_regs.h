@@ -186,6 +186,8 @@
 #define HAL_FW_CFG_ERROR_CPL_TAG_WIDTH    1u
 #define HAL_FW_CFG_ERROR_FDP_SHIFT        8u
 #define HAL_FW_CFG_ERROR_FDP_WIDTH        1u
+#define HAL_FW_CFG_ERROR_HMB_SHIFT        9u
+#define HAL_FW_CFG_ERROR_HMB_WIDTH        1u
 
 #define HAL_FW_US_PRESCALE_VALUE_SHIFT    0u
 #define HAL_FW_US_PRESCALE_VALUE_WIDTH    16u
@@ -303,6 +305,7 @@
 #define HAL_FID_INT_COALESCING    0x08u
 #define HAL_FID_INT_VECTOR_CFG    0x09u
 #define HAL_FID_APST              0x0Cu
+#define HAL_FID_HMB               0x0Du
 #define HAL_FID_HCTM              0x10u
 
 /* firmware port: power and thermal */
@@ -378,6 +381,70 @@
 #define HAL_FDP_PID_BITS          16u
 #define HAL_FDP_PID(group, handle, rgif) \
   (((unsigned)(group) << (HAL_FDP_PID_BITS - (unsigned)(rgif))) | (unsigned)(handle))
+
+/* firmware port: host memory buffer */
+#define HAL_FW_HMB_BASE           0x1200u
+#define HAL_FW_HMB_END            0x12FFu
+#define HAL_FW_HMB_MIN            0x1200u
+#define HAL_FW_HMB_MINDS          0x1204u
+#define HAL_FW_HMB_CONFIG         0x1208u
+#define HAL_FW_HMB_RELEASE        0x120Cu
+#define HAL_FW_HMB_STATE          0x1210u
+#define HAL_FW_HMB_HSIZE          0x1214u
+#define HAL_FW_HMB_LIST_LO        0x1218u
+#define HAL_FW_HMB_LIST_HI        0x121Cu
+#define HAL_FW_HMB_LIST_COUNT     0x1220u
+
+#define HAL_FW_HMB_HMMAXD_SHIFT           0u
+#define HAL_FW_HMB_HMMAXD_WIDTH           6u
+#define HAL_FW_HMB_HMNAR_SHIFT            8u
+#define HAL_FW_HMB_HMNAR_WIDTH            1u
+#define HAL_FW_HMB_RELEASE_BIT_SHIFT      0u
+#define HAL_FW_HMB_RELEASE_BIT_WIDTH      1u
+#define HAL_FW_HMB_ENABLED_SHIFT          0u
+#define HAL_FW_HMB_ENABLED_WIDTH          1u
+#define HAL_FW_HMB_LOADING_SHIFT          1u
+#define HAL_FW_HMB_LOADING_WIDTH          1u
+#define HAL_FW_HMB_RELEASE_WAIT_SHIFT     2u
+#define HAL_FW_HMB_RELEASE_WAIT_WIDTH     1u
+#define HAL_FW_HMB_DRAINING_SHIFT         3u
+#define HAL_FW_HMB_DRAINING_WIDTH         1u
+#define HAL_FW_HMB_RECORD_SHIFT           4u
+#define HAL_FW_HMB_RECORD_WIDTH           1u
+#define HAL_FW_HMB_HMNARE_SHIFT           5u
+#define HAL_FW_HMB_HMNARE_WIDTH           1u
+#define HAL_FW_HMB_CLOSED_SHIFT           6u
+#define HAL_FW_HMB_CLOSED_WIDTH           1u
+#define HAL_FW_HMB_RETURNED_SHIFT         7u
+#define HAL_FW_HMB_RETURNED_WIDTH         1u
+
+/* buffer limits; HMMIN and HMMINDS count 4 KiB units */
+#define HAL_HMB_DESCRIPTORS       32u
+#define HAL_HMB_DESC_BYTES        16u
+#define HAL_HMB_UNIT_BYTES        4096u
+
+/* Set Features 0Dh CDW11 and Get Features 0Dh DW0 */
+#define HAL_HMB_EHM_SHIFT                 0u
+#define HAL_HMB_EHM_WIDTH                 1u
+#define HAL_HMB_MR_SHIFT                  1u
+#define HAL_HMB_MR_WIDTH                  1u
+#define HAL_HMB_HMNARE_SHIFT              2u
+#define HAL_HMB_HMNARE_WIDTH              1u
+
+/* Host Memory Buffer Attributes data, byte offsets */
+#define HAL_HMB_ATTR_BYTES        4096u
+#define HAL_HMB_ATTR_HSIZE        0u
+#define HAL_HMB_ATTR_HMDLAL       4u
+#define HAL_HMB_ATTR_HMDLAU       8u
+#define HAL_HMB_ATTR_HMDLEC       12u
+
+/* status of a buffer access on the back-end port */
+#define HAL_HMB_SUCCESS           0x0u
+#define HAL_HMB_DISABLED          0x1u
+#define HAL_HMB_OUT_OF_RANGE      0x2u
+#define HAL_HMB_RESTRICTED        0x3u
+#define HAL_HMB_HOST_ERROR        0x4u
+#define HAL_HMB_ABORTED           0x5u
 
 /* RUH Update identifiers as the back end receives them */
 #define HAL_RUH_XLATE_RUHID_SHIFT         0u
@@ -480,6 +547,8 @@
 #define HAL_EVT_THERMAL_STAGE     0x0Au
 #define HAL_EVT_POWER_STATE       0x0Bu
 #define HAL_EVT_FDP_INVALID_PID   0x0Cu
+#define HAL_EVT_HMB_ENABLED       0x0Du
+#define HAL_EVT_HMB_DISABLE_REQUEST 0x0Eu
 
 /* reasons of HAL_EVT_BAD_DOORBELL */
 #define HAL_DB_NO_QUEUE           0x01u
@@ -487,6 +556,10 @@
 #define HAL_DB_TAIL_LAPS          0x03u
 #define HAL_DB_HEAD_RANGE         0x04u
 #define HAL_DB_HEAD_BEYOND_TAIL   0x05u
+
+/* reason of HAL_EVT_HMB_ENABLED: the buffer was returned intact */
+#define HAL_EVT_HMB_RETURNED_SHIFT        0u
+#define HAL_EVT_HMB_RETURNED_WIDTH        1u
 
 /* reasons of HAL_EVT_POWER_STATE */
 #define HAL_PS_REASON_HOST        0x00u

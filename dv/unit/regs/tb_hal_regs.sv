@@ -226,6 +226,8 @@ module tb_hal_regs;
     spec_field("HAL_FW_CFG_ERROR_CPL_TAG", 7, 1);
     pkg("HAL_FW_CFG_ERROR_FDP_SHIFT", CFG_ERROR_FDP);
     spec("HAL_FW_CFG_ERROR_FDP_WIDTH", 1);
+    pkg("HAL_FW_CFG_ERROR_HMB_SHIFT", CFG_ERROR_HMB);
+    spec("HAL_FW_CFG_ERROR_HMB_WIDTH", 1);
 
     spec_shift_pkg_width("HAL_FW_US_PRESCALE_VALUE", 0, PRESCALE_W);
     spec("HAL_FW_US_PRESCALE_RESET", 359);
@@ -330,6 +332,7 @@ module tb_hal_regs;
     pkg("HAL_FID_INT_COALESCING", FID_INT_COALESCING);
     pkg("HAL_FID_INT_VECTOR_CFG", FID_INT_VECTOR_CFG);
     pkg("HAL_FID_APST", FID_APST);
+    pkg("HAL_FID_HMB", FID_HMB);
     pkg("HAL_FID_HCTM", FID_HCTM);
   endfunction
 
@@ -410,6 +413,68 @@ module tb_hal_regs;
     spec("HAL_RUHS_DESC_RUHID", 2);
     spec("HAL_RUHS_DESC_EARUTR", 4);
     spec("HAL_RUHS_DESC_RUAMW", 8);
+  endfunction
+
+  function automatic void check_fw_buffer();
+    hal_hmb_status_e status;
+
+    pkg("HAL_FW_HMB_BASE", FW_HMB_BASE);
+    pkg("HAL_FW_HMB_END", FW_HMB_END);
+    pkg("HAL_FW_HMB_MIN", FW_HMB_BASE + FW_HMB_MIN);
+    pkg("HAL_FW_HMB_MINDS", FW_HMB_BASE + FW_HMB_MINDS);
+    pkg("HAL_FW_HMB_CONFIG", FW_HMB_BASE + FW_HMB_CONFIG);
+    pkg("HAL_FW_HMB_RELEASE", FW_HMB_BASE + FW_HMB_RELEASE);
+    pkg("HAL_FW_HMB_STATE", FW_HMB_BASE + FW_HMB_STATE);
+    pkg("HAL_FW_HMB_HSIZE", FW_HMB_BASE + FW_HMB_HSIZE);
+    pkg("HAL_FW_HMB_LIST_LO", FW_HMB_BASE + FW_HMB_LIST_LO);
+    pkg("HAL_FW_HMB_LIST_HI", FW_HMB_BASE + FW_HMB_LIST_HI);
+    pkg("HAL_FW_HMB_LIST_COUNT", FW_HMB_BASE + FW_HMB_LIST_COUNT);
+
+    spec_shift_pkg_width("HAL_FW_HMB_HMMAXD", 0, HMB_MAXD_W);
+    pkg("HAL_FW_HMB_HMNAR_SHIFT", HMB_CONFIG_HMNAR);
+    spec("HAL_FW_HMB_HMNAR_WIDTH", 1);
+    spec_field("HAL_FW_HMB_RELEASE_BIT", 0, 1);
+    pkg("HAL_FW_HMB_ENABLED_SHIFT", HMB_STATE_ENABLED);
+    pkg("HAL_FW_HMB_LOADING_SHIFT", HMB_STATE_LOADING);
+    pkg("HAL_FW_HMB_RELEASE_WAIT_SHIFT", HMB_STATE_RELEASE_WAIT);
+    pkg("HAL_FW_HMB_DRAINING_SHIFT", HMB_STATE_DRAINING);
+    pkg("HAL_FW_HMB_RECORD_SHIFT", HMB_STATE_RECORD);
+    pkg("HAL_FW_HMB_HMNARE_SHIFT", HMB_STATE_HMNARE);
+    pkg("HAL_FW_HMB_CLOSED_SHIFT", HMB_STATE_CLOSED);
+    pkg("HAL_FW_HMB_RETURNED_SHIFT", HMB_STATE_RETURNED);
+    spec("HAL_FW_HMB_ENABLED_WIDTH", 1);
+    spec("HAL_FW_HMB_LOADING_WIDTH", 1);
+    spec("HAL_FW_HMB_RELEASE_WAIT_WIDTH", 1);
+    spec("HAL_FW_HMB_DRAINING_WIDTH", 1);
+    spec("HAL_FW_HMB_RECORD_WIDTH", 1);
+    spec("HAL_FW_HMB_HMNARE_WIDTH", 1);
+    spec("HAL_FW_HMB_CLOSED_WIDTH", 1);
+    spec("HAL_FW_HMB_RETURNED_WIDTH", 1);
+
+    pkg("HAL_HMB_DESCRIPTORS", HMB_DESCS);
+    pkg("HAL_HMB_DESC_BYTES", HMB_DESC_BYTES);
+    spec("HAL_HMB_UNIT_BYTES", 4096);
+    spec_field("HAL_HMB_EHM", 0, 1);
+    spec_field("HAL_HMB_MR", 1, 1);
+    spec_field("HAL_HMB_HMNARE", 2, 1);
+    spec("HAL_HMB_ATTR_BYTES", 4096);
+    spec("HAL_HMB_ATTR_HSIZE", 0);
+    spec("HAL_HMB_ATTR_HMDLAL", 4);
+    spec("HAL_HMB_ATTR_HMDLAU", 8);
+    spec("HAL_HMB_ATTR_HMDLEC", 12);
+
+    status = HMB_SUCCESS;
+    pkg("HAL_HMB_SUCCESS", status);
+    status = HMB_DISABLED;
+    pkg("HAL_HMB_DISABLED", status);
+    status = HMB_OUT_OF_RANGE;
+    pkg("HAL_HMB_OUT_OF_RANGE", status);
+    status = HMB_RESTRICTED;
+    pkg("HAL_HMB_RESTRICTED", status);
+    status = HMB_HOST_ERROR;
+    pkg("HAL_HMB_HOST_ERROR", status);
+    status = HMB_ABORTED;
+    pkg("HAL_HMB_ABORTED", status);
   endfunction
 
   function automatic void check_fw_mailbox();
@@ -495,6 +560,9 @@ module tb_hal_regs;
     pkg("HAL_EVT_THERMAL_STAGE", EVT_THERMAL_STAGE);
     pkg("HAL_EVT_POWER_STATE", EVT_POWER_STATE);
     pkg("HAL_EVT_FDP_INVALID_PID", EVT_FDP_INVALID_PID);
+    pkg("HAL_EVT_HMB_ENABLED", EVT_HMB_ENABLED);
+    pkg("HAL_EVT_HMB_DISABLE_REQUEST", EVT_HMB_DISABLE_REQUEST);
+    spec_field("HAL_EVT_HMB_RETURNED", 0, 1);
 
     pkg("HAL_DB_NO_QUEUE", DB_NO_QUEUE);
     pkg("HAL_DB_TAIL_RANGE", DB_TAIL_RANGE);
@@ -530,6 +598,7 @@ module tb_hal_regs;
     check_fw_namespace_features();
     check_fw_power();
     check_fw_placement();
+    check_fw_buffer();
     check_fw_mailbox();
     check_fw_events();
 
