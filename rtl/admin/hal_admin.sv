@@ -367,6 +367,7 @@ module hal_admin
 
   `HAL_ASSERT(hmb_done_answers_set_a, hmb_done_fire |-> hmb_open_q != '0 || hmb_set_fire)
   `HAL_ASSERT(hmb_open_bound_a, 32'(hmb_open_q) <= NUM_TAGS)
+  `HAL_ASSERT(hmb_drop_in_reset_a, hmb_done_valid_i && hmb_done_i.drop |-> fn_quiesce_i[0])
 
   `HAL_ASSERT(cmd_stable_a, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
   `HAL_ASSERT(move_done_expected_a, move_done_valid_i |-> !move_req_valid_o)
