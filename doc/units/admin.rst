@@ -11,12 +11,14 @@ stages. The admin unit is split into the modules below, all in
 =================== ===========================================================
 module              contents
 =================== ===========================================================
-hal_admin_fw_if     AXI4-Lite slave, address decode, feature, power and
-                    placement buses
+hal_admin_fw_if     AXI4-Lite slave, address decode, feature, power,
+                    placement and buffer buses
 hal_admin_cfg       global, per-function, namespace and power state registers
-hal_admin_cmd       admin command sequencer and the delete slots
+hal_admin_cmd       admin command sequencer, the delete slots and the
+                    hand-over of Set Features 0Dh
 hal_admin_mbx       mailbox command FIFO, tag table, completion merge
-hal_admin_move      data move engine, mailbox data buffer, APST routing
+hal_admin_move      data move engine, mailbox data buffer, APST and buffer
+                    attributes routing
 hal_admin_evt       event FIFO
 hal_features_apst   APST tables and staging buffer
 hal_features_ivc    per-vector CD bits of Interrupt Vector Configuration and
@@ -37,10 +39,10 @@ The slave holds one write (address and data) and one read. Accesses are
 served one at a time, a waiting read and a waiting write alternate, and byte
 strobes are ignored, so every write is a whole dword. An access takes three
 to six cycles, longer when the mover holds the buffer ports. Unmapped
-addresses read as zero. Accesses to the features, power and placement
-regions go out on ``feat_reg_o``, ``pwr_reg_o`` and ``fdp_reg_o`` for one
-cycle, with the address relative to the region, and the read data is taken
-in the next cycle. Registers that the interface specification does not list
+addresses read as zero. Accesses to the features, power, placement and buffer
+regions go out on ``feat_reg_o``, ``pwr_reg_o``, ``fdp_reg_o`` and
+``hmb_reg_o`` for one cycle, with the address relative to the region, and
+the read data is taken in the next cycle. Registers that the interface specification does not list
 are given here.
 
 ========= ====================== ====== =======================================
@@ -75,6 +77,7 @@ bit rejected write
 6   segment minimum above the segment maximum
 7   mailbox completion of a tag that firmware does not hold (no CQ entry)
 8   placement region write rejected by ``hal_fdp`` (``fdp_cfg_error_i``)
+9   buffer region write rejected by ``hal_hmb`` (``hmb_cfg_error_i``)
 === ===========================================================================
 
 Admin commands
@@ -101,8 +104,24 @@ busy, a further Delete waits while the sequencer keeps draining slots.
 Set Features APST first moves the 256-byte buffer from the host into the
 staging buffer and then sends the request. A failed move completes the
 command with Data Transfer Error. A successful Get Features APST with SEL 0
-to 2 moves the staging buffer to the host after the response. Get and Set
-Features of every other FID, and every other opcode, go to the mailbox.
+to 2 moves the staging buffer to the host after the response.
+
+Set Features 0Dh is checked here for the function (Invalid Field in Command
+on a virtual function) and for SV (Feature Identifier Not Saveable), and then
+handed to ``hal_hmb`` on ``hmb_set_*`` with the tag and the fields of CDW11
+to CDW15. The sequencer does not wait for the answer, because an enable reads
+the host's list and a disable waits for firmware, and takes the next command
+at once. ``hal_hmb`` answers each set once on ``hmb_done_*``, and the answer
+joins the completion merge below with DW0 0.
+
+A successful Get Features 0Dh moves the 4 KiB attributes data to the host
+after the response, for SEL 0 to 3. The attributes are sampled from
+``hmb_attr_i`` in the cycle in which ``hal_features`` forms DW0, so the data
+and DW0 describe the same buffer. Row 0 holds HSIZE, the list address with
+bits 3:0 clear and HMDLEC in bytes 0 to 15, and every other byte is zero.
+SEL 1 and 2 move zeros and SEL 3 moves the data of SEL 0. Note that Get
+Features APST with SEL 3 moves no data. Get and Set Features of every other
+FID, and every other opcode, go to the mailbox.
 
 Mailbox and data moves
 ----------------------
@@ -111,10 +130,13 @@ The command FIFO holds 16 entries. A push also writes the tag table (1,024
 entries of held, AER and function) so that a completion or move names only a
 tag. The table is cleared in the 1,024 cycles after reset and no command
 enters the mailbox before then. A completion write looks up the tag, frees
-it, decrements ``fn_aer_held`` for an AER and queues the completion. When
-a sequencer completion arrives in the same cycle, the firmware completion
-takes the first free entry. The write is answered when the completion is
-queued.
+it, decrements ``fn_aer_held`` for an AER and queues the completion. The
+completion FIFO takes a firmware completion first, then a buffer answer,
+then a sequencer completion. The write is answered when the completion is
+queued. A buffer answer with ``drop`` set comes only while function 0 is
+quiesced, and is queued with Command Abort Requested, so the CQ unit frees
+the tag without posting it, as it does for the mailbox commands of a
+function in reset.
 
 One move runs at a time, firmware's or the sequencer's. A write of
 FW_MOVE_CONTROL while firmware's move is busy is ignored. A firmware move is
@@ -132,7 +154,9 @@ Events
 
 The FIFO holds 32 events. The sources are served round robin and a served
 event is always taken, so ``evt_ready`` is the grant. An event that arrives
-while the FIFO is full is dropped and sets the overflow flag.
+while the FIFO is full is dropped and sets the overflow flag, except that
+placement and buffer events wait for room. A lost buffer event would leave
+its Set Features 0Dh without an answer.
 
 Features
 --------
@@ -148,8 +172,11 @@ the last one has left. Firmware writes in the cycle of a Set are applied
 first, so the Set wins. The checks of a Set run in this order: Feature Not
 Changeable (device-wide FID on a virtual function), Feature Identifier Not
 Saveable, Invalid Field in Command, Command Sequence Error. SEL 3 returns 5h
-except 4h for Number of Queues, 1h for a device-wide FID on a virtual
-function, and 1h for Volatile Write Cache when no cache is present. A Set of
+except 4h for Number of Queues and Host Memory Buffer, 1h for a device-wide
+FID on a virtual function, and 1h for Volatile Write Cache when no cache is
+present. Get Features 0Dh on a virtual function fails with Invalid Field in
+Command for every SEL. On function 0, SEL 0 returns EHM, MR and HMNARE of
+``hmb_attr_i`` in bits 0 to 2, and SEL 1 and 2 return 0. A Set of
 APST with an enabled entry (nonzero ITPT) whose ITPS is above NPSS fails with
 Invalid Field in Command, and the HCTM range is not checked against Identify
 limits because those are firmware's. Number of Queues reports 0 for a kind
@@ -167,7 +194,7 @@ Power and thermal
 -----------------
 
 The millisecond tick counts 1,000 microsecond ticks and the idle time is
-kept to the microsecond, so an APST transition is requested exactly ITPT ms
+kept to the microsecond, so an APST transition becomes due exactly ITPT ms
 after the idle condition began or after the last acknowledged change. The
 device is idle when every function holds only AERs and no running function
 has a ready SQ. With no request pending, a host request is issued first,
@@ -178,6 +205,19 @@ event, which is the usual case when a reset of function 0 reloads its
 Power Management value. ``pick_allow``
 is low in a non-operational state, while one is requested, and while the
 pick budget of the current microsecond is spent.
+
+A non-operational state, host-requested or autonomous, is requested only
+while the buffer is closed. When one is due, ``hmb_close_o`` rises, and the
+request is issued in the first cycle in which both ``hmb_close_o`` and
+``hmb_closed_i`` are high. When ``hal_hmb`` closes at once, ``pm_req_o``
+therefore rises two cycles after the state became due. Meanwhile a wake, a
+host request of an operational state and an autonomous transition to an
+operational state are issued without waiting, so the device stays in its
+operational state if the buffer never closes. ``hmb_close_o`` stays high
+until the acknowledge of the operational state that ends the stay, and falls
+earlier only when the due request goes away before it was issued, for
+example when the device stops being idle. Buffer accesses hold no tags, so
+they neither wake the device nor count against idleness.
 
 The budget counts committed picks and restarts at each microsecond tick. The
 arbiter starts its next selection while a formed pick waits for the fetch, so
