@@ -119,7 +119,6 @@ module hal_dma_rd
   logic [DMA_RD_CLIENTS-1:0] req_request;
   logic [DMA_RD_CLIENTS-1:0] req_grant;
   logic [DMA_RD_CLIENTS-1:0] client_retire;
-  client_t req_client;
   logic req_any;
   logic req_accept;
   hal_dma_rd_req_t req;
@@ -139,7 +138,10 @@ module hal_dma_rd
       .request_i    (req_request),
       .advance_i    (req_accept),
       .grant_o      (req_grant),
-      .grant_index_o(req_client),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // the request is selected by the one-hot grant
+      .grant_index_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .grant_valid_o(req_any)
   );
 
@@ -148,7 +150,16 @@ module hal_dma_rd
     assign client_retire[c] = !pcie_bme_i[rd_req_i[c].fn] || fn_quiesce_i[rd_req_i[c].fn];
   end
 
-  assign req = rd_req_i[req_client];
+  // one-hot selects, because the client count is not a power of two
+  always_comb begin
+    logic [$bits(hal_dma_rd_req_t)-1:0] picked;
+    picked = '0;
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      picked |= rd_req_i[c] & {$bits(hal_dma_rd_req_t) {req_grant[c]}};
+    end
+    req = hal_dma_rd_req_t'(picked);
+  end
+
   assign req_retire = |(req_grant & client_retire);
   assign req_end_beat = beat_t'((req.addr[8:0] + 9'(req.length - CHUNK_LEN_W'(1))) >> 6);
   assign req_last_beat = req_end_beat - req.addr[8:6];
@@ -401,9 +412,16 @@ module hal_dma_rd
       .grant_valid_o(drain_fire)
   );
 
-  assign drain_slot = head_q[drain_client][0].slot;
-  assign drain_retired = head_q[drain_client][0].retired;
-  assign drain_beat = cursor_q[drain_client];
+  always_comb begin
+    drain_slot = '0;
+    drain_retired = 1'b0;
+    drain_beat = '0;
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      drain_slot |= head_q[c][0].slot & {SlotWidth{drain_grant[c]}};
+      drain_retired |= head_q[c][0].retired && drain_grant[c];
+      drain_beat |= cursor_q[c] & {BeatWidth{drain_grant[c]}};
+    end
+  end
   assign drain_last = |(drain_grant & head_at_last);
 
   always_comb begin
@@ -548,8 +566,16 @@ module hal_dma_rd
     assign fn_busy_o[f] = busy_q[f] != '0;
   end
 
-  // assertion state: ids on the bus
+  // assertion state: ids on the bus and slots held
   logic [READ_SLOTS-1:0] on_bus_q;
+  logic [31:0] slots_held;
+
+  always_comb begin
+    slots_held = 32'(free_count);
+    for (int unsigned c = 0; c < DMA_RD_CLIENTS; c++) begin
+      slots_held += 32'(order_count[c]) + 32'(head_count_q[c]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,9 +631,7 @@ module hal_dma_rd
       land_valid_q |-> land_last_q == (slot_count_q[land_slot_q] == slot_last_q[land_slot_q]))
   `HAL_ASSERT(land_open_slot_a, land_valid_q |-> !slot_done_q[land_slot_q])
   `HAL_ASSERT(free_no_overflow_a, free_push |-> free_push_ready)
-  `HAL_ASSERT(
-      slots_conserved_a,
-      32'(free_count) + 32'(order_count[0]) + 32'(order_count[1]) + 32'(order_count[2]) + 32'(order_count[3]) + 32'(head_count_q[0]) + 32'(head_count_q[1]) + 32'(head_count_q[2]) + 32'(head_count_q[3]) == 32'(fresh_q))
+  `HAL_ASSERT(slots_conserved_a, slots_held == 32'(fresh_q))
   `HAL_ASSERT(ar_range_a, ar_count <= 2'd2)
   `HAL_ASSERT(alloc_unique_a, req_accept |-> !on_bus_q[alloc_slot])
   `HAL_ASSERT_KNOWN(arvalid_known_a, m_host_arvalid_o)
