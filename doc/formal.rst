@@ -308,6 +308,11 @@ Results
      - abc pdr
      - proved
      - 2 s
+   * - ``hmb_xlate``
+     - ``DESCS`` 4, CC.MPS 0 to 4
+     - smtbmc bitwuzla
+     - proved by induction of depth 8
+     - 167 s
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -317,11 +322,14 @@ completion engine with its per-function write order, while the machine was
 heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. The ``arb_staged`` times are from a run of those two proofs alone
 (``--only arb_staged``), and the ``be_merge`` time from a run of that proof
-alone (``--only be_merge``). Earlier runs of single proofs on the same
+alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
+proof alone (``--only hmb_xlate``) at a load average of about 40 on eight
+cores. Earlier runs of single proofs on the same
 machine took up to twice as long under load.
 
-The flop queue, the two arbiters and the packet merge are proved for all
-depths of execution. The other nine are bounded. The bounded runs slow by about a factor of two with
+The flop queue, the two arbiters, the packet merge and the buffer
+translation are proved for all depths of execution. The other nine are
+bounded. The bounded runs slow by about a factor of two with
 every cycle added, so their depths were set to keep the whole run within
 about eight minutes on two cores. At 15 cycles the RAM queue never fills, so
 its full condition is left to simulation, where ``tb_formal`` holds it full
@@ -349,7 +357,11 @@ twice. The merge proof fails on each of five copies: one that lets the other
 source in during a packet, one whose turn never passes, one that holds back
 a source at a boundary while the other is idle, one that ends packets on the
 wrong source's last flag and one that selects the data by the packet's
-owner instead of the source taken.
+owner instead of the source taken. On a copy of ``hal_hmb_xlate`` that takes
+every descriptor at or below the offset instead of the last one, the
+translation proof no longer closes by induction, a bounded run of the same
+wrapper fails the stage 3 invariant at step 8, and ``tb_hmb_xlate_formal``
+and ``hmb_enable_8`` fail on ``holder_onehot_a`` in the simulator.
 
 Limits
 ------
@@ -397,6 +409,12 @@ product a tag passes between the back end and the placement unit when it is
 reused, and the proof covers reuse (a restart) only within one source. That
 a ready never depends on its own source's valid is not a property of the
 proof. It follows from the ready expressions of ``hal_be_merge``.
+
+The translation proof takes the table only through its load port, so the
+list read, the entry checks and the sum check of ``hal_hmb_set`` are not in
+it. Their outcome enters as the environment rule that a commit has nonzero
+sizes and a sum of at most 2^40 bytes. BADD alignment is not assumed, since
+the property holds without it.
 
 When an ``abc pdr`` run fails, SymbiYosys cannot convert its counterexample
 into a trace for these wrappers and ends in ERROR, which ``make formal``
