@@ -165,7 +165,10 @@ module tb_hal_hmb;
 
   `include "tb_hal_hmb_host.svh"
   `include "tb_hal_hmb_model.svh"
+  `include "tb_hal_hmb_steps.svh"
   `include "tb_hal_hmb_tests.svh"
+
+  hmb_tests tests;
 
   always @(posedge clk) begin
     if (cycle > Watchdog) begin
@@ -181,14 +184,15 @@ module tb_hal_hmb;
     errors = 0;
     checks = 0;
     cycle = 0;
-    defaults();
+    tests = new();
+    tests.defaults();
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    run_test(test_name);
-    drain();
-    final_checks();
+    tests.run_test(test_name);
+    tests.drain();
+    tests.final_checks();
     if (errors == 0 && checks > 0) begin
       $display("checks: %0d", checks);
       $display("TEST PASSED");
