@@ -93,14 +93,15 @@ translation needs one add after the select.
 ===== ======================================================================
 stage work
 ===== ======================================================================
-1     the request as accepted, with the enable and table epoch of that cycle
+1     the request as accepted, with ``reset_i``, the enable and the table
+      epoch of that cycle
 2     the granule compared with the 32 start offsets in parallel, masked by
       the entry count; the window, length and HSIZE checks
 3     the descriptor is the last entry whose start is at or below the
       offset, and its bias is selected by an and-or of the one-hot result
 4     host page = bias + granule
 5     issue stage, with the window hits of the request
-=====  ======================================================================
+===== ======================================================================
 
 A request is out of range when its length is 0 or above 512, when it crosses
 a 512-byte window, or when its granule is at or beyond HSIZE. HSIZE is a
@@ -117,11 +118,13 @@ with a table other than the one it was checked against.
 Issue
 -----
 
-The issue stage applies the status order of the specification: aborted while
-``reset_i`` is high, disabled, out of range, then restricted. A refused
+The issue stage applies the status order of the specification: aborted when
+``reset_i`` was high at acceptance or is high at issue, disabled, out of
+range, then restricted. A refused
 request goes to its answer queue at once. A served read needs no window hit,
-fewer than 32 reads on the host, a free DMA request register and room in the
-read queue. A served write also needs a free write slot (16, the slot is the
+fewer than 32 reads on the host, room in the two-entry DMA read request
+queue and room in the read queue. The request queues keep the DMA's ready
+out of the issue decision. A served write also needs a free write slot (16, the slot is the
 DMA cookie) and all of its data beats in the write data buffer.
 
 Window tags are 48 registers, one per read position (a ring in issue order,
@@ -205,8 +208,17 @@ hmb_first_cycle   requests from the first cycles after reset
 ================= ===========================================================
 
 The latency test measures the cycles from a read's acceptance to its first
-beat, less the responder's latency, with every ready high. The DMA of the
-block adds its own cycles, which only the top-level tests see.
+beat, less the responder's latency, with every ready high. In
+``hmb_latency`` the unit added 7 cycles to a 64-byte read, against the
+specification's 24 for the block, and 64 reads of 512 bytes took 539 cycles
+for their 512 beats and 64 such writes 601 cycles in the simulator and 602
+in Verilator, each run started from an idle unit and ended when the last
+answer was taken. The DMA of the block
+adds its own cycles, which only the top-level tests see.
+
+Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 532 of 536
+lines (99.3%) and 235 of 248 branches (94.8%) of ``rtl/hmb`` reached. The
+report fails its own check because the unit testbench has no cover groups.
 
 The proof ``hmb_xlate`` (see the formal proofs) shows with four descriptors
 that every translated address lies inside the descriptor that holds the

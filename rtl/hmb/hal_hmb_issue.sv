@@ -235,27 +235,23 @@ module hal_hmb_issue
   end
 
   // issue decision
-  logic rd_req_valid_q;
-  logic wr_req_valid_q;
-  logic rd_req_free;
-  logic wr_req_free;
   logic feed_free;
+  logic rd_queue_ready;
+  logic wr_queue_ready;
   logic hazard;
   logic read_room;
   logic go_read;
   logic go_write;
   logic serve;
 
-  assign rd_req_free = !rd_req_valid_q || rd_req_ready_i;
-  assign wr_req_free = !wr_req_valid_q || wr_req_ready_i;
   assign feed_free = !feed_active_q || feed_end;
   assign hazard = read_hit_q != '0 || write_hit_q != '0;
   assign read_room = reads_q != read_count_t'(HMB_READS);
 
   assign go_read = issue_valid_q && !issue_q.write && read_push_ready_i &&
-      (refuse || (!hazard && read_room && rd_req_free && !list_busy_i));
+      (refuse || (!hazard && read_room && rd_queue_ready && !list_busy_i));
   assign go_write = issue_valid_q && issue_q.write && write_push_ready_i && whole_ready &&
-      feed_free && (refuse || (!hazard && slot_found && wr_req_free));
+      feed_free && (refuse || (!hazard && slot_found && wr_queue_ready));
   assign issue_go = go_read || go_write;
   assign serve = issue_go && !refuse;
 
@@ -285,46 +281,43 @@ module hal_hmb_issue
           status: refuse_status
       };
 
-  // dma requests
-  hal_dma_rd_req_t rd_req_q;
-  hal_dma_wr_req_t wr_req_q;
+  // dma requests, queued so that the issue decision does not wait on a dma ready
+  logic [1:0] rd_queue_count;
+  logic [1:0] wr_queue_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_req_valid_q <= 1'b0;
-      wr_req_valid_q <= 1'b0;
-    end else begin
-      if (|read_alloc) begin
-        rd_req_valid_q <= 1'b1;
-      end else if (rd_req_ready_i) begin
-        rd_req_valid_q <= 1'b0;
-      end
-      if (|write_alloc) begin
-        wr_req_valid_q <= 1'b1;
-      end else if (wr_req_ready_i) begin
-        wr_req_valid_q <= 1'b0;
-      end
-    end
-  end
+  hal_fifo #(
+      .data_t(hal_dma_rd_req_t),
+      .DEPTH (2)
+  ) u_rd_requests (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (|read_alloc),
+      .in_ready_o (rd_queue_ready),
+      .in_data_i  ('{addr: issue_q.addr, length: issue_q.length, fn: '0}),
+      .out_valid_o(rd_req_valid_o),
+      .out_ready_i(rd_req_ready_i),
+      .out_data_o (rd_req_o),
+      .count_o    (rd_queue_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (|read_alloc) begin
-      rd_req_q <= '{addr: issue_q.addr, length: issue_q.length, fn: '0};
-    end
-    if (|write_alloc) begin
-      wr_req_q <= '{
-          addr: issue_q.addr,
-          length: issue_q.length,
-          fn: '0,
-          cookie: DMA_COOKIE_W'(slot_index)
-      };
-    end
-  end
-
-  assign rd_req_valid_o = rd_req_valid_q;
-  assign rd_req_o = rd_req_q;
-  assign wr_req_valid_o = wr_req_valid_q;
-  assign wr_req_o = wr_req_q;
+  hal_fifo #(
+      .data_t(hal_dma_wr_req_t),
+      .DEPTH (2)
+  ) u_wr_requests (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(|write_alloc),
+      .in_ready_o(wr_queue_ready),
+      .in_data_i(
+      '{addr: issue_q.addr, length: issue_q.length, fn: '0, cookie: DMA_COOKIE_W'(slot_index)}
+      ),
+      .out_valid_o(wr_req_valid_o),
+      .out_ready_i(wr_req_ready_i),
+      .out_data_o(wr_req_o),
+      .count_o(wr_queue_count)
+  );
 
   // beats of the write at the head, to the dma or dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,6 +423,7 @@ module hal_hmb_issue
   `HAL_ASSERT_INIT(cookie_fits_a, DMA_COOKIE_W >= HMB_WRITE_IDX_W)
   `HAL_ASSERT(served_write_beats_a,
               feed_take && !feed_discard_q |-> data_head.last == (feed_beat_q == feed_last_q))
+  `HAL_ASSERT(request_queues_a, rd_queue_count <= 2'd2 && wr_queue_count <= 2'd2)
   `HAL_ASSERT(rd_req_stable_a, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                                (rd_req_o))
   `HAL_ASSERT(wr_req_stable_a, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable

@@ -347,6 +347,34 @@
       drain();
       disable_buffer();
       test_reset_in_list(descs);
+      test_reset_in_disable(descs);
+    endtask
+
+    // a disable waiting for its release, and a set during the reset itself
+    task test_reset_in_disable(desc_t descs[$]);
+      hal_hmb_done_t answer;
+      int prior;
+      enable(descs, total_pages(descs), ListBase, 1'b1, 1'b0, answer);
+      prior = events.size();
+      fork
+        send_set(make_set(0, 0, 0, 0, 0, 0), answer);
+        begin
+          wait_event(prior);
+          idle(5);
+          function_reset(20);
+        end
+      join
+      check("disable dropped by the reset", answer.drop, 1);
+      check("disabled by the reset", attr.ehm, 0);
+      fork
+        function_reset(60);
+        begin
+          idle(10);
+          send_set(make_set(1, 0, 0, total_pages(descs), ListBase, descs.size()), answer);
+          check("set during a reset dropped", answer.drop, 1);
+        end
+      join
+      check_state_bit("record kept", HMB_STATE_RECORD, 1);
     endtask
 
     // holds reset_i until the buffer holds nothing on the host, as hal_ctrl does
