@@ -216,8 +216,8 @@ in Verilator, each run started from an idle unit and ended when the last
 answer was taken. The DMA of the block
 adds its own cycles, which only the top-level tests see.
 
-Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 532 of 536
-lines (99.3%) and 235 of 248 branches (94.8%) of ``rtl/hmb`` reached. The
+Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 510 of 514
+lines (99.2%) and 223 of 236 branches (94.5%) of ``rtl/hmb`` reached. The
 report fails its own check because the unit testbench has no cover groups.
 
 The proof ``hmb_xlate`` (see the formal proofs) shows with four descriptors
