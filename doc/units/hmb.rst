@@ -125,7 +125,8 @@ request goes to its answer queue at once. A served read needs no window hit,
 fewer than 32 reads on the host, room in the two-entry DMA read request
 queue and room in the read queue. The request queues keep the DMA's ready
 out of the issue decision. A served write also needs a free write slot (16, the slot is the
-DMA cookie) and all of its data beats in the write data buffer.
+DMA cookie), room in the two-entry DMA write request queue and all of its
+data beats in the write data buffer.
 
 Window tags are 48 registers, one per read position (a ring in issue order,
 because the DMA returns a client's reads in order) and one per write slot.
@@ -141,8 +142,10 @@ Write data
 Write beats are buffered in a ``hal_fifo`` of 16 beats, and the unit counts
 the writes whose last beat is buffered. A write is issued to the DMA only
 when it is complete, because the DMA holds its write path for the beats of
-an accepted request. The beats then follow at one per cycle, and a refused
-write's beats are dropped at one per cycle. The DMA forms the strobes from
+an accepted request. The beats then follow at one per cycle. A refused write
+starts dropping its beats at one per cycle as they arrive, without waiting
+for its last beat, because a write of an out-of-range length can carry 17
+beats, one more than the buffer holds. The DMA forms the strobes from
 the address and length, so ``keep`` is not stored. The beats of a write are
 delimited by ``last``.
 
@@ -180,7 +183,8 @@ The unit testbench ``tb_hal_hmb`` has a model of the buffer written from the
 specification, a DMA responder with a host memory and a back-end driver.
 The responder returns reads in order after a random latency, takes write
 beats, and answers writes in random order, landing their data only then, so
-a write that lands late is seen by a read that is issued too early. The model
+a write that lands late is seen by a read that is issued too early. It fails
+any buffer access that leaves the regions of the enabled descriptors. The model
 predicts each status at the request's acceptance and the bytes of every
 read from the writes accepted before it and the host memory behind the
 descriptors. Tests run in both simulators.

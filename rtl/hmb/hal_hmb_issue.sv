@@ -250,8 +250,10 @@ module hal_hmb_issue
 
   assign go_read = issue_valid_q && !issue_q.write && read_push_ready_i &&
       (refuse || (!hazard && read_room && rd_queue_ready && !list_busy_i));
-  assign go_write = issue_valid_q && issue_q.write && write_push_ready_i && whole_ready &&
-      feed_free && (refuse || (!hazard && slot_found && wr_queue_ready));
+  // a refused write drops its beats as they come, since one of up to 17 beats
+  // would never fit the buffer whole
+  assign go_write = issue_valid_q && issue_q.write && write_push_ready_i && feed_free &&
+      (refuse || (whole_ready && !hazard && slot_found && wr_queue_ready));
   assign issue_go = go_read || go_write;
   assign serve = issue_go && !refuse;
 

@@ -54,6 +54,7 @@
     rd_beat_taken = rst_n && rd_beat_valid && rd_beat_ready;
     if (rst_n && rd_req_valid && rd_req_ready) begin
       if ((rd_req.addr & 511) + rd_req.length > 512 || rd_req.length == 0) fail("dma read block");
+      check_region(rd_req.addr, int'(rd_req.length));
       rd_jobs.push_back(make_job(rd_req.addr, int'(rd_req.length), rd_latency_min,
                                  rd_latency_max));
       dma_reads++;
@@ -102,6 +103,7 @@
   always @(posedge clk) begin
     if (rst_n && wr_req_valid && wr_req_ready) begin
       if ((wr_req.addr & 511) + wr_req.length > 512 || wr_req.length == 0) fail("dma write block");
+      check_region(wr_req.addr, int'(wr_req.length));
       wr_open.push_back(make_job(wr_req.addr, int'(wr_req.length), wr_latency_min,
                                  wr_latency_max));
       wr_open_cookie.push_back(wr_req.cookie);

@@ -62,6 +62,19 @@
     return -1;
   endfunction
 
+  // buffer accesses stay inside the regions of the descriptors; lists lie below them
+  function automatic void check_region(longint addr, int length);
+    bit found;
+    if (addr < HostBase) return;
+    found = 1'b0;
+    foreach (m_desc[d]) begin
+      if (addr >= m_desc[d].badd && addr + length <= m_desc[d].badd + m_desc[d].bsize * m_page) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("host access at %0h outside the descriptors", addr));
+  endfunction
+
   function automatic hal_hmb_status_e predict(hal_hmb_req_t req);
     longint host;
     if (fn_reset) return HMB_ABORTED;

@@ -280,6 +280,8 @@
       queue_request(1'b1, 1'b0, 64, 0);
       queue_request(1'b0, 1'b0, 0, 600);
       queue_request(1'b1, 1'b0, 0, 1023);
+      queue_request(1'b1, 1'b0, 63, 1023);
+      queue_request(1'b0, 1'b0, 127, 1000);
       queue_request(1'b0, 1'b0, 500, 20);
       queue_request(1'b1, 1'b0, 1000, 100);
       queue_request(1'b0, 1'b0, m_hsize, 16);
