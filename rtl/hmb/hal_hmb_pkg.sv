@@ -91,9 +91,4 @@ package hal_hmb_pkg;
     SET_FINISH = 4'd9
   } hmb_set_state_e;
 
-  // granules of one memory page of CC.MPS
-  function automatic hmb_sum_t page_granules(logic [HMB_MPS_W-1:0] mps);
-    return hmb_sum_t'(1) << mps;
-  endfunction
-
 endpackage
