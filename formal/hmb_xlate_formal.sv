@@ -102,20 +102,20 @@ module hmb_xlate_formal
   hal_hmb_table #(
       .DESCS(DESCS)
   ) u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .load_valid_i(load_valid_i),
-      .load_index_i(IndexWidth'(loaded_q)),
-      .load_page_i (load_page_i),
-      .load_size_i (load_size_i),
-      .mps_i       (mps_q),
-      .sum_o       (table_sum),
-      .commit_i    (commit_i),
-      .read_index_i('0),
-      .read_desc_o (table_desc),
-      .start_o     (table_start),
-      .bias_o      (table_bias)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .load_valid_i   (load_valid_i),
+      .load_index_i   (IndexWidth'(loaded_q)),
+      .load_page_i    (load_page_i),
+      .load_size_i    (load_size_i),
+      .load_granules_i(load_granules),
+      .sum_o          (table_sum),
+      .commit_i       (commit_i),
+      .read_index_i   ('0),
+      .read_desc_o    (table_desc),
+      .start_o        (table_start),
+      .bias_o         (table_bias)
   );
 
   hal_hmb_xlate #(
@@ -200,7 +200,7 @@ module hmb_xlate_formal
       if (CountWidth'(d) < loaded_q) begin
         stage_matches &= u_table.stage_start_q[d] == hmb_granule_t'(ref_stage_start_q[d]) &&
             u_table.stage_bias_q[d] == ref_stage_page_q[d] -
-            hmb_host_page_t'(ref_stage_start_q[d]) &&
+            hmb_host_page_t'(hmb_granule_t'(ref_stage_start_q[d])) &&
             ref_stage_size_q[d] != '0 &&
             ref_stage_size_q[d] < EntryGranules && ref_stage_start_q[d] < EntryGranules * DESCS &&
             (d == 0 ? ref_stage_start_q[d] == '0 :

@@ -65,8 +65,11 @@ event       waits until the event is accepted
 finish      the answer is given on ``done_*``
 =========== ===============================================================
 
-The list read takes the read client from the first request to the last
-entry, and buffer reads are not issued meanwhile. A failure in the decide
+An entry's BSIZE is shifted into granules in the entry stage, so the table
+adds it to the running sum without a shifter in front. The second list
+request starts at the next 512-byte boundary, whose address is formed in the
+check state. The list read takes the read client from the first request to
+the last entry, and buffer reads are not issued meanwhile. A failure in the decide
 state drops the record. An entry's BADD must have its bits below the memory
 page size clear and its BSIZE must be nonzero. The running sum is kept in
 granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages
@@ -220,7 +223,12 @@ in Verilator, each run started from an idle unit and ended when the last
 answer was taken. The DMA of the block
 adds its own cycles, which only the top-level tests see.
 
-Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 510 of 514
+Synthesis of ``hal_hmb`` alone at the slow corner (``make synth-units
+SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of
+46.5 ps, on the running sum of the table, in 59,419 cells. The unit is not
+yet in the ``SYNTH_UNITS`` list of ``make synth-units``.
+
+Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 513 of 517
 lines (99.2%) and 223 of 236 branches (94.5%) of ``rtl/hmb`` reached. The
 report fails its own check because the unit testbench has no cover groups.
 

@@ -46,7 +46,7 @@ module hal_hmb_set
     output logic           [ IndexWidth-1:0] table_load_index_o,
     output hmb_host_page_t                   table_load_page_o,
     output logic           [HMB_BSIZE_W-1:0] table_load_size_o,
-    output logic           [  HMB_MPS_W-1:0] table_mps_o,
+    output hmb_sum_t                         table_load_granules_o,
     input  hmb_sum_t                         table_sum_i,
     output logic                             table_commit_o,
     output logic           [ IndexWidth-1:0] table_read_index_o,
@@ -186,6 +186,7 @@ module hal_hmb_set
 
   // list requests, split at 512-byte host boundaries
   haddr_t list_addr_q;
+  haddr_t list_next_q;
   logic [ListLengthWidth:0] list_left_q;
   logic [ListLengthWidth-1:0] list_chunk;
   logic [ListLengthWidth:0] block_room;
@@ -202,14 +203,16 @@ module hal_hmb_set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_addr_q <= '0;
+      list_next_q <= '0;
       list_left_q <= '0;
       issued_q <= '0;
     end else if (state_q == SET_CHECK) begin
       list_addr_q <= {op_q.list_addr[HOST_ADDR_W-1:EntryShift], EntryShift'(0)};
+      list_next_q <= {op_q.list_addr[HOST_ADDR_W-1:HMB_WINDOW_SHIFT] + 1'b1, HMB_WINDOW_SHIFT'(0)};
       list_left_q <= (ListLengthWidth + 1)'(op_q.list_count[CountWidth-1:0]) << EntryShift;
       issued_q <= '0;
     end else if (list_fire) begin
-      list_addr_q <= list_addr_q + haddr_t'(list_chunk);
+      list_addr_q <= list_next_q;
       list_left_q <= list_left_q - (ListLengthWidth + 1)'(list_chunk);
       issued_q <= issued_q + count_t'(list_chunk >> EntryShift);
     end
@@ -256,6 +259,7 @@ module hal_hmb_set
   logic [IndexWidth-1:0] entry_index_q;
   haddr_t entry_addr_q;
   logic [HMB_BSIZE_W-1:0] entry_size_q;
+  hmb_sum_t entry_granules_q;
   logic [(1<<HMB_MPS_W)-1:0] granule_mask;
   logic entry_bad;
   logic entry_same;
@@ -273,8 +277,9 @@ module hal_hmb_set
   always_ff @(posedge clk_i) begin
     if (walk_take) begin
       entry_index_q <= IndexWidth'(walk_q);
-      entry_addr_q  <= walk_entry[0+:HOST_ADDR_W];
-      entry_size_q  <= walk_entry[HOST_ADDR_W+:HMB_BSIZE_W];
+      entry_addr_q <= walk_entry[0+:HOST_ADDR_W];
+      entry_size_q <= walk_entry[HOST_ADDR_W+:HMB_BSIZE_W];
+      entry_granules_q <= hmb_sum_t'(walk_entry[HOST_ADDR_W+:HMB_BSIZE_W]) << mps_q;
     end
   end
 
@@ -304,7 +309,7 @@ module hal_hmb_set
   assign table_load_index_o = entry_index_q;
   assign table_load_page_o = entry_addr_q[HOST_ADDR_W-1:MIN_PAGE_SHIFT];
   assign table_load_size_o = entry_size_q;
-  assign table_mps_o = mps_q;
+  assign table_load_granules_o = entry_granules_q;
   assign table_read_index_o = entry_index_q;
 
   // outcome of the list, once the last entry is in the sum

@@ -14,7 +14,7 @@ module hal_hmb_table
     input  logic           [ IndexWidth-1:0] load_index_i,
     input  hmb_host_page_t                   load_page_i,
     input  logic           [HMB_BSIZE_W-1:0] load_size_i,
-    input  logic           [  HMB_MPS_W-1:0] mps_i,
+    input  hmb_sum_t                         load_granules_i,
     output hmb_sum_t                         sum_o,
     input  logic                             commit_i,
 
@@ -36,7 +36,7 @@ module hal_hmb_table
   hmb_sum_t sum_q;
   hmb_sum_t load_granules;
 
-  assign load_granules = hmb_sum_t'(load_size_i) << mps_i;
+  assign load_granules = load_granules_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,7 +48,8 @@ module hal_hmb_table
     end
   end
 
-  // the bias turns an offset into a host page with one add
+  // the bias turns an offset into a host page with one add; only starts below
+  // 2^40 bytes reach the active table, so the subtract takes the low granule bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_desc_q  <= '0;
@@ -57,7 +58,7 @@ module hal_hmb_table
     end else if (load_valid_i) begin
       stage_desc_q[load_index_i]  <= '{page: load_page_i, size: load_size_i};
       stage_start_q[load_index_i] <= hmb_granule_t'(sum_q);
-      stage_bias_q[load_index_i]  <= load_page_i - hmb_host_page_t'(sum_q);
+      stage_bias_q[load_index_i]  <= load_page_i - hmb_host_page_t'(hmb_granule_t'(sum_q));
     end
   end
 
