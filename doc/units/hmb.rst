@@ -66,14 +66,14 @@ finish      the answer is given on ``done_*``
 =========== ===============================================================
 
 An entry's BSIZE is shifted into granules in the entry stage, so the table
-adds it to the running sum without a shifter in front. The second list
-request starts at the next 512-byte boundary, whose address is formed in the
-check state. The list read takes the read client from the first request to
-the last entry, and buffer reads are not issued meanwhile. A failure in the decide
+adds it to the running sum without a shifter in front. The second list request
+starts at the next 512-byte boundary, whose address is formed in the check
+state. The list read takes the read client from the first request to the last
+entry, and buffer reads are not issued meanwhile. A failure in the decide
 state drops the record. An entry's BADD must have its bits below the memory
 page size clear and its BSIZE must be nonzero. The running sum is kept in
-granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages
-cannot overflow it.
+granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages cannot
+overflow it.
 
 A disable raises ``EVT_HMB_DISABLE_REQUEST`` and then waits for the release
 pulse. From the release on, requests that reach the issue stage are refused
@@ -123,13 +123,13 @@ Issue
 
 The issue stage applies the status order of the specification: aborted when
 ``reset_i`` was high at acceptance or is high at issue, disabled, out of
-range, then restricted. A refused
-request goes to its answer queue at once. A served read needs no window hit,
-fewer than 32 reads on the host, room in the two-entry DMA read request
-queue and room in the read queue. The request queues keep the DMA's ready
-out of the issue decision. A served write also needs a free write slot (16, the slot is the
-DMA cookie), room in the two-entry DMA write request queue and all of its
-data beats in the write data buffer.
+range, then restricted. A refused request goes to its answer queue at once. A
+served read needs no window hit, fewer than 32 reads on the host, room in the
+two-entry DMA read request queue and room in the read queue. The request
+queues keep the DMA's ready out of the issue decision. A served write also
+needs a free write slot (16, the slot is the DMA cookie), room in the
+two-entry DMA write request queue and all of its data beats in the write data
+buffer.
 
 Window tags are 48 registers, one per read position (a ring in issue order,
 because the DMA returns a client's reads in order) and one per write slot.
@@ -183,14 +183,14 @@ Verification
 ------------
 
 The unit testbench ``tb_hal_hmb`` has a model of the buffer written from the
-specification, a DMA responder with a host memory and a back-end driver.
-The responder returns reads in order after a random latency, takes write
-beats, and answers writes in random order, landing their data only then, so
-a write that lands late is seen by a read that is issued too early. It fails
-any buffer access that leaves the regions of the enabled descriptors. The model
-predicts each status at the request's acceptance and the bytes of every
-read from the writes accepted before it and the host memory behind the
-descriptors. Tests run in both simulators.
+specification, a DMA responder with a host memory and a back-end driver. The
+responder returns reads in order after a random latency, takes write beats,
+and answers writes in random order, landing their data only then, so a write
+that lands late is seen by a read that is issued too early. It fails any
+buffer access that leaves the regions of the enabled descriptors. The model
+predicts each status at the request's acceptance and the bytes of every read
+from the writes accepted before it and the host memory behind the descriptors.
+Tests run in both simulators.
 
 ================= ===========================================================
 test              content
@@ -207,7 +207,8 @@ hmb_statuses      out of range by length, window and HSIZE, host error by AXI
                   error and bus master enable, disabled
 hmb_window_order  reads and writes to few windows under long random latencies
 hmb_reset         reset of function 0 with traffic on the host and a return
-                  with MR afterwards; a reset during a list read
+                  with MR afterwards, a reset during a list read and during
+                  a disable, a set during a reset
 hmb_closure       HMNARE closure with accesses on the host and admin requests
 hmb_limits        32 reads and 16 writes on the host
 hmb_latency       added read latency and the rate of 512-byte reads and writes
