@@ -312,7 +312,7 @@ Results
      - ``DESCS`` 4, CC.MPS 0 to 4
      - smtbmc bitwuzla
      - proved by induction of depth 8
-     - 25 s
+     - 70 s
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -323,8 +323,8 @@ heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. The ``arb_staged`` times are from a run of those two proofs alone
 (``--only arb_staged``), and the ``be_merge`` time from a run of that proof
 alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
-proof alone (``--only hmb_xlate``). An earlier version of the translation
-took 167 s at a load average of about 40 on eight cores. Earlier runs of single proofs on the same
+proof alone (``--only hmb_xlate``). Runs of it on earlier versions of the
+translation took 25 s to 167 s, depending on the load of the machine. Earlier runs of single proofs on the same
 machine took up to twice as long under load.
 
 The flop queue, the two arbiters, the packet merge and the buffer

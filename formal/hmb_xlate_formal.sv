@@ -17,7 +17,8 @@ module hmb_xlate_formal
     input logic           [HMB_BSIZE_W-1:0] load_size_i,
     input logic           [  HMB_MPS_W-1:0] mps_i,
     input logic                             commit_i,
-    input logic                             disable_i
+    input logic                             disable_i,
+    input logic                             released_i
 );
 
   localparam hmb_sum_t OffsetGranules = hmb_sum_t'(1) << HMB_GRANULE_W;
@@ -130,8 +131,10 @@ module hmb_xlate_formal
       .out_ready_i(out_ready_i),
       .out_o      (out),
       .stale_o    (stale),
+      .live_o     (),
       .reset_i    (1'b0),
       .enabled_i  (enabled_q),
+      .released_i (released_i),
       .epoch_i    (epoch_q),
       .hsize_i    (hsize_q),
       .count_i    (count_q),

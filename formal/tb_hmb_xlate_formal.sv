@@ -23,6 +23,7 @@ module tb_hmb_xlate_formal;
   logic [HMB_MPS_W-1:0] mps;
   logic commit;
   logic disable_buffer;
+  logic released;
 
   hmb_xlate_formal #(
       .DESCS(Descs)
@@ -38,7 +39,8 @@ module tb_hmb_xlate_formal;
       .load_size_i (load_size),
       .mps_i       (mps),
       .commit_i    (commit),
-      .disable_i   (disable_buffer)
+      .disable_i   (disable_buffer),
+      .released_i  (released)
   );
 
   function automatic bit chance(int unsigned percent);
@@ -71,12 +73,14 @@ module tb_hmb_xlate_formal;
       load_valid <= 1'b0;
       commit <= 1'b0;
       disable_buffer <= 1'b0;
+      released <= 1'b0;
     end else begin
       if (!req_valid || u_formal.req_ready) begin
         req_valid <= chance(60);
         req <= make_request();
       end
       out_ready <= chance(70);
+      released  <= chance(5);
       if (u_formal.out_valid && out_ready && !u_formal.out.disabled &&
           !u_formal.out.out_of_range) begin
         translated++;

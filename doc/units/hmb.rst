@@ -76,9 +76,11 @@ granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages cannot
 overflow it.
 
 A disable raises ``EVT_HMB_DISABLE_REQUEST`` and then waits for the release
-pulse. From the release on, requests that reach the issue stage are refused
-as disabled. The sequence then waits until no buffer access is on the host,
-clears the enable and answers with success.
+pulse. Requests accepted from the cycle after the release write reaches the
+unit are marked at stage 1 and refused as disabled, and those accepted
+earlier are served. The sequence then waits until none of the earlier ones
+can still reach the host and no buffer access is on the host, clears the
+enable and answers with success.
 
 A rising ``reset_i`` clears the enable and the release at once. The set in
 progress finishes the list requests it has started, consumes their beats,
@@ -96,8 +98,8 @@ translation needs one add after the select.
 ===== ======================================================================
 stage work
 ===== ======================================================================
-1     the request as accepted, with ``reset_i``, the enable and the table
-      epoch of that cycle
+1     the request as accepted, with ``reset_i``, the enable, the release
+      and the table epoch of that cycle
 2     the granule compared with the 32 start offsets in parallel, masked by
       the entry count; the window, length and HSIZE checks
 3     the descriptor is the last entry whose start is at or below the
@@ -205,7 +207,8 @@ hmb_returned      MR with the same list, one descriptor changed, another list
                   address, size and page size, MR clear
 hmb_statuses      out of range by length, window and HSIZE, host error by AXI
                   error and bus master enable, disabled
-hmb_window_order  reads and writes to few windows under long random latencies
+hmb_window_order  reads and writes to few windows under long random latencies,
+                  a disable with accesses on the host and requests arriving
 hmb_reset         reset of function 0 with traffic on the host and a return
                   with MR afterwards, a reset during a list read and during
                   a disable, a set during a reset
@@ -225,12 +228,11 @@ answer was taken. The DMA of the block
 adds its own cycles, which only the top-level tests see.
 
 Synthesis of ``hal_hmb`` alone at the slow corner (``make synth-units
-SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of
-46.5 ps, on the running sum of the table, in 59,419 cells. The unit is not
+SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of 37.8 ps, on the 42-bit running sum of the table, in 59,235 cells. The unit is not
 yet in the ``SYNTH_UNITS`` list of ``make synth-units``.
 
-Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 513 of 517
-lines (99.2%) and 223 of 236 branches (94.5%) of ``rtl/hmb`` reached. The
+Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 514 of 518
+lines (99.2%) and 224 of 236 branches (94.9%) of ``rtl/hmb`` reached. The
 report fails its own check because the unit testbench has no cover groups.
 
 The proof ``hmb_xlate`` (see the formal proofs) shows with four descriptors

@@ -135,6 +135,8 @@ module hal_hmb
   logic reads_idle;
   logic xlate_stale;
   logic issue_stale;
+  logic xlate_live;
+  logic issue_live;
   logic host_idle;
   logic enabled;
   logic released;
@@ -184,6 +186,7 @@ module hal_hmb
       .table_read_desc_i    (table_read_desc),
       .reads_idle_i         (reads_idle),
       .stale_i              (xlate_stale || issue_stale),
+      .live_i               (xlate_live || issue_live),
       .host_idle_i          (host_idle),
       .enabled_o            (enabled),
       .released_o           (released),
@@ -231,8 +234,10 @@ module hal_hmb
       .out_ready_i(access_ready),
       .out_o      (access),
       .stale_o    (xlate_stale),
+      .live_o     (xlate_live),
       .reset_i    (reset_i),
       .enabled_i  (enabled),
+      .released_i (released),
       .epoch_i    (epoch),
       .hsize_i    (hsize),
       .count_i    (count),
@@ -272,7 +277,6 @@ module hal_hmb
       .wdata_i             (hmb_wdata_i),
       .reset_i             (reset_i),
       .enabled_i           (enabled),
-      .released_i          (released),
       .epoch_i             (epoch),
       .hmnare_i            (hmnare),
       .list_busy_i         (list_busy),
@@ -300,6 +304,7 @@ module hal_hmb
       .slot_release_i      (slot_release),
       .slot_release_index_i(slot_release_index),
       .stale_o             (issue_stale),
+      .live_o              (issue_live),
       .reads_idle_o        (reads_idle),
       .host_idle_o         (host_idle)
   );

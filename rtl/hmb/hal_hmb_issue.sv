@@ -21,7 +21,6 @@ module hal_hmb_issue
     // buffer state
     input  logic reset_i,
     input  logic enabled_i,
-    input  logic released_i,
     input  logic epoch_i,
     input  logic hmnare_i,
     input  logic list_busy_i,
@@ -58,6 +57,7 @@ module hal_hmb_issue
     input  hmb_write_idx_t   slot_release_index_i,
 
     output logic stale_o,
+    output logic live_o,
     output logic reads_idle_o,
     output logic host_idle_o
 );
@@ -163,7 +163,7 @@ module hal_hmb_issue
     refuse_status = HMB_SUCCESS;
     if (reset_i || issue_q.aborted) begin
       refuse_status = HMB_ABORTED;
-    end else if (issue_q.disabled || !enabled_i || released_i || issue_q.epoch != epoch_i) begin
+    end else if (issue_q.disabled || !enabled_i || issue_q.epoch != epoch_i) begin
       refuse_status = HMB_DISABLED;
     end else if (issue_q.out_of_range) begin
       refuse_status = HMB_OUT_OF_RANGE;
@@ -405,6 +405,7 @@ module hal_hmb_issue
   assign reads_idle_o = reads_q == '0;
   assign host_idle_o = reads_q == '0 && write_on_host_q == '0;
   assign stale_o = issue_valid_q && !issue_q.disabled && issue_q.epoch != epoch_i;
+  assign live_o = issue_valid_q && !issue_q.disabled && issue_q.epoch == epoch_i;
 
   // a served write of the back end carries exactly its beats
   hmb_beat_t feed_beat_q;

@@ -56,6 +56,7 @@ module hal_hmb_set
     input logic reads_idle_i,
     input logic stale_i,
     input logic host_idle_i,
+    input logic live_i,
 
     // buffer state
     output logic                      enabled_o,
@@ -378,7 +379,7 @@ module hal_hmb_set
         end
       end
       SET_DRAIN: begin
-        if (abort_q || reset_i || host_idle_i) begin
+        if (abort_q || reset_i || (host_idle_i && !live_i)) begin
           state_d = SET_FINISH;
         end
       end
@@ -461,7 +462,7 @@ module hal_hmb_set
 
   logic disable_now;
 
-  assign disable_now = reset_i || (state_q == SET_DRAIN && host_idle_i);
+  assign disable_now = reset_i || (state_q == SET_DRAIN && host_idle_i && !live_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -535,7 +536,9 @@ module hal_hmb_set
       : '0;
 
   assign enabled_o = enabled_q;
-  assign released_o = released_q;
+  // the pulse counts at once, so a request accepted in the cycle after the
+  // write is already refused
+  assign released_o = released_q || (state_q == SET_RELEASE_WAIT && release_i);
   assign epoch_o = epoch_q;
   assign hmnare_o = enabled_q && hmnare_q;
   assign hsize_o = hsize_q;

@@ -16,10 +16,12 @@ module hal_hmb_xlate
     input  logic        out_ready_i,
     output hmb_access_t out_o,
     output logic        stale_o,
+    output logic        live_o,
 
     // buffer and active table
     input logic                            reset_i,
     input logic                            enabled_i,
+    input logic                            released_i,
     input logic                            epoch_i,
     input hmb_sum_t                        hsize_i,
     input logic           [CountWidth-1:0] count_i,
@@ -75,6 +77,7 @@ module hal_hmb_xlate
   logic s1_enabled_q;
   logic s1_epoch_q;
   logic s1_aborted_q;
+  logic s1_released_q;
 
   always_ff @(posedge clk_i) begin
     if (s1_space && req_valid_i) begin
@@ -82,6 +85,7 @@ module hal_hmb_xlate
       s1_enabled_q <= enabled_i;
       s1_epoch_q <= epoch_i;
       s1_aborted_q <= reset_i;
+      s1_released_q <= released_i;
     end
   end
 
@@ -124,7 +128,7 @@ module hal_hmb_xlate
       s2_q <= s1_q;
       s2_above_q <= s1_above;
       s2_aborted_q <= s1_aborted_q;
-      s2_disabled_q <= !s1_enabled_q;
+      s2_disabled_q <= !s1_enabled_q || s1_released_q;
       s2_out_of_range_q <= !(s1_length_ok && s1_window_ok && s1_inside);
       s2_epoch_q <= s1_epoch_q;
       s2_last_lane_q <= s1_lane_end[HMB_LANE_W-1:0];
@@ -200,6 +204,12 @@ module hal_hmb_xlate
       (s2_valid_q && !s2_disabled_q && s2_epoch_q != epoch_i) ||
       (s3_valid_q && !s3_disabled_q && s3_epoch_q != epoch_i) ||
       (out_valid_q && !out_q.disabled && out_q.epoch != epoch_i);
+
+  // a request that can still reach the host
+  assign live_o = (s1_valid_q && s1_enabled_q && !s1_released_q && s1_epoch_q == epoch_i) ||
+      (s2_valid_q && !s2_disabled_q && s2_epoch_q == epoch_i) ||
+      (s3_valid_q && !s3_disabled_q && s3_epoch_q == epoch_i) ||
+      (out_valid_q && !out_q.disabled && out_q.epoch == epoch_i);
 
   // start offsets of a loaded table rise, so at most one descriptor holds
   `HAL_ASSERT(holder_onehot_a, s3_space && s2_valid_q |-> $onehot0(s2_holder))

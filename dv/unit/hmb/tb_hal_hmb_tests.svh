@@ -319,7 +319,25 @@
       drain();
       traffic(300, 60, 1);
       drain();
+      test_disable_outstanding();
+    endtask
+
+    // a disable while accesses are on the host under a long latency and more
+    // requests keep coming
+    task test_disable_outstanding();
+      int prior;
+      int refused;
+      rd_latency_min = 100;
+      rd_latency_max = 400;
+      wr_latency_min = 100;
+      wr_latency_max = 400;
+      prior = accepted;
+      refused = status_seen[HMB_DISABLED];
+      traffic(300, 50, 0);
+      wait (accepted >= prior + 100);
       disable_buffer();
+      drain();
+      check("requests refused after the release", status_seen[HMB_DISABLED] > refused, 1);
     endtask
 
     // a controller reset of function 0 with accesses on the host, then a return
