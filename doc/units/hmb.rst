@@ -228,7 +228,8 @@ answer was taken. The DMA of the block
 adds its own cycles, which only the top-level tests see.
 
 Synthesis of ``hal_hmb`` alone at the slow corner (``make synth-units
-SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of 37.8 ps, on the 42-bit running sum of the table, in 59,235 cells. The unit is not
+SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of 37.8
+ps, on the 42-bit running sum of the table, in 59,235 cells. The unit is not
 yet in the ``SYNTH_UNITS`` list of ``make synth-units``.
 
 Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 514 of 518
