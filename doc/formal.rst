@@ -324,8 +324,8 @@ again then. The ``arb_staged`` times are from a run of those two proofs alone
 (``--only arb_staged``), and the ``be_merge`` time from a run of that proof
 alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
 proof alone (``--only hmb_xlate``). Runs of it on earlier versions of the
-translation took 25 s to 167 s, depending on the load of the machine. Earlier runs of single proofs on the same
-machine took up to twice as long under load.
+translation took 25 s to 167 s, depending on the load of the machine. Earlier
+runs of single proofs on the same machine took up to twice as long under load.
 
 The flop queue, the two arbiters, the packet merge and the buffer
 translation are proved for all depths of execution. The other nine are
