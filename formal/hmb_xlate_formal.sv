@@ -17,7 +17,8 @@ module hmb_xlate_formal
     input logic           [HMB_BSIZE_W-1:0] load_size_i,
     input logic           [  HMB_MPS_W-1:0] mps_i,
     input logic                             commit_i,
-    input logic                             disable_i
+    input logic                             disable_i,
+    input logic                             released_i
 );
 
   localparam hmb_sum_t OffsetGranules = hmb_sum_t'(1) << HMB_GRANULE_W;
@@ -102,20 +103,20 @@ module hmb_xlate_formal
   hal_hmb_table #(
       .DESCS(DESCS)
   ) u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .load_valid_i(load_valid_i),
-      .load_index_i(IndexWidth'(loaded_q)),
-      .load_page_i (load_page_i),
-      .load_size_i (load_size_i),
-      .mps_i       (mps_q),
-      .sum_o       (table_sum),
-      .commit_i    (commit_i),
-      .read_index_i('0),
-      .read_desc_o (table_desc),
-      .start_o     (table_start),
-      .bias_o      (table_bias)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .load_valid_i   (load_valid_i),
+      .load_index_i   (IndexWidth'(loaded_q)),
+      .load_page_i    (load_page_i),
+      .load_size_i    (load_size_i),
+      .load_granules_i(load_granules),
+      .sum_o          (table_sum),
+      .commit_i       (commit_i),
+      .read_index_i   ('0),
+      .read_desc_o    (table_desc),
+      .start_o        (table_start),
+      .bias_o         (table_bias)
   );
 
   hal_hmb_xlate #(
@@ -130,8 +131,10 @@ module hmb_xlate_formal
       .out_ready_i(out_ready_i),
       .out_o      (out),
       .stale_o    (stale),
+      .live_o     (),
       .reset_i    (1'b0),
       .enabled_i  (enabled_q),
+      .released_i (released_i),
       .epoch_i    (epoch_q),
       .hsize_i    (hsize_q),
       .count_i    (count_q),
@@ -200,7 +203,7 @@ module hmb_xlate_formal
       if (CountWidth'(d) < loaded_q) begin
         stage_matches &= u_table.stage_start_q[d] == hmb_granule_t'(ref_stage_start_q[d]) &&
             u_table.stage_bias_q[d] == ref_stage_page_q[d] -
-            hmb_host_page_t'(ref_stage_start_q[d]) &&
+            hmb_host_page_t'(hmb_granule_t'(ref_stage_start_q[d])) &&
             ref_stage_size_q[d] != '0 &&
             ref_stage_size_q[d] < EntryGranules && ref_stage_start_q[d] < EntryGranules * DESCS &&
             (d == 0 ? ref_stage_start_q[d] == '0 :

@@ -65,17 +65,22 @@ event       waits until the event is accepted
 finish      the answer is given on ``done_*``
 =========== ===============================================================
 
-The list read takes the read client from the first request to the last
+An entry's BSIZE is shifted into granules in the entry stage, so the table
+adds it to the running sum without a shifter in front. The second list request
+starts at the next 512-byte boundary, whose address is formed in the check
+state. The list read takes the read client from the first request to the last
 entry, and buffer reads are not issued meanwhile. A failure in the decide
 state drops the record. An entry's BADD must have its bits below the memory
 page size clear and its BSIZE must be nonzero. The running sum is kept in
-granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages
-cannot overflow it.
+granules in 42 bits, so 32 entries of the largest BSIZE at 64 KiB pages cannot
+overflow it.
 
 A disable raises ``EVT_HMB_DISABLE_REQUEST`` and then waits for the release
-pulse. From the release on, requests that reach the issue stage are refused
-as disabled. The sequence then waits until no buffer access is on the host,
-clears the enable and answers with success.
+pulse. Requests accepted from the cycle after the release write reaches the
+unit are marked at stage 1 and refused as disabled, and those accepted
+earlier are served. The sequence then waits until none of the earlier ones
+can still reach the host and no buffer access is on the host, clears the
+enable and answers with success.
 
 A rising ``reset_i`` clears the enable and the release at once. The set in
 progress finishes the list requests it has started, consumes their beats,
@@ -93,14 +98,15 @@ translation needs one add after the select.
 ===== ======================================================================
 stage work
 ===== ======================================================================
-1     the request as accepted, with the enable and table epoch of that cycle
+1     the request as accepted, with ``reset_i``, the enable, the release
+      and the table epoch of that cycle
 2     the granule compared with the 32 start offsets in parallel, masked by
       the entry count; the window, length and HSIZE checks
 3     the descriptor is the last entry whose start is at or below the
       offset, and its bias is selected by an and-or of the one-hot result
 4     host page = bias + granule
 5     issue stage, with the window hits of the request
-=====  ======================================================================
+===== ======================================================================
 
 A request is out of range when its length is 0 or above 512, when it crosses
 a 512-byte window, or when its granule is at or beyond HSIZE. HSIZE is a
@@ -117,12 +123,15 @@ with a table other than the one it was checked against.
 Issue
 -----
 
-The issue stage applies the status order of the specification: aborted while
-``reset_i`` is high, disabled, out of range, then restricted. A refused
-request goes to its answer queue at once. A served read needs no window hit,
-fewer than 32 reads on the host, a free DMA request register and room in the
-read queue. A served write also needs a free write slot (16, the slot is the
-DMA cookie) and all of its data beats in the write data buffer.
+The issue stage applies the status order of the specification: aborted when
+``reset_i`` was high at acceptance or is high at issue, disabled, out of
+range, then restricted. A refused request goes to its answer queue at once. A
+served read needs no window hit, fewer than 32 reads on the host, room in the
+two-entry DMA read request queue and room in the read queue. The request
+queues keep the DMA's ready out of the issue decision. A served write also
+needs a free write slot (16, the slot is the DMA cookie), room in the
+two-entry DMA write request queue and all of its data beats in the write data
+buffer.
 
 Window tags are 48 registers, one per read position (a ring in issue order,
 because the DMA returns a client's reads in order) and one per write slot.
@@ -138,8 +147,10 @@ Write data
 Write beats are buffered in a ``hal_fifo`` of 16 beats, and the unit counts
 the writes whose last beat is buffered. A write is issued to the DMA only
 when it is complete, because the DMA holds its write path for the beats of
-an accepted request. The beats then follow at one per cycle, and a refused
-write's beats are dropped at one per cycle. The DMA forms the strobes from
+an accepted request. The beats then follow at one per cycle. A refused write
+starts dropping its beats at one per cycle as they arrive, without waiting
+for its last beat, because a write of an out-of-range length can carry 17
+beats, one more than the buffer holds. The DMA forms the strobes from
 the address and length, so ``keep`` is not stored. The beats of a write are
 delimited by ``last``.
 
@@ -174,13 +185,14 @@ Verification
 ------------
 
 The unit testbench ``tb_hal_hmb`` has a model of the buffer written from the
-specification, a DMA responder with a host memory and a back-end driver.
-The responder returns reads in order after a random latency, takes write
-beats, and answers writes in random order, landing their data only then, so
-a write that lands late is seen by a read that is issued too early. The model
-predicts each status at the request's acceptance and the bytes of every
-read from the writes accepted before it and the host memory behind the
-descriptors. Tests run in both simulators.
+specification, a DMA responder with a host memory and a back-end driver. The
+responder returns reads in order after a random latency, takes write beats,
+and answers writes in random order, landing their data only then, so a write
+that lands late is seen by a read that is issued too early. It fails any
+buffer access that leaves the regions of the enabled descriptors. The model
+predicts each status at the request's acceptance and the bytes of every read
+from the writes accepted before it and the host memory behind the descriptors.
+Tests run in both simulators.
 
 ================= ===========================================================
 test              content
@@ -195,9 +207,11 @@ hmb_returned      MR with the same list, one descriptor changed, another list
                   address, size and page size, MR clear
 hmb_statuses      out of range by length, window and HSIZE, host error by AXI
                   error and bus master enable, disabled
-hmb_window_order  reads and writes to few windows under long random latencies
+hmb_window_order  reads and writes to few windows under long random latencies,
+                  a disable with accesses on the host and requests arriving
 hmb_reset         reset of function 0 with traffic on the host and a return
-                  with MR afterwards; a reset during a list read
+                  with MR afterwards, a reset during a list read and during
+                  a disable, a set during a reset
 hmb_closure       HMNARE closure with accesses on the host and admin requests
 hmb_limits        32 reads and 16 writes on the host
 hmb_latency       added read latency and the rate of 512-byte reads and writes
@@ -205,8 +219,22 @@ hmb_first_cycle   requests from the first cycles after reset
 ================= ===========================================================
 
 The latency test measures the cycles from a read's acceptance to its first
-beat, less the responder's latency, with every ready high. The DMA of the
-block adds its own cycles, which only the top-level tests see.
+beat, less the responder's latency, with every ready high. In
+``hmb_latency`` the unit added 7 cycles to a 64-byte read, against the
+specification's 24 for the block, and 64 reads of 512 bytes took 539 cycles
+for their 512 beats and 64 such writes 601 cycles in the simulator and 602
+in Verilator, each run started from an idle unit and ended when the last
+answer was taken. The DMA of the block
+adds its own cycles, which only the top-level tests see.
+
+Synthesis of ``hal_hmb`` alone at the slow corner (``make synth-units
+SYNTH_UNITS=hal_hmb=hmb``) meets the 2,778 ps clock with a worst slack of 37.8
+ps, on the 42-bit running sum of the table, in 59,235 cells. The unit is not
+yet in the ``SYNTH_UNITS`` list of ``make synth-units``.
+
+Over the unit tests, ``dv/coverage/run.py --only hmb`` counts 514 of 518
+lines (99.2%) and 224 of 236 branches (94.9%) of ``rtl/hmb`` reached. The
+report fails its own check because the unit testbench has no cover groups.
 
 The proof ``hmb_xlate`` (see the formal proofs) shows with four descriptors
 that every translated address lies inside the descriptor that holds the

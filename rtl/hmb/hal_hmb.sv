@@ -125,7 +125,7 @@ module hal_hmb
   logic [IndexWidth-1:0] table_load_index;
   hmb_host_page_t table_load_page;
   logic [HMB_BSIZE_W-1:0] table_load_size;
-  logic [HMB_MPS_W-1:0] table_mps;
+  hmb_sum_t table_load_granules;
   hmb_sum_t table_sum;
   logic table_commit;
   logic [IndexWidth-1:0] table_read_index;
@@ -135,6 +135,8 @@ module hal_hmb
   logic reads_idle;
   logic xlate_stale;
   logic issue_stale;
+  logic xlate_live;
+  logic issue_live;
   logic host_idle;
   logic enabled;
   logic released;
@@ -147,68 +149,69 @@ module hal_hmb
   assign set_ready_o = set_ready && running;
 
   hal_hmb_set u_set (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .set_valid_i       (set_valid),
-      .set_ready_o       (set_ready),
-      .set_i             (set_i),
-      .done_valid_o      (done_valid_o),
-      .done_ready_i      (done_ready_i),
-      .done_o            (done_o),
-      .attr_o            (attr_o),
-      .evt_valid_o       (evt_valid_o),
-      .evt_ready_i       (evt_ready_i),
-      .evt_o             (evt_o),
-      .hmmin_i           (hmmin),
-      .hmmaxd_i          (hmmaxd),
-      .hmnar_i           (hmnar),
-      .release_i         (release_pulse),
-      .cc_mps_i          (cc_mps_i),
-      .reset_i           (reset_i),
-      .list_req_valid_o  (list_req_valid),
-      .list_req_ready_i  (list_req_ready),
-      .list_req_o        (list_req),
-      .list_beat_valid_i (list_beat_valid),
-      .list_beat_ready_o (list_beat_ready),
-      .list_beat_i       (rd_beat_i),
-      .list_busy_o       (list_busy),
-      .table_start_o     (table_start),
-      .table_load_valid_o(table_load_valid),
-      .table_load_index_o(table_load_index),
-      .table_load_page_o (table_load_page),
-      .table_load_size_o (table_load_size),
-      .table_mps_o       (table_mps),
-      .table_sum_i       (table_sum),
-      .table_commit_o    (table_commit),
-      .table_read_index_o(table_read_index),
-      .table_read_desc_i (table_read_desc),
-      .reads_idle_i      (reads_idle),
-      .stale_i           (xlate_stale || issue_stale),
-      .host_idle_i       (host_idle),
-      .enabled_o         (enabled),
-      .released_o        (released),
-      .epoch_o           (epoch),
-      .hmnare_o          (hmnare),
-      .hsize_o           (hsize),
-      .count_o           (count),
-      .state_o           (set_state)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .set_valid_i          (set_valid),
+      .set_ready_o          (set_ready),
+      .set_i                (set_i),
+      .done_valid_o         (done_valid_o),
+      .done_ready_i         (done_ready_i),
+      .done_o               (done_o),
+      .attr_o               (attr_o),
+      .evt_valid_o          (evt_valid_o),
+      .evt_ready_i          (evt_ready_i),
+      .evt_o                (evt_o),
+      .hmmin_i              (hmmin),
+      .hmmaxd_i             (hmmaxd),
+      .hmnar_i              (hmnar),
+      .release_i            (release_pulse),
+      .cc_mps_i             (cc_mps_i),
+      .reset_i              (reset_i),
+      .list_req_valid_o     (list_req_valid),
+      .list_req_ready_i     (list_req_ready),
+      .list_req_o           (list_req),
+      .list_beat_valid_i    (list_beat_valid),
+      .list_beat_ready_o    (list_beat_ready),
+      .list_beat_i          (rd_beat_i),
+      .list_busy_o          (list_busy),
+      .table_start_o        (table_start),
+      .table_load_valid_o   (table_load_valid),
+      .table_load_index_o   (table_load_index),
+      .table_load_page_o    (table_load_page),
+      .table_load_size_o    (table_load_size),
+      .table_load_granules_o(table_load_granules),
+      .table_sum_i          (table_sum),
+      .table_commit_o       (table_commit),
+      .table_read_index_o   (table_read_index),
+      .table_read_desc_i    (table_read_desc),
+      .reads_idle_i         (reads_idle),
+      .stale_i              (xlate_stale || issue_stale),
+      .live_i               (xlate_live || issue_live),
+      .host_idle_i          (host_idle),
+      .enabled_o            (enabled),
+      .released_o           (released),
+      .epoch_o              (epoch),
+      .hmnare_o             (hmnare),
+      .hsize_o              (hsize),
+      .count_o              (count),
+      .state_o              (set_state)
   );
 
   hal_hmb_table u_table (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (table_start),
-      .load_valid_i(table_load_valid),
-      .load_index_i(table_load_index),
-      .load_page_i (table_load_page),
-      .load_size_i (table_load_size),
-      .mps_i       (table_mps),
-      .sum_o       (table_sum),
-      .commit_i    (table_commit),
-      .read_index_i(table_read_index),
-      .read_desc_o (table_read_desc),
-      .start_o     (table_start_offsets),
-      .bias_o      (table_bias)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (table_start),
+      .load_valid_i   (table_load_valid),
+      .load_index_i   (table_load_index),
+      .load_page_i    (table_load_page),
+      .load_size_i    (table_load_size),
+      .load_granules_i(table_load_granules),
+      .sum_o          (table_sum),
+      .commit_i       (table_commit),
+      .read_index_i   (table_read_index),
+      .read_desc_o    (table_read_desc),
+      .start_o        (table_start_offsets),
+      .bias_o         (table_bias)
   );
 
   // translation
@@ -231,8 +234,10 @@ module hal_hmb
       .out_ready_i(access_ready),
       .out_o      (access),
       .stale_o    (xlate_stale),
+      .live_o     (xlate_live),
       .reset_i    (reset_i),
       .enabled_i  (enabled),
+      .released_i (released),
       .epoch_i    (epoch),
       .hsize_i    (hsize),
       .count_i    (count),
@@ -272,7 +277,6 @@ module hal_hmb
       .wdata_i             (hmb_wdata_i),
       .reset_i             (reset_i),
       .enabled_i           (enabled),
-      .released_i          (released),
       .epoch_i             (epoch),
       .hmnare_i            (hmnare),
       .list_busy_i         (list_busy),
@@ -300,6 +304,7 @@ module hal_hmb
       .slot_release_i      (slot_release),
       .slot_release_index_i(slot_release_index),
       .stale_o             (issue_stale),
+      .live_o              (issue_live),
       .reads_idle_o        (reads_idle),
       .host_idle_o         (host_idle)
   );

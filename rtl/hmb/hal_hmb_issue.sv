@@ -21,7 +21,6 @@ module hal_hmb_issue
     // buffer state
     input  logic reset_i,
     input  logic enabled_i,
-    input  logic released_i,
     input  logic epoch_i,
     input  logic hmnare_i,
     input  logic list_busy_i,
@@ -58,6 +57,7 @@ module hal_hmb_issue
     input  hmb_write_idx_t   slot_release_index_i,
 
     output logic stale_o,
+    output logic live_o,
     output logic reads_idle_o,
     output logic host_idle_o
 );
@@ -163,7 +163,7 @@ module hal_hmb_issue
     refuse_status = HMB_SUCCESS;
     if (reset_i || issue_q.aborted) begin
       refuse_status = HMB_ABORTED;
-    end else if (issue_q.disabled || !enabled_i || released_i || issue_q.epoch != epoch_i) begin
+    end else if (issue_q.disabled || !enabled_i || issue_q.epoch != epoch_i) begin
       refuse_status = HMB_DISABLED;
     end else if (issue_q.out_of_range) begin
       refuse_status = HMB_OUT_OF_RANGE;
@@ -235,27 +235,25 @@ module hal_hmb_issue
   end
 
   // issue decision
-  logic rd_req_valid_q;
-  logic wr_req_valid_q;
-  logic rd_req_free;
-  logic wr_req_free;
   logic feed_free;
+  logic rd_queue_ready;
+  logic wr_queue_ready;
   logic hazard;
   logic read_room;
   logic go_read;
   logic go_write;
   logic serve;
 
-  assign rd_req_free = !rd_req_valid_q || rd_req_ready_i;
-  assign wr_req_free = !wr_req_valid_q || wr_req_ready_i;
   assign feed_free = !feed_active_q || feed_end;
   assign hazard = read_hit_q != '0 || write_hit_q != '0;
   assign read_room = reads_q != read_count_t'(HMB_READS);
 
   assign go_read = issue_valid_q && !issue_q.write && read_push_ready_i &&
-      (refuse || (!hazard && read_room && rd_req_free && !list_busy_i));
-  assign go_write = issue_valid_q && issue_q.write && write_push_ready_i && whole_ready &&
-      feed_free && (refuse || (!hazard && slot_found && wr_req_free));
+      (refuse || (!hazard && read_room && rd_queue_ready && !list_busy_i));
+  // a refused write drops its beats as they come, since one of up to 17 beats
+  // would never fit the buffer whole
+  assign go_write = issue_valid_q && issue_q.write && write_push_ready_i && feed_free &&
+      (refuse || (whole_ready && !hazard && slot_found && wr_queue_ready));
   assign issue_go = go_read || go_write;
   assign serve = issue_go && !refuse;
 
@@ -285,46 +283,43 @@ module hal_hmb_issue
           status: refuse_status
       };
 
-  // dma requests
-  hal_dma_rd_req_t rd_req_q;
-  hal_dma_wr_req_t wr_req_q;
+  // dma requests, queued so that the issue decision does not wait on a dma ready
+  logic [1:0] rd_queue_count;
+  logic [1:0] wr_queue_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_req_valid_q <= 1'b0;
-      wr_req_valid_q <= 1'b0;
-    end else begin
-      if (|read_alloc) begin
-        rd_req_valid_q <= 1'b1;
-      end else if (rd_req_ready_i) begin
-        rd_req_valid_q <= 1'b0;
-      end
-      if (|write_alloc) begin
-        wr_req_valid_q <= 1'b1;
-      end else if (wr_req_ready_i) begin
-        wr_req_valid_q <= 1'b0;
-      end
-    end
-  end
+  hal_fifo #(
+      .data_t(hal_dma_rd_req_t),
+      .DEPTH (2)
+  ) u_rd_requests (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (|read_alloc),
+      .in_ready_o (rd_queue_ready),
+      .in_data_i  ('{addr: issue_q.addr, length: issue_q.length, fn: '0}),
+      .out_valid_o(rd_req_valid_o),
+      .out_ready_i(rd_req_ready_i),
+      .out_data_o (rd_req_o),
+      .count_o    (rd_queue_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (|read_alloc) begin
-      rd_req_q <= '{addr: issue_q.addr, length: issue_q.length, fn: '0};
-    end
-    if (|write_alloc) begin
-      wr_req_q <= '{
-          addr: issue_q.addr,
-          length: issue_q.length,
-          fn: '0,
-          cookie: DMA_COOKIE_W'(slot_index)
-      };
-    end
-  end
-
-  assign rd_req_valid_o = rd_req_valid_q;
-  assign rd_req_o = rd_req_q;
-  assign wr_req_valid_o = wr_req_valid_q;
-  assign wr_req_o = wr_req_q;
+  hal_fifo #(
+      .data_t(hal_dma_wr_req_t),
+      .DEPTH (2)
+  ) u_wr_requests (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(|write_alloc),
+      .in_ready_o(wr_queue_ready),
+      .in_data_i(
+      '{addr: issue_q.addr, length: issue_q.length, fn: '0, cookie: DMA_COOKIE_W'(slot_index)}
+      ),
+      .out_valid_o(wr_req_valid_o),
+      .out_ready_i(wr_req_ready_i),
+      .out_data_o(wr_req_o),
+      .count_o(wr_queue_count)
+  );
 
   // beats of the write at the head, to the dma or dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,6 +405,7 @@ module hal_hmb_issue
   assign reads_idle_o = reads_q == '0;
   assign host_idle_o = reads_q == '0 && write_on_host_q == '0;
   assign stale_o = issue_valid_q && !issue_q.disabled && issue_q.epoch != epoch_i;
+  assign live_o = issue_valid_q && !issue_q.disabled && issue_q.epoch == epoch_i;
 
   // a served write of the back end carries exactly its beats
   hmb_beat_t feed_beat_q;
@@ -430,6 +426,7 @@ module hal_hmb_issue
   `HAL_ASSERT_INIT(cookie_fits_a, DMA_COOKIE_W >= HMB_WRITE_IDX_W)
   `HAL_ASSERT(served_write_beats_a,
               feed_take && !feed_discard_q |-> data_head.last == (feed_beat_q == feed_last_q))
+  `HAL_ASSERT(request_queues_a, rd_queue_count <= 2'd2 && wr_queue_count <= 2'd2)
   `HAL_ASSERT(rd_req_stable_a, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                                (rd_req_o))
   `HAL_ASSERT(wr_req_stable_a, wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable

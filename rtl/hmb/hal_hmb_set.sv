@@ -46,7 +46,7 @@ module hal_hmb_set
     output logic           [ IndexWidth-1:0] table_load_index_o,
     output hmb_host_page_t                   table_load_page_o,
     output logic           [HMB_BSIZE_W-1:0] table_load_size_o,
-    output logic           [  HMB_MPS_W-1:0] table_mps_o,
+    output hmb_sum_t                         table_load_granules_o,
     input  hmb_sum_t                         table_sum_i,
     output logic                             table_commit_o,
     output logic           [ IndexWidth-1:0] table_read_index_o,
@@ -56,6 +56,7 @@ module hal_hmb_set
     input logic reads_idle_i,
     input logic stale_i,
     input logic host_idle_i,
+    input logic live_i,
 
     // buffer state
     output logic                      enabled_o,
@@ -186,6 +187,7 @@ module hal_hmb_set
 
   // list requests, split at 512-byte host boundaries
   haddr_t list_addr_q;
+  haddr_t list_next_q;
   logic [ListLengthWidth:0] list_left_q;
   logic [ListLengthWidth-1:0] list_chunk;
   logic [ListLengthWidth:0] block_room;
@@ -202,14 +204,16 @@ module hal_hmb_set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_addr_q <= '0;
+      list_next_q <= '0;
       list_left_q <= '0;
       issued_q <= '0;
     end else if (state_q == SET_CHECK) begin
       list_addr_q <= {op_q.list_addr[HOST_ADDR_W-1:EntryShift], EntryShift'(0)};
+      list_next_q <= {op_q.list_addr[HOST_ADDR_W-1:HMB_WINDOW_SHIFT] + 1'b1, HMB_WINDOW_SHIFT'(0)};
       list_left_q <= (ListLengthWidth + 1)'(op_q.list_count[CountWidth-1:0]) << EntryShift;
       issued_q <= '0;
     end else if (list_fire) begin
-      list_addr_q <= list_addr_q + haddr_t'(list_chunk);
+      list_addr_q <= list_next_q;
       list_left_q <= list_left_q - (ListLengthWidth + 1)'(list_chunk);
       issued_q <= issued_q + count_t'(list_chunk >> EntryShift);
     end
@@ -256,6 +260,7 @@ module hal_hmb_set
   logic [IndexWidth-1:0] entry_index_q;
   haddr_t entry_addr_q;
   logic [HMB_BSIZE_W-1:0] entry_size_q;
+  hmb_sum_t entry_granules_q;
   logic [(1<<HMB_MPS_W)-1:0] granule_mask;
   logic entry_bad;
   logic entry_same;
@@ -273,8 +278,9 @@ module hal_hmb_set
   always_ff @(posedge clk_i) begin
     if (walk_take) begin
       entry_index_q <= IndexWidth'(walk_q);
-      entry_addr_q  <= walk_entry[0+:HOST_ADDR_W];
-      entry_size_q  <= walk_entry[HOST_ADDR_W+:HMB_BSIZE_W];
+      entry_addr_q <= walk_entry[0+:HOST_ADDR_W];
+      entry_size_q <= walk_entry[HOST_ADDR_W+:HMB_BSIZE_W];
+      entry_granules_q <= hmb_sum_t'(walk_entry[HOST_ADDR_W+:HMB_BSIZE_W]) << mps_q;
     end
   end
 
@@ -304,7 +310,7 @@ module hal_hmb_set
   assign table_load_index_o = entry_index_q;
   assign table_load_page_o = entry_addr_q[HOST_ADDR_W-1:MIN_PAGE_SHIFT];
   assign table_load_size_o = entry_size_q;
-  assign table_mps_o = mps_q;
+  assign table_load_granules_o = entry_granules_q;
   assign table_read_index_o = entry_index_q;
 
   // outcome of the list, once the last entry is in the sum
@@ -373,7 +379,7 @@ module hal_hmb_set
         end
       end
       SET_DRAIN: begin
-        if (abort_q || reset_i || host_idle_i) begin
+        if (abort_q || reset_i || (host_idle_i && !live_i)) begin
           state_d = SET_FINISH;
         end
       end
@@ -456,7 +462,7 @@ module hal_hmb_set
 
   logic disable_now;
 
-  assign disable_now = reset_i || (state_q == SET_DRAIN && host_idle_i);
+  assign disable_now = reset_i || (state_q == SET_DRAIN && host_idle_i && !live_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -530,7 +536,9 @@ module hal_hmb_set
       : '0;
 
   assign enabled_o = enabled_q;
-  assign released_o = released_q;
+  // the pulse counts at once, so a request accepted in the cycle after the
+  // write is already refused
+  assign released_o = released_q || (state_q == SET_RELEASE_WAIT && release_i);
   assign epoch_o = epoch_q;
   assign hmnare_o = enabled_q && hmnare_q;
   assign hsize_o = hsize_q;
