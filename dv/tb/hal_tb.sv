@@ -118,6 +118,18 @@ module hal_tb;
   logic be_ruh_valid;
   logic be_ruh_ready;
   hal_ruh_update_t be_ruh;
+  logic hmb_req_valid;
+  logic hmb_req_ready;
+  hal_hmb_req_t hmb_req;
+  logic hmb_wdata_valid;
+  logic hmb_wdata_ready;
+  hal_hmb_wbeat_t hmb_wdata;
+  logic hmb_rdata_valid;
+  logic hmb_rdata_ready;
+  hal_hmb_rbeat_t hmb_rdata;
+  logic hmb_wrsp_valid;
+  logic hmb_wrsp_ready;
+  hal_hmb_wrsp_t hmb_wrsp;
 
   // power and thermal
   logic pm_req;
@@ -233,6 +245,18 @@ module hal_tb;
     .be_ruh_valid_i   (be_ruh_valid),
     .be_ruh_ready_o   (be_ruh_ready),
     .be_ruh_i         (be_ruh),
+    .hmb_req_valid_i  (hmb_req_valid),
+    .hmb_req_ready_o  (hmb_req_ready),
+    .hmb_req_i        (hmb_req),
+    .hmb_wdata_valid_i(hmb_wdata_valid),
+    .hmb_wdata_ready_o(hmb_wdata_ready),
+    .hmb_wdata_i      (hmb_wdata),
+    .hmb_rdata_valid_o(hmb_rdata_valid),
+    .hmb_rdata_ready_i(hmb_rdata_ready),
+    .hmb_rdata_o      (hmb_rdata),
+    .hmb_wrsp_valid_o (hmb_wrsp_valid),
+    .hmb_wrsp_ready_i (hmb_wrsp_ready),
+    .hmb_wrsp_o       (hmb_wrsp),
     .pm_req_o         (pm_req),
     .pm_ps_o          (pm_ps),
     .pm_ack_i         (pm_ack),
@@ -366,6 +390,23 @@ module hal_tb;
     .flr_done_i    (pcie_flr_done)
   );
 
+  hal_tb_hmb_port hmb_port (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .req_valid_o  (hmb_req_valid),
+    .req_ready_i  (hmb_req_ready),
+    .req_o        (hmb_req),
+    .wdata_valid_o(hmb_wdata_valid),
+    .wdata_ready_i(hmb_wdata_ready),
+    .wdata_o      (hmb_wdata),
+    .rdata_valid_i(hmb_rdata_valid),
+    .rdata_ready_o(hmb_rdata_ready),
+    .rdata_i      (hmb_rdata),
+    .wrsp_valid_i (hmb_wrsp_valid),
+    .wrsp_ready_o (hmb_wrsp_ready),
+    .wrsp_i       (hmb_wrsp)
+  );
+
   hal_tb_cover port_cover (
     .clk_i         (clk),
     .rst_ni        (rst_n),
@@ -452,6 +493,7 @@ module hal_tb;
   task automatic apply_reset(int cycles = 10);
     @(posedge clk);
     rst_n <= 1'b0;
+    model.hmb.power_on();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -515,12 +557,13 @@ module hal_tb;
   // reset_cycles at the first edge with be_ruh_ready high after reset;
   // the port is ready from the fifth edge after rst_ni rises
   int be_ruh_ready_rise = -1;
-  logic [18:0] quiet_outputs;
+  logic [22:0] quiet_outputs;
 
   assign quiet_outputs = {s_bar_awready, s_bar_wready, s_bar_arready, s_bar_bvalid, s_bar_rvalid,
                           s_fw_awready, s_fw_wready, s_fw_arready, s_fw_bvalid, s_fw_rvalid,
                           m_host_awvalid, m_host_wvalid, m_host_arvalid, be_cmd_valid,
-                          be_cpl_ready, be_wr_tvalid, be_rd_tready, pm_req, be_ruh_ready};
+                          be_cpl_ready, be_wr_tvalid, be_rd_tready, pm_req, be_ruh_ready,
+                          hmb_req_ready, hmb_wdata_ready, hmb_rdata_valid, hmb_wrsp_valid};
 
   always @(posedge clk) begin
 `ifdef VERILATOR
@@ -530,7 +573,7 @@ module hal_tb;
 `endif
       if (quiet_outputs != '0)
         tb_error($sformatf({"a ready or valid output is high during reset or in the two cycles ",
-                            "after it: %b (s_bar_awready first, be_ruh_ready last)"}, quiet_outputs));
+                            "after it: %b (s_bar_awready first, hmb_wrsp_valid last)"}, quiet_outputs));
     end
     if (rst_n && be_ruh_ready && be_ruh_ready_rise < 0) be_ruh_ready_rise = reset_cycles;
     if (!rst_n) be_ruh_ready_rise = -1;
@@ -568,6 +611,29 @@ module hal_tb;
   else tb_error("BAR write response dropped");
   assert property (@(posedge clk) disable iff (!rst_n) pm_req && !pm_ack |=> pm_req && $stable(pm_ps))
   else tb_error("power request changed before acknowledged");
+  assert property (hold_until_ready(hmb_rdata_valid, hmb_rdata_ready, hmb_rdata))
+  else tb_error("buffer read beat changed before accepted");
+  assert property (hold_until_ready(hmb_wrsp_valid, hmb_wrsp_ready, hmb_wrsp))
+  else tb_error("buffer write response changed before accepted");
+
+  // a non-operational stay with HMNARE in effect runs from the request of
+  // the state to the acknowledge of the operational state that ends it; no
+  // plain buffer access may be on the host when it is requested
+  int hmb_stay_requests;
+
+  always @(posedge clk) begin
+    if (!rst_n) mem.hmb_stay = 0;
+    else begin
+      if (pm_req && model.ps_nonop[pm_ps] && !mem.hmb_stay && model.hmb.hmnare) begin
+        mem.hmb_stay = 1;
+        hmb_stay_requests++;
+        tb_check(mem.hmb_plain_outstanding() == 0,
+                 $sformatf("PS%0d requested with %0d plain buffer accesses on the host", pm_ps,
+                           mem.hmb_plain_outstanding()));
+      end
+      if (pm_ack && !model.ps_nonop[pm_ps]) mem.hmb_stay = 0;
+    end
+  end
 
   // common steps of the tests
 
@@ -585,6 +651,8 @@ module hal_tb;
   `include "hal_tests_stress.svh"
   `include "hal_tests_fdp.svh"
   `include "hal_tests_fdp_stress.svh"
+  `include "hmb_tests.svh"
+  `include "hmb_tests_system.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -601,6 +669,8 @@ module hal_tb;
     if (test == null) test = select_stress_test(name);
     if (test == null) test = select_fdp_test(name);
     if (test == null) test = select_fdp_stress_test(name);
+    if (test == null) test = select_hmb_test(name);
+    if (test == null) test = select_hmb_system_test(name);
     return test;
   endfunction
 

@@ -230,6 +230,73 @@
       write(FW_FDP_BASE + FW_ADDR_W'(FW_FDP_LOST_EVENTS), 0);
     endtask
 
+    // host memory buffer region
+
+    // disable requests are released after this many cycles, or held while
+    // the delay is negative
+    int hmb_release_delay = 50;
+    int hmb_releases;
+
+    task hmb_reg_write(logic [7:0] offset, logic [31:0] data);
+      bit rejected = model.hmb.write_reg(offset, data);
+      logic [31:0] value;
+      fw_bus.write_wait(FW_HMB_BASE + FW_ADDR_W'(offset), data);
+      read(FW_CFG_ERROR, value);
+      tb_check(value[CFG_ERROR_HMB] == rejected,
+               $sformatf("buffer write %h at %02h: FW_CFG_ERROR %h, the model %s it", data, offset,
+                         value, rejected ? "rejects" : "accepts"));
+      if (value[CFG_ERROR_HMB]) write(FW_CFG_ERROR, 32'h1 << CFG_ERROR_HMB);
+    endtask
+
+    task hmb_limits(int hmmin, int hmminds, int hmmaxd, bit hmnar = 0);
+      hmb_reg_write(FW_HMB_MIN, hmmin);
+      hmb_reg_write(FW_HMB_MINDS, hmminds);
+      hmb_reg_write(FW_HMB_CONFIG, (hmnar << HMB_CONFIG_HMNAR) | hmmaxd);
+    endtask
+
+    task hmb_read(logic [7:0] offset, output logic [31:0] value);
+      read(FW_HMB_BASE + FW_ADDR_W'(offset), value);
+    endtask
+
+    task hmb_release();
+      model.hmb.release_begin();
+      fw_bus.write_wait(FW_HMB_BASE + FW_ADDR_W'(FW_HMB_RELEASE), 1);
+      model.hmb.release_done();
+      hmb_releases++;
+    endtask
+
+    // the registers that show the enabled buffer, against the model
+    task hmb_check_registers();
+      logic [31:0] value;
+      logic [31:0] want = model.hmb.state_word();
+      logic [31:0] known = (1 << HMB_STATE_ENABLED) | (1 << HMB_STATE_RELEASE_WAIT) |
+          (1 << HMB_STATE_RECORD) | (1 << HMB_STATE_HMNARE) | (1 << HMB_STATE_RETURNED);
+      hmb_read(FW_HMB_STATE, value);
+      tb_check((value & known) == want, $sformatf("FW_HMB_STATE %h, the model has %h in mask %h",
+                                                  value, want, known));
+      hmb_read(FW_HMB_HSIZE, value);
+      tb_check(value == model.hmb.cur.hsize, $sformatf("FW_HMB_HSIZE %h, expected %h", value,
+                                                       model.hmb.cur.hsize));
+      hmb_read(FW_HMB_LIST_LO, value);
+      tb_check(value == model.hmb.cur.list_addr[31:0],
+               $sformatf("FW_HMB_LIST_LO %h, expected %h", value, model.hmb.cur.list_addr[31:0]));
+      hmb_read(FW_HMB_LIST_HI, value);
+      tb_check(value == model.hmb.cur.list_addr[63:32],
+               $sformatf("FW_HMB_LIST_HI %h, expected %h", value, model.hmb.cur.list_addr[63:32]));
+      hmb_read(FW_HMB_LIST_COUNT, value);
+      tb_check(value == model.hmb.cur.count, $sformatf("FW_HMB_LIST_COUNT %h, expected %h", value,
+                                                       model.hmb.cur.count));
+    endtask
+
+    task hmb_release_later();
+      fork
+        begin
+          repeat (hmb_release_delay) @(posedge clk);
+          hmb_release();
+        end
+      join_none
+    endtask
+
     // mailbox
 
     task complete(int tag, logic [31:0] dw0, hal_status_t status);
@@ -300,6 +367,11 @@
                          evt.fn, evt.reason, evt.arg0, evt.arg1));
       case (evt.kind)
         EVT_FDP_INVALID_PID: model.fdp.event_seen(evt);
+        EVT_HMB_ENABLED: model.hmb.event_seen(evt);
+        EVT_HMB_DISABLE_REQUEST: begin
+          model.hmb.event_seen(evt);
+          if (hmb_release_delay >= 0) hmb_release_later();
+        end
         EVT_SHUTDOWN: if (auto_shutdown_ack) fn_write(evt.fn, FW_FN_SHN_ACK, 1);
         EVT_CTRL_RESET, EVT_FLR: release_held(evt.fn, status_generic(SC_ABORT_REQUESTED));
         EVT_BAD_DOORBELL, EVT_FATAL_FETCH, EVT_FATAL_CQ_WRITE, EVT_MSIX_WRITE_ERROR:

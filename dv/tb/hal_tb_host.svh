@@ -202,6 +202,13 @@
       f.enabled = 0;
       host_memory.forget_vectors(fn);
       model.reload_features(fn);
+      if (fn == 0) model.hmb.reset_done();
+    endfunction
+
+    // requests not yet issued when function 0's reset starts are aborted
+    function void hmb_reset_begin();
+      model.hmb.reset_begin();
+      hmb_port.widen(hmb_bit(HMB_ABORTED));
     endfunction
 
     // commands
@@ -660,6 +667,7 @@
       logic [31:0] cc;
       reg_read(fn, REG_CC, cc);
       reg_write(fn, REG_CC, cc & ~32'h1);
+      if (fn == 0) hmb_reset_begin();
       csts = 1;
       for (int i = 0; i < limit / 8 && csts[0]; i++) begin
         repeat (4) @(posedge clk);
@@ -685,6 +693,7 @@
     task flr(int fn, int limit = 200000);
       int waited = 0;
       pcie_flr[fn] = 1'b1;
+      if (fn == 0) hmb_reset_begin();
       while (!pcie_flr_done[fn] && waited < limit) begin
         @(posedge clk);
         waited++;
@@ -840,6 +849,121 @@
       submit(cmd);
       wait_done(cmd);
       last_buffer = cmd.data;
+    endtask
+
+    // host memory buffer of function 0
+
+    // one region per entry, each at a page of the given mps; the list sits
+    // list_offset bytes into its page and the regions stay closed until an
+    // enable opens them
+    function hal_tb_hmb_list hmb_list(int mps, int unsigned pages[$], int list_offset = 0,
+                                      bit fill = 1);
+      hal_tb_hmb_list list = new();
+      u64 page = u64'(4096) << mps;
+      list.mps = mps;
+      list.list_addr = alloc(HMB_LIST_BYTES + list_offset, 4096) + u64'(list_offset);
+      foreach (pages[i]) begin
+        hmb_desc_t d;
+        u64 size = u64'(pages[i]) * page;
+        d.badd = alloc(size, page);
+        d.bsize = pages[i];
+        list.descs.push_back(d);
+        list.regions.push_back(host_memory.add(d.badd, size, RG_HMB, 0,
+                                               $sformatf("buffer descriptor %0d", i)));
+        if (fill && size <= 65536)
+          for (u64 a = 0; a < size; a += 64)
+            host_memory.put_line(d.badd + a, hal_tb_media::fresh_line((d.badd + a) >> 6), '1);
+      end
+      list.store();
+      return list;
+    endfunction
+
+    // set features 0dh, submitted with the model's prediction; hsize and
+    // count of -1 are taken from the list, and address_bits go into bits
+    // 3:0 of the list address, which the block ignores
+    task hmb_set_submit(output hal_tb_cmd cmd, input int fn, bit ehm, hal_tb_hmb_list list = null,
+                        bit mr = 0, bit hmnare = 0, bit sv = 0, longint hsize = -1,
+                        longint count = -1, logic [3:0] address_bits = 0);
+      hal_status_t status;
+      bit list_read;
+      logic [63:0] list_addr = (list != null) ? list.list_addr : 64'h0;
+      logic [31:0] cdw12 = (hsize >= 0) ? hsize[31:0] : ((list != null) ? list.hsize() : 0);
+      logic [31:0] cdw15 = (count >= 0) ? count[31:0] : ((list != null) ? list.descs.size() : 0);
+      int mps = (list != null) ? list.mps : fns[0].mps;
+      cmd = new_cmd(fn, 0, OPC_ADM_SET_FEATURES, $sformatf("set features 0d ehm %0d", ehm));
+      cmd.sqe.cdw10 = (sv << 31) | FID_HMB;
+      cmd.sqe.cdw11 = {29'h0, hmnare, mr, ehm};
+      cmd.sqe.cdw12 = cdw12;
+      cmd.sqe.cdw13 = {list_addr[31:4], address_bits};
+      cmd.sqe.cdw14 = list_addr[63:32];
+      cmd.sqe.cdw15 = cdw15;
+      status = model.hmb.set_status(fn, sv, cmd.sqe.cdw11, cdw12, cmd.sqe.cdw13, cmd.sqe.cdw14,
+                                    cdw15, mps, bme_o[0], list_read);
+      if (mps != fns[0].mps && fn == 0)
+        tb_error($sformatf("buffer list built for mps %0d while CC.MPS is %0d", mps, fns[0].mps));
+      cmd.exp_status = status;
+      cmd.exp_dw0 = 0;
+      cmd.exp_dw0_valid = 1;
+      cmd.no_host_access = 1;
+      if (list_read) begin
+        int bytes = HMB_DESC_BYTES * ((cdw15 > HMB_DESCS) ? HMB_DESCS : int'(cdw15));
+        model.hmb.list_region = host_memory.add(list_addr & ~64'hF, bytes, RG_HMB_LIST, 0,
+                                                "buffer list");
+      end
+      if (status == STATUS_SUCCESS && ehm && fn == 0 && list != null) begin
+        model.hmb.activate_buffer(0);
+        model.hmb.buffer_regions = list.regions;
+      end
+      if (fn == 0) model.hmb.set_submitted(cmd.sqe.cdw11, status, list_read);
+      tb_debug($sformatf("buffer set ehm %0d mr %0d hsize %0d count %0d: expect %s", ehm, mr, cdw12,
+                         cdw15, status_text(status)));
+      submit(cmd);
+    endtask
+
+    task hmb_set_finish(hal_tb_cmd cmd, int limit = 0);
+      bit releasing = (model.hmb.phase == HMB_RELEASE_WAIT);
+      wait_done(cmd, limit);
+      if (!cmd.done || cmd.fn != 0) return;
+      if (!cmd.sqe.cdw11[0] && cmd.exp_status == STATUS_SUCCESS &&
+          model.hmb.phase == HMB_RELEASE_WAIT && releasing)
+        tb_error("buffer disable completed before firmware released the buffer");
+      model.hmb.set_completed(cmd.sqe.cdw11, cmd.cqe.status);
+      if (cmd.sqe.cdw11[0] && cmd.cqe.status == STATUS_SUCCESS && !model.hmb.last_returned)
+        hmb_port.forget_contents();
+    endtask
+
+    task hmb_set(int fn, bit ehm, hal_tb_hmb_list list = null, bit mr = 0, bit hmnare = 0,
+                 bit sv = 0, longint hsize = -1, longint count = -1);
+      hal_tb_cmd cmd;
+      hmb_set_submit(cmd, fn, ehm, list, mr, hmnare, sv, hsize, count);
+      hmb_set_finish(cmd);
+    endtask
+
+    // get features 0dh into a 4 KiB buffer offset bytes into its first page
+    task hmb_get(int fn, int sel, int offset = 0);
+      hal_tb_cmd cmd = new_cmd(fn, 0, OPC_ADM_GET_FEATURES, $sformatf("get features 0d sel %0d", sel));
+      logic [31:0] dw0;
+      logic [7:0] want[];
+      hal_status_t status;
+      int bad = 0;
+      cmd.sqe.cdw10 = (sel << 8) | FID_HMB;
+      build_data(cmd, 4096, DIR_D2H, offset);
+      status = model.hmb.get_status(fn, sel, dw0, want);
+      cmd.exp_status = status;
+      cmd.exp_dw0 = dw0;
+      cmd.exp_dw0_valid = 1;
+      cmd.no_host_access = (status != STATUS_SUCCESS);
+      run(cmd);
+      last_buffer = cmd.data;
+      if (status != STATUS_SUCCESS || cmd.cqe.status != STATUS_SUCCESS) return;
+      tb_check(cmd.data.size() == 4096, $sformatf("%s: %0d bytes", cmd.describe(), cmd.data.size()));
+      foreach (cmd.data[i])
+        if (i < 4096 && cmd.data[i] !== want[i]) begin
+          if (bad == 0)
+            tb_error($sformatf("%s offset %0d: attributes byte %0d is %h, expected %h", cmd.describe(),
+                               offset, i, cmd.data[i], want[i]));
+          bad++;
+        end
     endtask
 
     // i/o commands

@@ -51,6 +51,7 @@ module hal_tb_host_mem
     longint unsigned ready_cycle;
     bit error;
     longint unsigned serial;
+    bit hmb_plain;
   } read_t;
 
   typedef struct {
@@ -65,6 +66,7 @@ module hal_tb_host_mem
     longint unsigned serial;
     hal_tb_region touched[$];
     int acked_vectors[$];
+    bit hmb_plain;
   } write_t;
 
   hal_tb_mem mem;
@@ -120,6 +122,39 @@ module hal_tb_host_mem
 
   longint unsigned msix_last_cycle[int];
 
+  // a non-operational stay with HMNARE in effect, during which only
+  // admin-flagged buffer accesses may reach the host
+  bit hmb_stay;
+  longint unsigned hmb_reads;
+  longint unsigned hmb_writes;
+
+  function automatic int hmb_plain_outstanding();
+    int count = 0;
+    foreach (reads[i]) count += reads[i].hmb_plain;
+    foreach (aws[i]) count += aws[i].hmb_plain;
+    foreach (writes_done[i]) count += writes_done[i].hmb_plain;
+    return count;
+  endfunction
+
+  function automatic bit hmb_plain_at(u64 addr, int beats);
+    hal_tb_region found[$];
+    mem.lookup(addr, addr + u64'(beats) * 64 - 1, found);
+    foreach (found[i]) if (found[i].kind == RG_HMB && found[i].active && !found[i].hmb_admin) return 1;
+    return 0;
+  endfunction
+
+  // a buffer access is legal in an open region of function 0; returns 1 when
+  // it is not admin-flagged
+  function automatic bit hmb_access(hal_tb_region region, string what, u64 address);
+    if (region.kind == RG_HMB) begin
+      if (hmb_stay && !region.hmb_admin && what == "read")
+        mem.violation($sformatf("buffer %s at %h during a non-operational stay with HMNARE", what,
+                                address));
+      return !region.hmb_admin;
+    end
+    return 0;
+  endfunction
+
   function automatic void check_address(string channel, u64 addr, int len, int size, int burst,
                                         int cache, int prot, int fn, int id, int id_limit,
                                         longint unsigned raised);
@@ -141,8 +176,9 @@ module hal_tb_host_mem
   endfunction
 
   // every beat of a read must fall on a buffer the host handed out
-  function automatic void check_read(u64 addr, int beats, int fn);
+  function automatic void check_read(u64 addr, int beats, int fn, output bit plain);
     hal_tb_region found[$];
+    plain = 0;
     for (int b = 0; b < beats; b++) begin
       u64 first = addr + u64'(b) * 64;
       bit ok = 0;
@@ -164,6 +200,12 @@ module hal_tb_host_mem
           if (region.fn == fn) begin
             ok = 1;
             region.fetch_count++;
+          end
+        end else if (region.kind == RG_HMB || region.kind == RG_HMB_LIST) begin
+          if (region.fn == fn && region.active) begin
+            ok = 1;
+            region.fetch_count++;
+            if (hmb_access(region, "read", first)) plain = 1;
           end
         end
       end
@@ -236,8 +278,8 @@ module hal_tb_host_mem
           int run = 0;
           mem.lookup(first, first, found);
           foreach (found[k])
-            if ((found[k].kind == RG_CQ || found[k].kind == RG_TO_HOST || found[k].kind == RG_MSIX)
-                && found[k].fn == w.fn)
+            if ((found[k].kind == RG_CQ || found[k].kind == RG_TO_HOST || found[k].kind == RG_MSIX ||
+                 (found[k].kind == RG_HMB && found[k].active)) && found[k].fn == w.fn)
               region = found[k];
           while (i + run < 64 && w.strobe[b][i+run] && (region == null ||
                  line_addr + u64'(i + run) < region.base + region.size))
@@ -252,7 +294,10 @@ module hal_tb_host_mem
               w.touched.push_back(region);
               region.writes_pending++;
             end
-            if (region.kind == RG_CQ) begin
+            if (region.kind == RG_HMB) begin
+              if (hmb_access(region, "write", first)) w.hmb_plain = 1;
+              region.bytes_written += u64'(run);
+            end else if (region.kind == RG_CQ) begin
               for (int e = 0; e < run; e += 16) begin
                 u64 entry_addr = first + u64'(e);
                 if ((entry_addr - region.base) % 16 != 0 || run - e < 16)
@@ -391,7 +436,8 @@ module hal_tb_host_mem
         foreach (reads[i])
           if (reads[i].id == r.id)
             mem.violation($sformatf("ARID %0d reused while outstanding", r.id));
-        check_read(r.addr, r.beats, r.fn);
+        check_read(r.addr, r.beats, r.fn, r.hmb_plain);
+        if (r.hmb_plain) hmb_reads++;
         r.error = line_error(mem.read_error_lines, r.addr, r.beats);
         reads.push_back(r);
         reads_accepted++;
@@ -451,6 +497,10 @@ module hal_tb_host_mem
         w.serial = serial++;
         check_address("AW", w.addr, awlen_i, awsize_i, awburst_i, awcache_i, awprot_i, w.fn, w.id,
                       WRITE_IDS, aw_raised);
+        w.hmb_plain = hmb_plain_at(w.addr, w.beats);
+        if (w.hmb_plain && hmb_stay)
+          mem.violation($sformatf("buffer write at %h during a non-operational stay with HMNARE",
+                                  w.addr));
         aws.push_back(w);
         writes_accepted++;
         writes_outstanding++;
@@ -478,6 +528,7 @@ module hal_tb_host_mem
         end
         w.error = line_error(mem.write_error_lines, w.addr, w.beats);
         check_write(w);
+        if (w.hmb_plain) hmb_writes++;
         w.ready_cycle = cycle + $urandom_range(wr_latency_max, wr_latency_min);
         writes_done.push_back(w);
       end

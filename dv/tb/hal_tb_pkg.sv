@@ -119,7 +119,9 @@ package hal_tb_pkg;
     RG_LIST,
     RG_TO_HOST,
     RG_FROM_HOST,
-    RG_MSIX
+    RG_MSIX,
+    RG_HMB,
+    RG_HMB_LIST
   } region_kind_e;
 
   class hal_tb_region;
@@ -139,6 +141,10 @@ package hal_tb_pkg;
     int vector;
     // cycle of the last write data seen on each 64-byte line of a status buffer
     longint unsigned line_cycle[u64];
+    // buffer regions: open to the block, and reached only by admin-flagged
+    // requests in the test that uses it
+    bit active;
+    bit hmb_admin;
 
     function bit covers(u64 first, u64 last);
       return (first < base + size) && (last >= base);
@@ -438,6 +444,7 @@ package hal_tb_pkg;
   endclass
 
   `include "hal_tb_fdp.svh"
+  `include "hal_tb_hmb.svh"
 
   // reference model: configuration, feature values and the checks of the
   // command path, written from the interface specification
@@ -452,6 +459,7 @@ package hal_tb_pkg;
     logic [63:0] apst_cur[32];
     hal_tb_media golden;
     hal_tb_fdp_model fdp;
+    hal_tb_hmb_model hmb;
     bit unknown[u64];
     bit numq_set[NUM_FN];
     bit cur_known[NUM_FN][256];
@@ -459,6 +467,7 @@ package hal_tb_pkg;
     function new();
       golden = new();
       fdp = new();
+      hmb = new();
       npss = 0;
       foreach (fc[f]) begin
         fc[f].tag_max = NUM_TAGS;

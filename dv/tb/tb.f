@@ -7,5 +7,6 @@ dv/tb/hal_tb_sgl.sv
 dv/tb/hal_tb_lite.sv
 dv/tb/hal_tb_host_mem.sv
 dv/tb/hal_tb_backend.sv
+dv/tb/hal_tb_hmb_port.sv
 dv/tb/hal_tb_cover.sv
 dv/tb/hal_tb.sv
