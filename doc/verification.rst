@@ -731,6 +731,173 @@ host write beats per cycle of RUH Status     ``fdp_status_rate``          one pe
 data in steady state
 ============================================ ============================ ==============
 
+Host Memory Buffer
+------------------
+
+The top-level tests of the buffer are in ``dv/tests/hmb.list`` and run in
+both simulators like the others. They drive the ``hmb_*`` ports through a
+back-end port model (``dv/tb/hal_tb_hmb_port.sv``) and predict every outcome
+with the buffer part of the reference model (``dv/tb/hal_tb_hmb.svh``),
+both written from the interface specification.
+
+The reference model keeps the limits that firmware wrote (HMMIN, HMMINDS,
+HMMAXD, HMNAR), the state of the buffer (disabled, list read in progress,
+enabled, waiting for release, draining), the enabled buffer's layout and the
+kept record. For a Set Features 0Dh it makes checks 1 to 8 of the
+specification's table in order, reading the list from host memory and its
+read error from the planted error lines, and gives the status, whether the
+list is read, the returned flag and the expected events. For a Get Features
+0Dh it gives the status, DW0 and the 4 KiB of attributes data for every SEL.
+For an access it gives the set of statuses allowed at acceptance. The set
+holds one status while the state is settled, and the statuses of both states
+while a change is in progress whose instant the testbench cannot see (an
+enable before its completion, the release write before its response, a reset
+of function 0 from the CC.EN or FLR request to the reported end, a closure
+from the Set Features that requests the non-operational state to
+``pm_req_o``). A reset of function 0, a bus master enable clear and a
+closure widen the sets of requests already accepted by aborted, host error
+and restricted.
+
+The back-end port model issues random reads and writes of 1 to 512 bytes
+inside one 512-byte window, with random back-pressure on each of its
+channels. It keeps a shadow of the bytes that it wrote, by offset. A read's
+expected bytes are taken at its acceptance from the shadow, or from host
+memory through the model's translation where the back end never wrote, and
+are compared once every write accepted before it has been answered. Bytes of
+a write that did not report success are not compared until they are written
+again. Host memory buffer writes that landed are checked against the shadow
+through the model's translation at the end of each test, so a write that
+lands in another descriptor's region is found.
+
+======================== ==============================================================
+check                    how
+======================== ==============================================================
+buffer host accesses     host memory accepts a read or write of function 0 only inside
+                         an open descriptor region, and a read inside the list while an
+                         enable's list read may run; regions open at an enable's
+                         submission and close at the completion of the disable or at
+                         the reported end of a reset of function 0
+non-operational stay     while HMNARE is in effect, no buffer access without the admin
+                         flag is on the host when ``pm_req_o`` asks for a
+                         non-operational state, and none reaches the host until the
+                         operational state that ends the stay is acknowledged
+status                   every read beat and write response carries a status in the
+                         model's set of the request
+order                    read beats come back in read request order with the request's
+                         ID, keep and last, and write responses in write request order
+read data                compared with the shadow; refused beats carry zero data
+placement                every byte that the back end wrote and that landed lies in
+                         host memory at the model's translation of its offset
+events                   ``EVT_HMB_ENABLED`` with the returned flag, HMDLEC and HSIZE,
+                         and ``EVT_HMB_DISABLE_REQUEST``, in order, and none left over
+registers                ``FW_HMB_STATE`` (the bits the model knows), ``FW_HMB_HSIZE``,
+                         the list address and count after every enable and disable,
+                         and ``CFG_ERROR_HMB`` after every write of the region
+Set and Get 0Dh          status and DW0 of every command, and every byte of the
+                         attributes data
+quiet ports              ``hmb_req_ready_o``, ``hmb_wdata_ready_o``,
+                         ``hmb_rdata_valid_o`` and ``hmb_wrsp_valid_o`` low in reset
+                         and in the two cycles after it, and read beats and write
+                         responses held until accepted
+======================== ==============================================================
+
+Firmware writes the limits, serves both events, and writes
+``FW_HMB_RELEASE`` a programmable number of cycles after a disable request.
+
+================================ ======================================================= =================
+test                             stimulus and expected result                            covers
+================================ ======================================================= =================
+``hmb_enable_1``,                enable with 1, 8 and 32 descriptors of mixed sizes and  interface spec
+``hmb_enable_8``,                a list at a 16-byte offset in its page, random
+``hmb_enable_32``                accesses with admin-flagged ones among them, Get
+                                 Features before and after a disable, a return with MR
+                                 that reads back what was written, and for 32
+                                 descriptors a second buffer at 16 KiB pages
+``hmb_refusals``                 HMDLEC 0 and above HMMAXD, HSIZE 0, below HMMIN and     interface spec
+                                 beyond 2^40 bytes, zero BSIZE, BADD off the page, a
+                                 sum unequal to HSIZE, SV set, Set and Get on a
+                                 virtual function, an enable while enabled, and an
+                                 enable or disable during a slow enable and during a
+                                 disable that firmware releases late, each with its
+                                 status and no access to any descriptor region
+``hmb_list_error``               an AXI error on the list read and a list read with bus  interface spec
+                                 master enable clear give Data Transfer Error and drop
+                                 the record, so the next enable with MR is not returned
+``hmb_return``                   MR with an identical list is returned; one descriptor   interface spec
+                                 moved, another HSIZE, another list address, MR clear
+                                 and another MPS are not
+``hmb_return_after_reset``       a controller reset and an FLR of function 0 disable     interface spec
+                                 the buffer, keep the record, and a return with MR
+                                 reads back what was written before
+``hmb_disable_outstanding``      a disable with 40 accesses issued under a 2,000-cycle   interface spec
+                                 host latency completes only after every accepted one
+                                 is answered, no access follows the completion, and
+                                 later requests are disabled
+``hmb_requests_disabled``        requests before any enable and after a disable are      interface spec
+                                 disabled with zero data, and refused writes take their
+                                 beats
+``hmb_out_of_range``             requests at and beyond HSIZE, across a window, and of   interface spec
+                                 600 and 513 bytes are out of range with no host access;
+                                 the last windows of the buffer succeed
+``hmb_host_errors``              reads and writes whose host lines answer SLVERR get     interface spec
+                                 host error, the others succeed
+``hmb_bme_clear``                bus master enable of function 0 cleared during traffic  interface spec
+                                 gives host errors and leaves the buffer enabled
+``hmb_get_sel``                  Get Features 0Dh with SEL 0 to 3 over PRP1 alone and    interface spec
+                                 over PRP1 at offset F00h with PRP2, disabled, enabled
+                                 with MR and HMNARE while HMNAR is clear, and with HMNAR
+``hmb_hmnare_closure``           HMNARE with reads and writes outstanding under a        HMB1
+                                 2,000-cycle host latency when PS4 is requested; no plain
+                                 access is on the host at the request or in the state,
+                                 plain requests are restricted, admin-flagged ones
+                                 succeed, and buffer traffic never wakes the device
+``hmb_window_order``             two overlapping writes and a read of one window, 60     HMB2
+                                 times, with the host answering writes after 10 to
+                                 1,500 cycles in any order; the read and host memory
+                                 show the later write
+``hmb_reset_on_bus``             24 writes of 512 bytes under a 2,000-cycle write        HMB3
+                                 latency and a controller reset of function 0 once 8
+                                 are on the bus; an aborted write did not land and a
+                                 successful one did, and a return with MR reads back
+                                 every write that succeeded
+``hmb_small_last_entry``         entries of 256, 256 and 128 pages of 16 KiB with        HMB4
+                                 HMMINDS 4 MiB and HMMIN 10 MiB enable, and the last
+                                 windows of the small entry are read and written
+``hmb_vf_reset``                 a controller reset and an FLR of function 1 during      interface spec
+                                 buffer traffic leave every buffer access successful
+``hmb_first_cycle``              a request offered during ``rst_ni`` and one offered     requirements
+                                 right after the end of a reset of function 0 are
+                                 taken and answered as disabled
+``perf_rand_read_hmb``           ``perf_rand_read`` with one 64-byte buffer read per     requirements
+                                 command
+``hmb_latency_rate``             single 64-byte reads with a 100-cycle host and the      interface spec
+                                 DMA idle, then 400 reads and 400 writes of 512 bytes
+``random_hmb``                   eight rounds of buffer traffic beside I/O and Get       requirements
+                                 Features 0Dh, each ending in a controller reset, an
+                                 FLR, a bus master enable toggle, a power state change
+                                 or a disable of the buffer, then an enable with MR
+                                 random, under random latencies and back-pressure, on
+                                 seeds 1 and 2
+================================ ======================================================= =================
+
+============================================ ============================ ==============
+measurement                                  test                         target
+============================================ ============================ ==============
+commands per 100 cycles, random 4 KiB reads  ``perf_rand_read_hmb``       at least 1
+on 64 SQs with one 64-byte buffer read each,
+2,000-cycle back end
+cycles that the block adds to a buffer read  ``hmb_latency_rate``         at most 24
+with the DMA idle
+bytes per cycle of 512-byte buffer reads     ``hmb_latency_rate``         printed, no
+and of writes alone, 100-cycle host read and                              target
+10 to 40-cycle write latency
+============================================ ============================ ==============
+
+A read or write of length 0 is out of range by the specification, but the
+specification does not say how many beats such a read returns, so no test
+sends one. The proof of the translation at four descriptors named in the
+architecture is not part of these tests.
+
 Runs
 ----
 

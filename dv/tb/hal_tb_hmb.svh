@@ -38,7 +38,10 @@
   function automatic string hmb_mask_text(hmb_mask_t mask);
     string text = "";
     for (int s = 0; s < 6; s++)
-      if (mask[s]) text = {text, (text == "") ? "" : "|", hal_hmb_status_e'(s).name()};
+      if (mask[s]) begin
+        hal_hmb_status_e status = hal_hmb_status_e'(s);
+        text = {text, (text == "") ? "" : "|", status.name()};
+      end
     return text;
   endfunction
 
