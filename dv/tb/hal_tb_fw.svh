@@ -259,9 +259,11 @@
     endtask
 
     task hmb_release();
+      tb_debug("firmware: buffer release written");
       model.hmb.release_begin();
       fw_bus.write_wait(FW_HMB_BASE + FW_ADDR_W'(FW_HMB_RELEASE), 1);
       model.hmb.release_done();
+      tb_debug("firmware: buffer release answered");
       hmb_releases++;
     endtask
 

@@ -226,6 +226,15 @@
       end
     endfunction
 
+    // the enable in progress will fail its list read after all
+    function void fail_pending();
+      if (phase != HMB_LOADING || !pending_ok) return;
+      pending_ok = 0;
+      void'(expected_events.pop_back());
+      activate_buffer(0);
+      changing = 0;
+    endfunction
+
     // firmware releases the buffer during a disable
     function void release_begin();
       if (phase != HMB_RELEASE_WAIT) return;
@@ -313,6 +322,9 @@
     function hmb_mask_t allowed(bit admin, u64 offset, int length);
       hmb_mask_t mask = gate_mask(gate, admin, offset, length);
       if (changing) mask |= gate_mask(next_gate, admin, offset, length);
+      // the end of a reset of function 0 is seen only later through CSTS or
+      // FLR done, and the buffer is disabled from then on
+      if (changing && next_gate.resetting) mask |= hmb_bit(HMB_DISABLED);
       return mask;
     endfunction
 

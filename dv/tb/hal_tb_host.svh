@@ -205,10 +205,11 @@
       if (fn == 0) model.hmb.reset_done();
     endfunction
 
-    // requests not yet issued when function 0's reset starts are aborted
+    // requests not yet issued when function 0's reset starts are aborted,
+    // or disabled when they are answered after its end
     function void hmb_reset_begin();
       model.hmb.reset_begin();
-      hmb_port.widen(hmb_bit(HMB_ABORTED));
+      hmb_port.widen(hmb_bit(HMB_ABORTED) | hmb_bit(HMB_DISABLED));
     endfunction
 
     // commands

@@ -223,6 +223,7 @@
   class test_hmb_list_error extends hmb_test;
 
     virtual task run();
+      hal_tb_cmd cmd;
       hmb_start();
       list = mixed_list(6, 3);
 
@@ -234,10 +235,18 @@
       steps.expect_status("list read error", status_generic(SC_DATA_TRANSFER_ERROR));
       expect_untouched("list read error");
       fw.hmb_check_registers();
+      // the command must be fetched before the clear, so the enable is cleared
+      // a few cycles after the fetch has landed and before the list read
+      host.hmb_set_submit(cmd, 0, 1, list, 1);
+      while (cmd.fetch_cycle == 0) @(posedge clk);
+      while (!host.fns[0].sqs[0].slots[cmd.sq_slot].landed) @(posedge clk);
+      repeat (4) @(posedge clk);
       host.bme_o[0] = 1'b0;
-      repeat (20) @(posedge clk);
-      host.hmb_set(0, 1, list, 1);
+      model.hmb.fail_pending();
+      cmd.exp_status = status_generic(SC_DATA_TRANSFER_ERROR);
+      repeat (400) @(posedge clk);
       host.bme_o[0] = 1'b1;
+      host.hmb_set_finish(cmd);
       steps.expect_status("list read with bus master enable clear", status_generic(SC_DATA_TRANSFER_ERROR));
       enable_buffer(list, 1, 0, 0);
       traffic(100);
@@ -497,6 +506,14 @@
       hmb_start();
       every_sel();
       list = mixed_list(3, 2, 0, 48);
+      enable_buffer(list);
+      // the 4 KiB of attributes data against slow host write responses
+      mem.wr_latency_min = 600;
+      mem.wr_latency_max = 900;
+      every_sel();
+      mem.wr_latency_min = 10;
+      mem.wr_latency_max = 40;
+      disable_buffer();
       host.hmb_set(0, 1, list, 1, 1);
       steps.expect_status("enable with MR and HMNARE", STATUS_SUCCESS);
       every_sel();
@@ -555,7 +572,7 @@
           host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(4));
         end
       join
-      while (!(pm_req && pm_ps == 4)) @(posedge clk);
+      while (!(pm_req && pm_ps == 4) && pm_changes.size() == changes) @(posedge clk);
       model.hmb.settle();
       tb_check(hmb_stay_requests == 1, "the non-operational request was not seen with HMNARE");
       plain_traffic(40, 8);
@@ -567,8 +584,10 @@
       tb_check(hmb_port.by_status[0][HMB_RESTRICTED] + hmb_port.by_status[1][HMB_RESTRICTED] >= 40,
                "plain requests in PS4 were not restricted");
       model.hmb.close(0);
+      changes = pm_changes.size();
       host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(0));
-      while (!(pm_ack && pm_ps == 0)) @(posedge clk);
+      while (pm_changes.size() == changes) @(posedge clk);
+      tb_check(pm_changes[$] == 0, $sformatf("power changes %p after PS0 was set", pm_changes));
       repeat (50) @(posedge clk);
       model.hmb.settle();
       mem.rd_latency_min = 20;
@@ -709,8 +728,10 @@
         end
       join
       hmb_port.wait_quiet();
-      tb_check(hmb_port.by_status[0][HMB_SUCCESS] + hmb_port.by_status[1][HMB_SUCCESS] == 600,
-               "buffer accesses failed during the resets of function 1");
+      for (int status = 1; status < 6; status++)
+        tb_check(hmb_port.by_status[0][status] + hmb_port.by_status[1][status] == 0,
+                 $sformatf("%0d buffer beats or responses with status %0d during the resets of function 1",
+                           hmb_port.by_status[0][status] + hmb_port.by_status[1][status], status));
       hmb_finish();
     endtask
   endclass
