@@ -847,10 +847,10 @@ test                             stimulus and expected result                   
                                  over PRP1 at offset F00h with PRP2, disabled, enabled
                                  with MR and HMNARE while HMNAR is clear, and with HMNAR
 ``hmb_hmnare_closure``           HMNARE with reads and writes outstanding under a        HMB1
-                                 2,000-cycle host latency when PS4 is requested; no plain
-                                 access is on the host at the request or in the state,
-                                 plain requests are restricted, admin-flagged ones
-                                 succeed, and buffer traffic never wakes the device
+                                 2,000-cycle host latency when PS4 is requested; no
+                                 plain access is on the host at the request or in the
+                                 state, plain requests are restricted, admin-flagged
+                                 ones succeed, and buffer traffic never wakes the device
 ``hmb_window_order``             two overlapping writes and a read of one window, 60     HMB2
                                  times, with the host answering writes after 10 to
                                  1,500 cycles in any order; the read and host memory
@@ -897,6 +897,40 @@ A read or write of length 0 is out of range by the specification, but the
 specification does not say how many beats such a read returns, so no test
 sends one. The proof of the translation at four descriptors named in the
 architecture is not part of these tests.
+
+The 23 tests of ``dv/tests/hmb.list`` were run by ``dv/run_tests.py`` in
+both simulators on the design with the buffer unit, its DMA clients and the
+admin, features and power changes merged. 19 passed in both and four failed
+in both, and the four are listed in ``known_issues.list``.
+
+=================================== =================================================
+test                                result
+=================================== =================================================
+``hmb_disable_outstanding``         requests accepted before the ``FW_HMB_RELEASE``
+                                    write but not yet sent to the host are answered
+                                    as disabled
+``hmb_get_sel``                     the 4 KiB attributes move under 600 to 900-cycle
+                                    host write responses fails the
+                                    ``outstanding_range_a`` assertion of
+                                    ``hal_admin_mover``
+``random_hmb_seed1``,               the same two causes
+``random_hmb_seed2``
+=================================== =================================================
+
+The figures of that run are below.
+
+============================================ ============================ ===================
+measurement                                  simulator                    Verilator
+============================================ ============================ ===================
+``perf_rand_read_hmb``, commands per 100     1.52                         1.53
+cycles (target at least 1)
+``hmb_latency_rate``, cycles added to a      12 worst, 12.0 mean          12 worst, 12.0 mean
+buffer read (limit 24)
+``hmb_latency_rate``, 512-byte reads alone,  57.6                         57.9
+bytes per cycle
+``hmb_latency_rate``, 512-byte writes alone, 56.4                         56.3
+bytes per cycle
+============================================ ============================ ===================
 
 Runs
 ----
