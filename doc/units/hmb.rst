@@ -194,33 +194,33 @@ predicts each status at the request's acceptance and the bytes of every read
 from the writes accepted before it and the host memory behind the descriptors.
 Tests run in both simulators.
 
-================= ===========================================================
-test              content
-================= ===========================================================
-hmb_enable_1      enable with 1, 8 and 32 descriptors, random traffic, disable
-hmb_enable_8      with release, requests while disabled
-hmb_enable_32
-hmb_refusals      checks 3 to 8 each, the record dropped by 6 to 8, a list
-                  across a 512-byte boundary ending below HMMINDS, a set
-                  during an enable and during a disable, the HMMAXD rejection
-hmb_returned      MR with the same list, one descriptor changed, another list
-                  address, size and page size, MR clear
-hmb_statuses      out of range by length, window and HSIZE, host error by AXI
-                  error and bus master enable, disabled
-hmb_window_order  reads and writes to few windows under long random latencies,
-                  a disable with accesses on the host and requests arriving
-hmb_reset         reset of function 0 with traffic on the host and a return
-                  with MR afterwards, a reset during a list read and during
-                  a disable, a set during a reset
-hmb_closure       HMNARE closure with accesses on the host and admin requests
-hmb_limits        32 reads and 16 writes on the host
-hmb_latency       added read latency and the rate of 512-byte reads and writes
-hmb_first_cycle   requests from the first cycles after reset
-================= ===========================================================
+====================== ===========================================================
+test                   content
+====================== ===========================================================
+hmb_unit_enable_1      enable with 1, 8 and 32 descriptors, random traffic, disable
+hmb_unit_enable_8      with release, requests while disabled
+hmb_unit_enable_32
+hmb_unit_refusals      checks 3 to 8 each, the record dropped by 6 to 8, a list
+                       across a 512-byte boundary ending below HMMINDS, a set
+                       during an enable and during a disable, the HMMAXD rejection
+hmb_unit_returned      MR with the same list, one descriptor changed, another list
+                       address, size and page size, MR clear
+hmb_unit_statuses      out of range by length, window and HSIZE, host error by AXI
+                       error and bus master enable, disabled
+hmb_unit_window_order  reads and writes to few windows under long random latencies,
+                       a disable with accesses on the host and requests arriving
+hmb_unit_reset         reset of function 0 with traffic on the host and a return
+                       with MR afterwards, a reset during a list read and during
+                       a disable, a set during a reset
+hmb_unit_closure       HMNARE closure with accesses on the host and admin requests
+hmb_unit_limits        32 reads and 16 writes on the host
+hmb_unit_latency       added read latency and the rate of 512-byte reads and writes
+hmb_unit_first_cycle   requests from the first cycles after reset
+====================== ===========================================================
 
 The latency test measures the cycles from a read's acceptance to its first
 beat, less the responder's latency, with every ready high. In
-``hmb_latency`` the unit added 7 cycles to a 64-byte read, against the
+``hmb_unit_latency`` the unit added 7 cycles to a 64-byte read, against the
 specification's 24 for the block, and 64 reads of 512 bytes took 539 cycles
 for their 512 beats and 64 such writes 601 cycles in the simulator and 602
 in Verilator, each run started from an idle unit and ended when the last

@@ -66,6 +66,8 @@ module hal_admin_mover
     MoveFinish
   } move_state_e;
 
+  // a move of 4 KiB to an address off a 512-byte boundary takes nine chunks
+  localparam int unsigned MoveChunks = MBX_BUFFER_ROWS * 64 / CHUNK_BYTES + 1;
   localparam int unsigned OutstandingW = 4;
   localparam int unsigned EntryShift = 3;
   localparam logic [12:0] EntryBytes = 13'd8;
@@ -589,7 +591,7 @@ module hal_admin_mover
               chunk_addr_q[LANE_W-1:0], chunk_length_q) - (ROW_W + 1)'(1) &&
               beat_last_lane_q == final_lane(
               chunk_addr_q[LANE_W-1:0], chunk_length_q[LANE_W-1:0]))
-  `HAL_ASSERT(outstanding_range_a, outstanding_q < OutstandingW'(8))
+  `HAL_ASSERT(outstanding_range_a, outstanding_q <= OutstandingW'(MoveChunks))
   `HAL_ASSERT(rsp_expected_a, wr_rsp_valid_i |-> outstanding_q != '0)
   `HAL_ASSERT(beat_expected_a,
               rd_beat_valid_i |-> state_q == MoveListBeat || state_q == MoveReadBeats)
