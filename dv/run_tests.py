@@ -23,6 +23,8 @@ import simulators  # noqa: E402
 from job_slots import JobSlots  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
+# a time limit of the test's own in a list line, for one simulator or all
+LIMIT_FIELD = re.compile(r"limit(?:\.(\w+))?=(\d+)")
 BUILD_ROOT = os.path.join("build", "test")
 # Verilator builds carry line, branch and user coverage, so that one build and
 # one run of each test serve both make test and make coverage
@@ -47,19 +49,41 @@ def read_tests(path, tests=None):
             if words[0] == "include" and len(words) == 2:
                 read_tests(words[1], tests)
                 continue
-            if len(words) < 3 or any(not word.startswith("+") for word in words[3:]):
-                sys.exit(f"{path}:{number}: expected 'name tb_top filelist [+plusargs...]'")
+            usage = "expected 'name tb_top filelist [+plusargs...] [limit[.simulator]=seconds...]'"
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: {usage}")
             name, top, filelist = words[:3]
             if any(test["name"] == name for test in tests):
                 sys.exit(f"{path}:{number}: test {name} is listed twice")
-            plusargs = words[3:]
+            plusargs = []
+            limits = {}
+            for word in words[3:]:
+                if word.startswith("+"):
+                    plusargs.append(word)
+                    continue
+                match = LIMIT_FIELD.fullmatch(word)
+                if not match:
+                    sys.exit(f"{path}:{number}: {usage}")
+                simulator = match.group(1) or "*"
+                if simulator != "*" and simulator not in simulators.EXECUTABLES:
+                    sys.exit(f"{path}:{number}: unknown simulator {simulator} in {word}")
+                if simulator in limits or int(match.group(2)) == 0:
+                    sys.exit(f"{path}:{number}: {word} repeats a limit or is zero")
+                limits[simulator] = int(match.group(2))
             seed = 1
             for word in plusargs:
                 if word.startswith("+seed="):
                     seed = int(word.split("=", 1)[1])
             tests.append({"name": name, "top": top, "filelist": filelist,
-                          "plusargs": plusargs, "seed": seed})
+                          "plusargs": plusargs, "seed": seed, "limits": limits})
     return tests
+
+
+def time_limit(test, simulator, default):
+    """Seconds a run may take: the test's own limit for the simulator, then
+    its own limit for every simulator, then the runner's."""
+    limits = test["limits"]
+    return limits.get(simulator, limits.get("*", default))
 
 
 def read_known(path):
@@ -305,6 +329,14 @@ def main():
         known_times = by_bench.get((simulator, test["top"]))
         return statistics.median(known_times) if known_times else 0.0
 
+    # a run with a limit of its own above the runner's is expected to be long,
+    # so it ranks by that limit and starts ahead of the runs that the recorded
+    # times know, even where it was stopped at the runner's limit last time
+    def priority(simulator, test):
+        limit = time_limit(test, simulator, args.timeout)
+        seconds = estimate(simulator, test)
+        return max(seconds, limit) if limit > args.timeout else seconds
+
     results = []
     times = []
     lock = threading.Lock()
@@ -327,7 +359,8 @@ def main():
 
     def run_one(simulator, test, build_dir):
         try:
-            problem, wall, cpu, log = check(simulator, test, build_dir, args.timeout)
+            problem, wall, cpu, log = check(simulator, test, build_dir,
+                                            time_limit(test, simulator, args.timeout))
         except Exception as error:  # a runner fault fails the test, never passes it
             problem, wall, cpu, log = f"runner error: {error!r}", 0.0, 0.0, ""
         record(test["name"], simulator, problem, wall, cpu, log)
@@ -345,7 +378,7 @@ def main():
             if problem:
                 record(test["name"], simulator, problem)
             else:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, build_dir)
+                pool.submit(priority(simulator, test), run_one, simulator, test, build_dir)
 
     # the largest build goes first with every job, and the runs of the
     # simulator that compiles as it runs fill the other workers meanwhile
@@ -362,7 +395,7 @@ def main():
             # testbenches here, for the later runs of the same testbench
             cache = os.path.join(BUILD_ROOT, simulator, "cache")
             for test in tests:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, cache)
+                pool.submit(priority(simulator, test), run_one, simulator, test, cache)
             continue
         # a smaller build ranks with the runs by the time of the runs it holds
         # back, so that it does not keep the workers from long runs
@@ -370,7 +403,7 @@ def main():
         for rank, (key, count) in enumerate(counts.most_common()):
             first = next(test for test in tests if build_key(test) == key)
             build_jobs = args.jobs if rank == 0 else 1
-            held = sum(estimate(simulator, test) for test in tests if build_key(test) == key)
+            held = sum(priority(simulator, test) for test in tests if build_key(test) == key)
             held += durations.get((simulator, f"build-{key}"), 0.0)
             pool.submit(float("inf") if rank == 0 else held, build_one, simulator, key, first,
                         build_jobs)
