@@ -86,6 +86,14 @@ both, or else as the median run of its testbench. The runner writes the wall and
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 
+A run may take ``--timeout`` seconds (900 by default). A test that needs more
+has a limit of its own in its list line, ``limit=SECONDS`` for every
+simulator or ``limit.verilator=SECONDS`` for one, with the reason in a comment
+beside it. Such a run ranks by its limit where that exceeds its recorded
+time, so it starts as soon as its build is done and does not end the test
+step late. ``thermal_smart_counters`` has 3,400 s in Verilator, from its 3.1
+million cycles at 1,300 cycles per CPU second and about 40% for load.
+
 The simulator compiles a testbench in the run itself. The runner gives it a
 cache folder under ``build/test/``, where the compiled image of each
 testbench is kept and checked against the sources at the start of every run,
@@ -376,6 +384,14 @@ test                             stimulus and expected result                   
 ``perf_rand_read``               4 KiB reads on 64 SQs, 2,000-cycle back end             requirements
 ``perf_flood_latency``           function 0 floods 64 SQs with 4 KiB reads under a read  requirements
                                  limit of 16 units, function 1 QD1 latency
+``flood_mgmt_recv``              function 0 floods 64 SQs with I/O Management Receive    requirements
+                                 MO 0h, which the decoder completes, with bursts of 8,
+                                 weight 64 on both functions and no read limit;
+                                 function 1 QD1 4 KiB read latency against its latency
+                                 before the flood
+``flood_decode_error``           the same with opcode 80h, which fails decode            requirements
+``flood_flush``                  the same with Flush                                     requirements
+``flood_write``                  the same with 4 KiB Writes                              requirements
 ``random_mixed``                 all 16 functions with random commands, PRP, single      requirements
                                  block and list forms and decode errors, back-pressure
                                  and latency on every port, each function disturbed in
@@ -540,7 +556,10 @@ bytes per cycle, 128 KiB sequential writes,  ``perf_seq_write``               at
 commands per 100 cycles, random 4 KiB reads  ``perf_rand_read``               at least 1
 on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
-SQs                                          ``walk_flood_latency``
+SQs                                          ``walk_flood_latency``,
+                                             ``flood_mgmt_recv``,
+                                             ``flood_decode_error``,
+                                             ``flood_flush``, ``flood_write``
 coalesced interrupt after a threshold fire,   ``coalesce_timing``              within 2 us
 entry write response to message write
 address
@@ -568,8 +587,12 @@ The back-end model gains the update side of placement. It sends
 ``be_ruh_*`` updates of random handles at random times, and for an RUH
 Update it moves every valid handle to a new reclaim unit, reports the new
 RUAMW on ``be_ruh_*`` before it completes the command, and completes with
-Invalid Field in Command when any identifier is invalid. Firmware writes the
-placement region and commits the rows before it enables placement.
+Invalid Field in Command when any identifier is invalid. With
+``update_early_bytes`` set, it completes an update with success at the end of
+the packet that brings its data to that many bytes, and takes the rest of the
+data afterwards, which the back-end protocol allows for host-to-device
+commands. Firmware writes the placement region and commits the rows before it
+enables placement.
 
 ================================ ======================================================= =================
 test                             stimulus and expected result                            covers
@@ -637,6 +660,20 @@ test                             stimulus and expected result                   
 ``fdp_reset_update``             the same resets during an RUH Update, whose data is     interface spec
                                  discarded or sent poisoned under the function's abort,
                                  and 16 later updates that each find a translation row
+``fdp_wait_order``               four functions keep RUH Updates waiting for a           interface spec
+                                 translation row (2,000-cycle back end), then RUH Status
+                                 reads waiting for a job place (host write channel ready
+                                 one cycle in five), function 0 with a 4 KiB Read before
+                                 each so that its commands arrive fresh; a function that
+                                 waits is served within one freed place per waiting
+                                 function
+``fdp_update_early_complete``    120 updates of 768 to 1,367 identifiers from two        FDP2,
+                                 functions on two namespaces, completed by the back end  interface spec
+                                 after their first packet while 24 are in flight and
+                                 namespace 1 is committed between two rows of eight
+                                 handles; every identifier, also those after the
+                                 completion, translated from the command's row at
+                                 decode, with other updates dispatched meanwhile
 ``fdp_ruh_first_cycle``          ``be_ruh_*`` offered from the first cycle after         FDP4
                                  ``rst_ni`` rises and taken from the third, and a RUH
                                  Status before any update reading zero, after the first
@@ -729,7 +766,20 @@ bytes per cycle, 128 KiB sequential writes,  ``perf_seq_write_placed``    at lea
 every write placed, 400-cycle host reads
 host write beats per cycle of RUH Status     ``fdp_status_rate``          one per cycle
 data in steady state
+turns between two dispatches of a function   ``fdp_wait_order``           at most one per
+that waits all along for a translation row                                waiting
+or a status job place                                                     function
 ============================================ ============================ ==============
+
+``fdp_wait_order`` cannot see the dispatch queue, so it judges from the
+ports. Updates are taken in the order of their back-end commands, and since
+every row is taken, each dispatch uses the row of one completion. Status
+reads are taken in the order their data starts, which is the order of their
+jobs. A function counts as waiting at a turn when it has commands fetched
+over 128 cycles earlier that have not been served, at least one for an
+update and at least five for a status read, which leaves room for the jobs
+already queued and the one being served. The gap between two turns of a function that
+waited all along must not exceed the four functions of the test.
 
 Runs
 ----

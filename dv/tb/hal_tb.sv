@@ -585,6 +585,7 @@ module hal_tb;
   `include "hal_tests_stress.svh"
   `include "hal_tests_fdp.svh"
   `include "hal_tests_fdp_stress.svh"
+  `include "hal_tests_flood.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -601,6 +602,7 @@ module hal_tb;
     if (test == null) test = select_stress_test(name);
     if (test == null) test = select_fdp_test(name);
     if (test == null) test = select_fdp_stress_test(name);
+    if (test == null) test = select_flood_test(name);
     return test;
   endfunction
 

@@ -39,7 +39,8 @@ module hal_tb_backend
     TS_SEND,
     TS_COMPLETE,
     TS_PRESENTED,
-    TS_DRAIN
+    TS_DRAIN,
+    TS_TAIL
   } tag_state_e;
 
   typedef struct {
@@ -57,6 +58,7 @@ module hal_tb_backend
     longint unsigned accept_cycle;
     bit aborted;
     int ruh_pending;
+    bit early;
     hal_tb_cmd updates[$];
     logic [7:0] update_bytes[int];
   } tag_t_;
@@ -98,6 +100,10 @@ module hal_tb_backend
   // ruh_report_period cycles (0 = none)
   int unsigned ruh_gap_pct = 0;
   int unsigned ruh_report_period = 0;
+  // an update that has taken at least this many bytes at a packet end, and
+  // has more to come, completes with success at once and takes the rest of
+  // its data afterwards (0 = after all its data)
+  int unsigned update_early_bytes = 0;
 
   // statistics
   longint unsigned commands;
@@ -130,6 +136,10 @@ module hal_tb_backend
   longint unsigned ruh_offered;
   longint unsigned ruh_moves;
   longint unsigned ruh_invalid;
+  longint unsigned update_ids;
+  longint unsigned early_updates;
+  longint unsigned tail_beats;
+  int tails_open;
 
   // an update for a test to inject; queued updates go out back to back in
   // order, and those queued during reset from the first cycle after it, so
@@ -180,16 +190,18 @@ module hal_tb_backend
     bit invalid = 0;
     for (int lane = 0; 2 * lane + 1 < tags[tag].length; lane++) begin
       hal_ruh_xlate_t value = {tags[tag].update_bytes[2*lane+1], tags[tag].update_bytes[2*lane]};
+      update_ids++;
       if (!value.valid) invalid = 1;
       else begin
         int handle = int'(value.group) * FDP_RUHS + int'(value.ruhid);
         ruh_moves++;
         ru_new_unit(handle);
-        ruh_report(handle, tag);
+        ruh_report(handle, tags[tag].early ? -1 : tag);
       end
     end
     model.fdp.updates++;
-    if (invalid) begin
+    // the status of an early completion has gone out already
+    if (invalid && !tags[tag].early) begin
       ruh_invalid++;
       model.fdp.update_invalid++;
       tags[tag].status = status_generic(SC_INVALID_FIELD);
@@ -238,6 +250,7 @@ module hal_tb_backend
     model.fdp_check_be(cmd, tags[tag].updates);
     tags[tag].update_bytes.delete();
     tags[tag].ruh_pending = 0;
+    tags[tag].early = 0;
     if (!(tags[tag].state inside {TS_FREE, TS_DRAIN}))
       tb_error($sformatf("back end: tag %0d reused while busy", tag));
     tags[tag].state = TS_FREE;
@@ -295,10 +308,16 @@ module hal_tb_backend
       if (wr_tkeep_i[i]) tags[tag].update_bytes[line_start+i] = wr_tdata_i[8*i+:8];
   endfunction
 
+  // data still due to a tag, also after the early completion of an update
+  function automatic bit receiving(int tag);
+    return tags[tag].state == TS_RECEIVE || (tags[tag].early && tags[tag].offset < tags[tag].limit);
+  endfunction
+
   function automatic void receive_beat();
     int tag = wr_tid_i;
     int first_lane = -1;
     int count = 0;
+    bit live = receiving(tag);
     if (!packet_open) begin
       packet_open = 1;
       packet_tag = tag;
@@ -316,7 +335,7 @@ module hal_tb_backend
           abort_cycle[tags[tag].cmd.fn] > tags[tag].accept_cycle)
         tb_error($sformatf("back end: write packet of tag %0d after the abort of its function",
                            tag));
-      if (tags[tag].state == TS_RECEIVE && wr_tuser_i.offset != tags[tag].offset)
+      if (live && wr_tuser_i.offset != tags[tag].offset)
         tb_error($sformatf("back end: tag %0d packet offset %0d, expected %0d", tag,
                            wr_tuser_i.offset, tags[tag].offset));
     end else begin
@@ -338,9 +357,10 @@ module hal_tb_backend
         if (i > 63 || !wr_tkeep_i[i]) tb_error("back end: TKEEP not contiguous");
     end
     if (wr_tuser_i.poison) tags[tag].poisoned = 1;
-    if (tags[tag].state == TS_RECEIVE && tags[tag].cmd.opcode == OPC_IO_MGMT_SEND)
+    if (live && tags[tag].cmd.opcode == OPC_IO_MGMT_SEND)
       update_beat(tag, packet_cursor - packet_cursor % 64);
-    if (tags[tag].state == TS_RECEIVE) begin
+    if (live && tags[tag].state != TS_RECEIVE) tail_beats++;
+    if (live) begin
       for (int i = 0; i < 64; i++)
         if (wr_tkeep_i[i] && !wr_tuser_i.poison && tags[tag].cmd.opcode == OPC_IO_WRITE)
           media.put_byte(tags[tag].ns, tags[tag].byte_base + u64'(packet_cursor - packet_cursor % 64 + i),
@@ -356,18 +376,30 @@ module hal_tb_backend
       if (packet_bytes > CHUNK_BYTES)
         tb_error($sformatf("back end: write packet of %0d bytes", packet_bytes));
       credit_due.push_back(cycle + $urandom_range(credit_delay_max, credit_delay_min));
-      if (tags[tag].state == TS_RECEIVE) begin
+      if (live) begin
         if (tags[tag].offset > tags[tag].length)
           tb_error($sformatf("back end: tag %0d got %0d of %0d bytes", tag, tags[tag].offset,
                              tags[tag].length));
         if (tags[tag].offset >= tags[tag].limit) begin
-          tags[tag].state = TS_COMPLETE;
-          if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
+          if (tags[tag].state == TS_RECEIVE) begin
+            tags[tag].state = TS_COMPLETE;
+            if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
+          end
           if (tags[tag].cmd.opcode == OPC_IO_MGMT_SEND) begin
             model.fdp_bind_update(tags[tag].updates, tags[tag].update_bytes, tags[tag].length,
                                   !tags[tag].poisoned);
             if (!tags[tag].poisoned && !tags[tag].aborted) update_done(tag);
           end
+          if (tags[tag].state == TS_TAIL) begin
+            tags[tag].state = TS_FREE;
+            tails_open--;
+          end
+        end else if (tags[tag].state == TS_RECEIVE && tags[tag].cmd.opcode == OPC_IO_MGMT_SEND &&
+                     update_early_bytes > 0 && tags[tag].offset >= update_early_bytes) begin
+          tags[tag].early = 1;
+          tags[tag].state = TS_COMPLETE;
+          if (tags[tag].ready_cycle < cycle) tags[tag].ready_cycle = cycle + cpl_delay_max;
+          early_updates++;
         end
       end
     end
@@ -456,13 +488,17 @@ module hal_tb_backend
       wr_tready_o <= 0;
       rd_tvalid_o <= 0;
       credit_valid_o <= 0;
-      foreach (tags[t]) tags[t].state = TS_FREE;
+      foreach (tags[t]) begin
+        tags[t].state = TS_FREE;
+        tags[t].early = 0;
+      end
       credit_due.delete();
       credits_at_block = 0;
       packet_open = 0;
       send_tag = -1;
       tags_busy = 0;
       busy.delete();
+      tails_open = 0;
       reset_cycles = 0;
       foreach (rd_outstanding[f]) rd_outstanding[f] = 0;
       flr_done_q = '0;
@@ -563,6 +599,10 @@ module hal_tb_backend
         finish_tag(tag);
         if (found.size() > 0) busy.delete(found[0]);
         tags[tag].state = (tags[tag].status != STATUS_SUCCESS) ? TS_DRAIN : TS_FREE;
+        if (receiving(tag)) begin
+          tags[tag].state = TS_TAIL;
+          tails_open++;
+        end
         cpl_valid_o <= 0;
       end
       if ((!cpl_valid_o || cpl_ready_i) && $urandom_range(99) >= cpl_gap_pct) begin
