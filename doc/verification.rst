@@ -86,13 +86,17 @@ both, or else as the median run of its testbench. The runner writes the wall and
 build and run to ``build/test/times.txt``, and ``--save-durations`` stores
 them in ``tools/durations.txt``.
 
-A run may take ``--timeout`` seconds (900 by default). A test that needs more
-has a limit of its own in its list line, ``limit=SECONDS`` for every
-simulator or ``limit.verilator=SECONDS`` for one, with the reason in a comment
-beside it. Such a run ranks by its limit where that exceeds its recorded
+A run may take ``--timeout`` seconds of wall time (900 by default). A test
+that needs more has a limit of its own in its list line, ``limit=SECONDS`` for
+every simulator or ``limit.verilator=SECONDS`` for one, with the reason in a
+comment beside it. That limit counts the CPU seconds of the run's processes,
+read from ``/proc`` once a second, so that a loaded machine does not stop the
+run early, and the wall time is cut at three times the limit in case the run
+hangs without using the CPU. Where ``/proc`` cannot be read, only the wall
+limit applies. Such a run ranks by its limit where that exceeds its recorded
 time, so it starts as soon as its build is done and does not end the test
-step late. ``thermal_smart_counters`` has 3,400 s in Verilator, from its 3.1
-million cycles at 1,300 cycles per CPU second and about 40% for load.
+step late. ``thermal_smart_counters`` has 3,400 CPU seconds in Verilator,
+from its 3.1 million cycles at 1,300 cycles per CPU second and about 40% more.
 
 The simulator compiles a testbench in the run itself. The runner gives it a
 cache folder under ``build/test/``, where the compiled image of each

@@ -86,6 +86,12 @@ def time_limit(test, simulator, default):
     return limits.get(simulator, limits.get("*", default))
 
 
+def own_limit(test, simulator):
+    """A test's own limit in CPU seconds for the simulator, or None."""
+    limits = test["limits"]
+    return limits.get(simulator, limits.get("*"))
+
+
 def read_known(path):
     known = {}
     if os.path.exists(path):
@@ -103,9 +109,35 @@ def read_known(path):
     return known
 
 
-def run(command, log_path, timeout, usage=None):
+def group_cpu(group):
+    """CPU seconds used so far by the processes of a process group and by their
+    children that have ended, or None where /proc cannot tell."""
+    total = 0
+    found = False
+    try:
+        entries = os.listdir("/proc")
+    except OSError:
+        return None
+    for entry in entries:
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                text = handle.read()
+        except OSError:
+            continue
+        fields = text[text.rfind(")") + 2:].split()
+        if len(fields) > 14 and int(fields[2]) == group:
+            found = True
+            total += sum(int(value) for value in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK") if found else None
+
+
+def run(command, log_path, timeout, usage=None, cpu_limit=None):
     """Run a command into a log; returns (exit status or None on time-out, text).
-    The wall and CPU seconds of the command and its children go into usage."""
+    The wall and CPU seconds of the command and its children go into usage.
+    With cpu_limit, the run is also stopped once its processes have used that
+    many CPU seconds."""
     start = time.time()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
@@ -117,15 +149,23 @@ def run(command, log_path, timeout, usage=None):
             log.write(f"cannot start: {error}\n")
             return -1, f"cannot start {command[0]}"
         deadline = start + timeout
-        timed_out = False
+        timed_out = ""
+        next_sample = start
         while True:
             pid, wait_status, resources = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
-            if time.time() > deadline:
+            now = time.time()
+            if cpu_limit and now >= next_sample:
+                next_sample = now + 1.0
+                used = group_cpu(process.pid)
+                if used is not None and used > cpu_limit:
+                    timed_out = f"stopped after {used:.0f} CPU s, over its limit of {cpu_limit} CPU s"
+            if now > deadline:
+                timed_out = f"timed out after {timeout} s"
+            if timed_out:
                 os.killpg(process.pid, signal.SIGKILL)
                 pid, wait_status, resources = os.wait4(process.pid, 0)
-                timed_out = True
                 break
             time.sleep(0.2)
         # the process was reaped here, so Popen must not wait for it again
@@ -134,8 +174,8 @@ def run(command, log_path, timeout, usage=None):
             usage["wall"] = time.time() - start
             usage["cpu"] = resources.ru_utime + resources.ru_stime
         if timed_out:
-            log.write(f"\nkilled after {timeout} s\n")
-            return None, f"timed out after {timeout} s"
+            log.write(f"\nkilled: {timed_out}\n")
+            return None, timed_out
     return process.returncode, ""
 
 
@@ -164,7 +204,7 @@ def build(simulator, test, jobs, timeout):
     return build_dir, "", wall, cpu
 
 
-def check(simulator, test, build_dir, timeout):
+def check(simulator, test, build_dir, timeout, cpu_limit=None):
     """Returns (problem, wall seconds, CPU seconds, log)."""
     log_path = os.path.join(BUILD_ROOT, simulator, f"{test['name']}.log")
     command = simulators.run_command(simulator, test["top"], test["filelist"], build_dir,
@@ -177,7 +217,7 @@ def check(simulator, test, build_dir, timeout):
             os.remove(data)
         command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
     usage = {}
-    status, problem = run(command, log_path, timeout, usage)
+    status, problem = run(command, log_path, timeout, usage, cpu_limit)
     if not problem:
         with open(log_path, errors="replace") as handle:
             text = handle.read()
@@ -359,8 +399,14 @@ def main():
 
     def run_one(simulator, test, build_dir):
         try:
-            problem, wall, cpu, log = check(simulator, test, build_dir,
-                                            time_limit(test, simulator, args.timeout))
+            # a limit of the test's own counts CPU seconds, so that a loaded
+            # machine does not stop the run early; the wall clock gets three
+            # times as much, for a run that hangs without using the CPU
+            limit = own_limit(test, simulator)
+            if limit:
+                problem, wall, cpu, log = check(simulator, test, build_dir, 3 * limit, limit)
+            else:
+                problem, wall, cpu, log = check(simulator, test, build_dir, args.timeout)
         except Exception as error:  # a runner fault fails the test, never passes it
             problem, wall, cpu, log = f"runner error: {error!r}", 0.0, 0.0, ""
         record(test["name"], simulator, problem, wall, cpu, log)

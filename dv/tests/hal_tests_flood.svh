@@ -183,7 +183,7 @@
     function void snapshot(int fn);
       for (int f = 0; f < Functions; f++) begin
         int fetched = 0;
-        foreach (phase_cmds[f][i])
+        for (int i = 0; i < phase_cmds[f].size(); i++)
           if (phase_cmds[f][i].fetch_cycle != 0 && phase_cmds[f][i].fetch_cycle + DecodeMargin <= cycle)
             fetched++;
         waiting.push_back(status_phase ? fetched : fetched - served[f]);
@@ -211,8 +211,8 @@
         if (status_phase && m_host_awvalid && m_host_awready)
           for (int f = 0; f < Functions; f++) begin
             int hit = -1;
-            foreach (phase_cmds[f][i])
-              if (hit < 0 && phase_cmds[f][i].fetch_cycle != 0 && data_hits(phase_cmds[f][i], m_host_awaddr))
+            for (int i = 0; i < phase_cmds[f].size() && hit < 0; i++)
+              if (phase_cmds[f][i].fetch_cycle != 0 && data_hits(phase_cmds[f][i], m_host_awaddr))
                 hit = i;
             if (hit >= 0) begin
               snapshot(f);
