@@ -903,6 +903,7 @@ package hal_tb_pkg;
     function void fdp_bind_update(hal_tb_cmd updates[$], logic [7:0] bytes[int], int length,
                                   bit check);
       string problem = "";
+      int reached = -1;
       foreach (updates[c]) begin
         hal_tb_cmd cmd = updates[c];
         hal_tb_fdp_ver vers[$];
@@ -913,10 +914,15 @@ package hal_tb_pkg;
           cmd.fdp_be_seen = 1;
           return;
         end
+        // the reported mismatch is the one that came latest in the data
         foreach (vers[v]) begin
-          string miss = xlate_mismatch(cmd, vers[v], bytes, length);
+          int lane;
+          string miss = xlate_mismatch(cmd, vers[v], bytes, length, lane);
           if (miss == "") keep[vers[v].index] = 1;
-          else if (problem == "") problem = {cmd.describe(), ": ", miss, " under ", vers[v].describe()};
+          else if (lane > reached) begin
+            reached = lane;
+            problem = {cmd.describe(), ": ", miss, " under ", vers[v].describe()};
+          end
         end
         if (keep.num() > 0) begin
           fdp.exclude_others(cmd, vers, keep);
@@ -935,11 +941,12 @@ package hal_tb_pkg;
     endfunction
 
     function string xlate_mismatch(hal_tb_cmd cmd, hal_tb_fdp_ver ver, logic [7:0] bytes[int],
-                                   int length);
+                                   int length, output int first);
       hal_fdp_copy_t copy = ver.copy(int'(cmd.sqe.nsid) - 1);
       for (int lane = 0; 2 * lane + 1 < length; lane++) begin
         logic [15:0] expected = hal_tb_fdp_model::xlate(copy, sent_pid(cmd, lane));
         logic [15:0] value;
+        first = lane;
         if (!bytes.exists(2 * lane) || !bytes.exists(2 * lane + 1))
           return $sformatf("identifier %0d never arrived", lane);
         value = {bytes[2*lane+1], bytes[2*lane]};
@@ -947,6 +954,7 @@ package hal_tb_pkg;
           return $sformatf("identifier %0d (%h) translated to %h, expected %h", lane,
                            sent_pid(cmd, lane), value, expected);
       end
+      first = -1;
       return "";
     endfunction
 
