@@ -118,8 +118,8 @@
       while (load_running || ringing) @(posedge clk);
       host.auto_head_doorbell = 1;
 
-      $display("measure: %s from 64 sqs of fn 0 (%0.1f completions per 100 cycles): QD1 4 KiB read latency of fn 1 %0.1f cycles alone, %0.1f under the flood, %+0.1f%% (target at most +25%%)",
-               what, rate, alone, flooded, 100.0 * (flooded - alone) / alone);
+      $display("measure: %s from 64 sqs of fn 0 (%0.1f completions per 100 cycles): QD1 4 KiB read latency of fn 1 %0.1f cycles alone, %0.1f under the flood, %s%0.1f%% (target at most +25%%)",
+               what, rate, alone, flooded, flooded >= alone ? "+" : "", 100.0 * (flooded - alone) / alone);
       tb_check(flooded <= 1.25 * alone, $sformatf("%s: fn 1 latency %0.1f against %0.1f alone", what,
                                                   flooded, alone));
       host.wait_idle();
