@@ -86,6 +86,7 @@
       longint unsigned start_cycle;
       longint unsigned start_done;
       real rate;
+      string sign;
       boot();
       setup_function(0, 0, 64, 0, 16, 0, 17, 64, 1024, 8, 64);
       setup_function(1, 64, 1, 16, 1, 17, 2, 64, 1024, 8, 64);
@@ -118,8 +119,9 @@
       while (load_running || ringing) @(posedge clk);
       host.auto_head_doorbell = 1;
 
+      sign = (flooded >= alone) ? "+" : "";
       $display("measure: %s from 64 sqs of fn 0 (%0.1f completions per 100 cycles): QD1 4 KiB read latency of fn 1 %0.1f cycles alone, %0.1f under the flood, %s%0.1f%% (target at most +25%%)",
-               what, rate, alone, flooded, flooded >= alone ? "+" : "", 100.0 * (flooded - alone) / alone);
+               what, rate, alone, flooded, sign, 100.0 * (flooded - alone) / alone);
       tb_check(flooded <= 1.25 * alone, $sformatf("%s: fn 1 latency %0.1f against %0.1f alone", what,
                                                   flooded, alone));
       host.wait_idle();
