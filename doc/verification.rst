@@ -925,6 +925,36 @@ all 16 passed in both simulators. The proofs ``arb_wrr`` and ``sq_fetch``
 passed, and mutant rows 23, 25 and 26 were killed by the same tests as
 before. The other tests of ``make test`` were not run on the split.
 
+The tests of ``dv/tests/flood.list`` were run by ``dv/run_tests.py`` with
+seed 1 in both simulators, on the RTL of the branch point, before any change
+to the fetch delivery, the dispatch order or the freeing of translation rows.
+
+================================ ========================================= =========================================
+test                             simulator                                 Verilator
+================================ ========================================= =========================================
+``flood_mgmt_recv``              failed, 724.9 cycles alone, 1,166.6 under failed, 736.5 cycles alone, 1,159.8 under
+                                 the flood (+60.9%)                        the flood (+57.5%)
+``flood_decode_error``           failed, the same figures                  failed, the same figures
+``flood_flush``                  passed, +9.6%                             passed, +8.6%
+``flood_write``                  passed, +1.0%                             passed, -0.6%
+``fdp_wait_order``               failed, waiting updates served up to 7    failed, up to 7 turns apart; status
+                                 turns apart against 4, one function       reads passed as in the simulator
+                                 served twice in a row; status reads at
+                                 most 4 apart, passed
+``fdp_update_early_complete``    failed, all 120 updates had identifiers   failed, the same
+                                 that arrived after the back end's
+                                 completion with the host's value
+================================ ========================================= =========================================
+
+The flood of MO 0h and the flood of opcode 80h completed 48.9 commands per
+100 cycles, and both are completed by the decoder. The flushes, which go to
+the back end, completed 33.3, and the writes 1.4. In
+``fdp_update_early_complete`` the back end's completion came after the first
+512-byte packet, and identifiers that reached the back end after the
+completion had been accepted came as the host wrote them (identifier 416 of
+an update of 768 identifiers, 1006h, arrived as 1006h instead of 8011h). Of
+the 120 updates, 104 were dispatched while such data was still open.
+
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
 drives ``rst_ni`` high at time 0 and low one step later to give the
