@@ -176,8 +176,9 @@ together (5% on average), and between nothing and 7% on ``enable_identify``,
 ``arb_shares_wrr``, ``perf_seq_write`` and ``random_mixed_seed1``.
 ``-O1 -fstrict-aliasing`` for the generated code gained nothing in three such
 pairs, and ``-O2`` for it had not compiled the first two of the eight files
-after 1,000 s. In the ``make test`` build, ``thermal_smart_counters`` still
-exceeds the runner's limit of 900 s per test.
+after 1,000 s. In the ``make test`` build, ``thermal_smart_counters`` needs
+more than the runner's limit of 900 s per test, so it has a limit of its own
+(see below).
 
 Host memory returns reads after a programmable latency, in any order across
 IDs and with beats of different reads interleaved, and applies back-pressure
@@ -954,6 +955,13 @@ the back end, completed 33.3, and the writes 1.4. In
 completion had been accepted came as the host wrote them (identifier 416 of
 an update of 768 identifiers, 1006h, arrived as 1006h instead of 8011h). Of
 the 120 updates, 104 were dispatched while such data was still open.
+
+``thermal_smart_counters`` was run alone by ``dv/run_tests.py`` in Verilator
+with its limit of 3,400 CPU seconds, from an export of the branch with the
+runner that counts CPU seconds and without the new tests above, on the
+shared machine at load averages of 22 to 42. It passed in 1,333 CPU seconds and 2,007 s of wall time,
+so 2,300 cycles per CPU second, and the runner's former wall limit of 900 s
+would have stopped it.
 
 Verilator differs from the simulator in two ways that the testbench allows
 for. It starts every variable at a random two-state value, so ``hal_tb``
