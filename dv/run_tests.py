@@ -23,6 +23,8 @@ import simulators  # noqa: E402
 from job_slots import JobSlots  # noqa: E402
 
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
+# a time limit of the test's own in a list line, for one simulator or all
+LIMIT_FIELD = re.compile(r"limit(?:\.(\w+))?=(\d+)")
 BUILD_ROOT = os.path.join("build", "test")
 # Verilator builds carry line, branch and user coverage, so that one build and
 # one run of each test serve both make test and make coverage
@@ -47,19 +49,47 @@ def read_tests(path, tests=None):
             if words[0] == "include" and len(words) == 2:
                 read_tests(words[1], tests)
                 continue
-            if len(words) < 3 or any(not word.startswith("+") for word in words[3:]):
-                sys.exit(f"{path}:{number}: expected 'name tb_top filelist [+plusargs...]'")
+            usage = "expected 'name tb_top filelist [+plusargs...] [limit[.simulator]=seconds...]'"
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: {usage}")
             name, top, filelist = words[:3]
             if any(test["name"] == name for test in tests):
                 sys.exit(f"{path}:{number}: test {name} is listed twice")
-            plusargs = words[3:]
+            plusargs = []
+            limits = {}
+            for word in words[3:]:
+                if word.startswith("+"):
+                    plusargs.append(word)
+                    continue
+                match = LIMIT_FIELD.fullmatch(word)
+                if not match:
+                    sys.exit(f"{path}:{number}: {usage}")
+                simulator = match.group(1) or "*"
+                if simulator != "*" and simulator not in simulators.EXECUTABLES:
+                    sys.exit(f"{path}:{number}: unknown simulator {simulator} in {word}")
+                if simulator in limits or int(match.group(2)) == 0:
+                    sys.exit(f"{path}:{number}: {word} repeats a limit or is zero")
+                limits[simulator] = int(match.group(2))
             seed = 1
             for word in plusargs:
                 if word.startswith("+seed="):
                     seed = int(word.split("=", 1)[1])
             tests.append({"name": name, "top": top, "filelist": filelist,
-                          "plusargs": plusargs, "seed": seed})
+                          "plusargs": plusargs, "seed": seed, "limits": limits})
     return tests
+
+
+def time_limit(test, simulator, default):
+    """Seconds a run may take: the test's own limit for the simulator, then
+    its own limit for every simulator, then the runner's."""
+    limits = test["limits"]
+    return limits.get(simulator, limits.get("*", default))
+
+
+def own_limit(test, simulator):
+    """A test's own limit in CPU seconds for the simulator, or None."""
+    limits = test["limits"]
+    return limits.get(simulator, limits.get("*"))
 
 
 def read_known(path):
@@ -79,9 +109,35 @@ def read_known(path):
     return known
 
 
-def run(command, log_path, timeout, usage=None):
+def group_cpu(group):
+    """CPU seconds used so far by the processes of a process group and by their
+    children that have ended, or None where /proc cannot tell."""
+    total = 0
+    found = False
+    try:
+        entries = os.listdir("/proc")
+    except OSError:
+        return None
+    for entry in entries:
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                text = handle.read()
+        except OSError:
+            continue
+        fields = text[text.rfind(")") + 2:].split()
+        if len(fields) > 14 and int(fields[2]) == group:
+            found = True
+            total += sum(int(value) for value in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK") if found else None
+
+
+def run(command, log_path, timeout, usage=None, cpu_limit=None):
     """Run a command into a log; returns (exit status or None on time-out, text).
-    The wall and CPU seconds of the command and its children go into usage."""
+    The wall and CPU seconds of the command and its children go into usage.
+    With cpu_limit, the run is also stopped once its processes have used that
+    many CPU seconds."""
     start = time.time()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(command) + "\n")
@@ -93,15 +149,23 @@ def run(command, log_path, timeout, usage=None):
             log.write(f"cannot start: {error}\n")
             return -1, f"cannot start {command[0]}"
         deadline = start + timeout
-        timed_out = False
+        timed_out = ""
+        next_sample = start
         while True:
             pid, wait_status, resources = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
-            if time.time() > deadline:
+            now = time.time()
+            if cpu_limit and now >= next_sample:
+                next_sample = now + 1.0
+                used = group_cpu(process.pid)
+                if used is not None and used > cpu_limit:
+                    timed_out = f"stopped after {used:.0f} CPU s, over its limit of {cpu_limit} CPU s"
+            if now > deadline:
+                timed_out = f"timed out after {timeout} s"
+            if timed_out:
                 os.killpg(process.pid, signal.SIGKILL)
                 pid, wait_status, resources = os.wait4(process.pid, 0)
-                timed_out = True
                 break
             time.sleep(0.2)
         # the process was reaped here, so Popen must not wait for it again
@@ -110,8 +174,8 @@ def run(command, log_path, timeout, usage=None):
             usage["wall"] = time.time() - start
             usage["cpu"] = resources.ru_utime + resources.ru_stime
         if timed_out:
-            log.write(f"\nkilled after {timeout} s\n")
-            return None, f"timed out after {timeout} s"
+            log.write(f"\nkilled: {timed_out}\n")
+            return None, timed_out
     return process.returncode, ""
 
 
@@ -140,7 +204,7 @@ def build(simulator, test, jobs, timeout):
     return build_dir, "", wall, cpu
 
 
-def check(simulator, test, build_dir, timeout):
+def check(simulator, test, build_dir, timeout, cpu_limit=None):
     """Returns (problem, wall seconds, CPU seconds, log)."""
     log_path = os.path.join(BUILD_ROOT, simulator, f"{test['name']}.log")
     command = simulators.run_command(simulator, test["top"], test["filelist"], build_dir,
@@ -153,7 +217,7 @@ def check(simulator, test, build_dir, timeout):
             os.remove(data)
         command += [f"+verilator+coverage+file+{data}", "+verilator+error+limit+1000000"]
     usage = {}
-    status, problem = run(command, log_path, timeout, usage)
+    status, problem = run(command, log_path, timeout, usage, cpu_limit)
     if not problem:
         with open(log_path, errors="replace") as handle:
             text = handle.read()
@@ -305,6 +369,14 @@ def main():
         known_times = by_bench.get((simulator, test["top"]))
         return statistics.median(known_times) if known_times else 0.0
 
+    # a run with a limit of its own above the runner's is expected to be long,
+    # so it ranks by that limit and starts ahead of the runs that the recorded
+    # times know, even where it was stopped at the runner's limit last time
+    def priority(simulator, test):
+        limit = time_limit(test, simulator, args.timeout)
+        seconds = estimate(simulator, test)
+        return max(seconds, limit) if limit > args.timeout else seconds
+
     results = []
     times = []
     lock = threading.Lock()
@@ -327,7 +399,14 @@ def main():
 
     def run_one(simulator, test, build_dir):
         try:
-            problem, wall, cpu, log = check(simulator, test, build_dir, args.timeout)
+            # a limit of the test's own counts CPU seconds, so that a loaded
+            # machine does not stop the run early; the wall clock gets three
+            # times as much, for a run that hangs without using the CPU
+            limit = own_limit(test, simulator)
+            if limit:
+                problem, wall, cpu, log = check(simulator, test, build_dir, 3 * limit, limit)
+            else:
+                problem, wall, cpu, log = check(simulator, test, build_dir, args.timeout)
         except Exception as error:  # a runner fault fails the test, never passes it
             problem, wall, cpu, log = f"runner error: {error!r}", 0.0, 0.0, ""
         record(test["name"], simulator, problem, wall, cpu, log)
@@ -345,7 +424,7 @@ def main():
             if problem:
                 record(test["name"], simulator, problem)
             else:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, build_dir)
+                pool.submit(priority(simulator, test), run_one, simulator, test, build_dir)
 
     # the largest build goes first with every job, and the runs of the
     # simulator that compiles as it runs fill the other workers meanwhile
@@ -362,7 +441,7 @@ def main():
             # testbenches here, for the later runs of the same testbench
             cache = os.path.join(BUILD_ROOT, simulator, "cache")
             for test in tests:
-                pool.submit(estimate(simulator, test), run_one, simulator, test, cache)
+                pool.submit(priority(simulator, test), run_one, simulator, test, cache)
             continue
         # a smaller build ranks with the runs by the time of the runs it holds
         # back, so that it does not keep the workers from long runs
@@ -370,7 +449,7 @@ def main():
         for rank, (key, count) in enumerate(counts.most_common()):
             first = next(test for test in tests if build_key(test) == key)
             build_jobs = args.jobs if rank == 0 else 1
-            held = sum(estimate(simulator, test) for test in tests if build_key(test) == key)
+            held = sum(priority(simulator, test) for test in tests if build_key(test) == key)
             held += durations.get((simulator, f"build-{key}"), 0.0)
             pool.submit(float("inf") if rank == 0 else held, build_one, simulator, key, first,
                         build_jobs)
