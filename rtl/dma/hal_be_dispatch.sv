@@ -119,38 +119,48 @@ module hal_be_dispatch
   tag_t [NUM_FN-1:0] tail_q;
   count_t [NUM_FN-1:0] count_q;
   tag_t next_tag;
-  tag_t s2_next;
+  tag_t s2_next_q;
 
   logic s1_valid_q;
   fn_t s1_fn_q;
   tag_t s1_tag_q;
   logic s1_drop_q;
+  logic s1_link_q;
+  tag_t s1_link_tag_q;
+  logic s1_wait_job_q;
+  logic s1_wait_row_q;
   logic s2_valid_q;
   fn_t s2_fn_q;
   tag_t s2_tag_q;
   logic s2_drop_q;
   logic s1_job;
   logic s1_update;
+  logic s1_append_link;
   logic s2_job_q;
   logic s2_update_q;
+  logic s2_wait_job_q;
+  logic s2_wait_row_q;
   logic s2_pop;
   logic s2_send;
   logic s2_block;
-  logic s2_link_q;
-  tag_t s2_link_tag_q;
 
-  // The next pointer is read while the context is registered, before the
-  // pop is known, so that the head moves on in the pop's own cycle. An append
-  // in that read cycle writes the pointer too late, so its tag is forwarded.
-  assign s2_next = s2_link_q ? s2_link_tag_q : next_tag;
+  logic pick_fire;
+  fn_t pick_fn;
+  tag_t pick_tag;
+  logic pick_second;
+  logic pick_link;
 
+  // The next pointer is read with the context, so that the pointer is in a
+  // register when its command reaches the send stage and the function can be
+  // picked again there. An append in the read cycle or the cycle after writes
+  // the pointer too late, so its tag is forwarded.
   hal_ram_1r1w #(
       .WIDTH(TAG_W),
       .DEPTH(NUM_TAGS)
   ) u_next (
       .clk_i          (clk_i),
-      .read_enable_i  (s1_valid_q),
-      .read_address_i (s1_tag_q),
+      .read_enable_i  (pick_fire),
+      .read_address_i (pick_tag),
       .read_data_o    (next_tag),
       .write_enable_i (append_fire && count_q[append.fn] != '0),
       .write_address_i(tail_q[append.fn]),
@@ -177,7 +187,7 @@ module hal_be_dispatch
             head_q[f] <= append.tag;
           end
         end else if (popped) begin
-          head_q[f] <= s2_next;
+          head_q[f] <= s2_next_q;
         end else if (appended && count_q[f] == '0) begin
           head_q[f] <= append.tag;
         end
@@ -197,15 +207,17 @@ module hal_be_dispatch
   units_t s1_need;
   units_t s2_need_q;
   logic s2_fits_q;
+  logic sent_valid_q;
+  fn_t sent_fn_q;
+  units_t sent_units_q;
+  units_t s1_sent_units;
+  units_t s1_room;
+  logic s1_idle;
 
   function automatic logic fits(units_t need, units_t room, logic unlimited, logic idle);
     return unlimited || idle || need <= room;
   endfunction
 
-  // The limit is checked in the context stage against a room computed from
-  // the count two cycles before the send. This is safe because a function
-  // sends at most every third cycle and completions only make the room
-  // larger.
   hal_be_read_limit u_read_limit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -221,7 +233,28 @@ module hal_be_dispatch
       .idle_o         (rd_idle)
   );
 
-  // a blocked head waits for room in the limit, the job queue or the table
+  // The room seen in the context stage counts the sends up to two cycles
+  // before, and a function can send in the cycle just before, so the units of
+  // that send are taken off here. Completions only make the room larger.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_valid_q <= 1'b0;
+      sent_fn_q <= '0;
+      sent_units_q <= '0;
+    end else begin
+      sent_valid_q <= s2_send;
+      sent_fn_q <= s2_fn_q;
+      sent_units_q <= s2_need_q;
+    end
+  end
+
+  assign s1_sent_units = (sent_valid_q && sent_fn_q == s1_fn_q) ? sent_units_q : '0;
+  assign s1_room = rd_room[s1_fn_q] > s1_sent_units ? rd_room[s1_fn_q] - s1_sent_units : '0;
+  assign s1_idle = rd_idle[s1_fn_q] && s1_sent_units == '0;
+
+  // A blocked head waits for room in the limit, the job queue or the table.
+  // It keeps a wait for the queue or the table from the first time it finds
+  // no place there within its limit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       need_q <= '0;
@@ -235,22 +268,32 @@ module hal_be_dispatch
     end else if (s2_block) begin
       need_q[s2_fn_q] <= s2_need_q;
       need_known_q[s2_fn_q] <= 1'b1;
-      wait_job_q[s2_fn_q] <= s2_job_q;
-      wait_row_q[s2_fn_q] <= s2_update_q;
+      wait_job_q[s2_fn_q] <= s2_job_q && (s2_fits_q || wait_job_q[s2_fn_q]);
+      wait_row_q[s2_fn_q] <= s2_update_q && (s2_fits_q || wait_row_q[s2_fn_q]);
     end
   end
 
-  // pick a function, round robin
+  // pick a function
+  logic [NUM_FN-1:0] in_s1;
+  logic [NUM_FN-1:0] in_s2;
   logic [NUM_FN-1:0] busy;
+  logic [NUM_FN-1:0] listed;
+  logic [NUM_FN-1:0] limit_ok;
   logic [NUM_FN-1:0] pick_request;
   logic [NUM_FN-1:0] pick_grant;
-  fn_t pick_fn;
-  logic pick_fire;
+  logic [NUM_FN-1:0] wait_request;
+  logic [NUM_FN-1:0] wait_grant;
+  logic [NUM_FN-1:0] grant;
+  fn_t wait_fn;
+  logic pick_any;
+  logic wait_any;
   logic pick_drop;
   logic abort_hold;
   cmd_count_t cmd_count;
   logic cmd_space;
   logic job_push_ready;
+  logic job_credit;
+  logic row_credit;
 
   assign cmd_space = 32'(cmd_count) + 32'(s1_valid_q && !s1_drop_q) +
       32'(s2_valid_q && !s2_drop_q) < CmdDepth;
@@ -269,14 +312,47 @@ module hal_be_dispatch
   assign drop_space = 32'(drop_start_count) + 32'(s1_valid_q && s1_drop_q) +
       32'(s2_valid_q && s2_drop_q) < DropStartDepth;
 
+  // one waiting command of each kind is in flight at a time, so the place it
+  // was picked for is still free when it reaches the send stage
+  assign job_credit = job_push_ready && !(s1_valid_q && s1_wait_job_q) &&
+      !(s2_valid_q && s2_wait_job_q);
+  assign row_credit = row_ready_i && !(s1_valid_q && s1_wait_row_q) &&
+      !(s2_valid_q && s2_wait_row_q);
+
+  // A function whose command is in the send stage can be picked again for the
+  // next command on its list. If that command blocks, the new pick is dropped
+  // in the context stage.
   for (genvar f = 0; f < NUM_FN; f++) begin : g_pick
-    assign busy[f] = (s1_valid_q && s1_fn_q == fn_t'(f)) || (s2_valid_q && s2_fn_q == fn_t'(f));
-    assign pick_request[f] = running_q && count_q[f] != '0 && !busy[f] &&
-        ((fn_quiesce_i[f] && drop_space) || (cmd_space && !abort_hold &&
-        (!need_known_q[f] || fits(
-        need_q[f], rd_room[f], rd_unlimited[f], rd_idle[f]
-    )) && (!wait_job_q[f] || job_push_ready) && (!wait_row_q[f] || row_ready_i)));
+    logic waits;
+    assign in_s1[f] = s1_valid_q && s1_fn_q == fn_t'(f);
+    assign in_s2[f] = s2_valid_q && s2_fn_q == fn_t'(f);
+    assign busy[f] = in_s1[f] || in_s2[f];
+    assign listed[f] = running_q && !in_s1[f] &&
+        (in_s2[f] ? count_q[f] > count_t'(1) : count_q[f] != '0);
+    assign waits = !in_s2[f] && (wait_job_q[f] || wait_row_q[f]);
+    assign limit_ok[f] = in_s2[f] || !need_known_q[f] ||
+        fits(need_q[f], rd_room[f], rd_unlimited[f], rd_idle[f]);
+    assign pick_request[f] = listed[f] &&
+        (fn_quiesce_i[f] ? drop_space : cmd_space && !abort_hold && !waits && limit_ok[f]);
+    assign wait_request[f] = listed[f] && waits && !fn_quiesce_i[f] && cmd_space &&
+        !abort_hold && limit_ok[f] && (!wait_job_q[f] || job_credit) &&
+        (!wait_row_q[f] || row_credit);
   end
+
+  // freed places go to the waiting functions first, round robin among them
+  hal_rr_arb #(
+      .N(NUM_FN)
+  ) u_wait_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (wait_request),
+      .advance_i    (1'b1),
+      .grant_o      (wait_grant),
+      .grant_index_o(wait_fn),
+      .grant_valid_o(wait_any)
+  );
+
+  fn_t any_fn;
 
   hal_rr_arb #(
       .N(NUM_FN)
@@ -284,16 +360,24 @@ module hal_be_dispatch
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (pick_request),
-      .advance_i    (pick_fire),
+      .advance_i    (!wait_any),
       .grant_o      (pick_grant),
-      .grant_index_o(pick_fn),
-      .grant_valid_o(pick_fire)
+      .grant_index_o(any_fn),
+      .grant_valid_o(pick_any)
   );
 
+  assign pick_fire = wait_any || pick_any;
+  assign pick_fn = wait_any ? wait_fn : any_fn;
+  assign grant = wait_any ? wait_grant : pick_grant;
+  assign pick_second = |(grant & in_s2);
+  assign pick_tag = pick_second ? s2_next_q : head_q[pick_fn];
   assign pick_drop = fn_quiesce_i[pick_fn];
+  assign pick_link = append_fire && append.fn == pick_fn &&
+      count_q[pick_fn] == (pick_second ? count_t'(2) : count_t'(1));
   assign ctx_rd_valid_o = pick_fire;
-  assign ctx_rd_tag_o = head_q[pick_fn];
+  assign ctx_rd_tag_o = pick_tag;
   assign drop_pick_o = s1_valid_q && s1_drop_q;
+  assign s1_append_link = append_fire && append.fn == s1_fn_q && count_q[s1_fn_q] == count_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,6 +385,10 @@ module hal_be_dispatch
       s1_fn_q <= '0;
       s1_tag_q <= '0;
       s1_drop_q <= 1'b0;
+      s1_link_q <= 1'b0;
+      s1_link_tag_q <= '0;
+      s1_wait_job_q <= 1'b0;
+      s1_wait_row_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s2_fn_q <= '0;
       s2_tag_q <= '0;
@@ -308,27 +396,37 @@ module hal_be_dispatch
       s2_fits_q <= 1'b0;
       s2_job_q <= 1'b0;
       s2_update_q <= 1'b0;
-      s2_link_q <= 1'b0;
-      s2_link_tag_q <= '0;
+      s2_wait_job_q <= 1'b0;
+      s2_wait_row_q <= 1'b0;
+      s2_next_q <= '0;
     end else begin
-      s1_valid_q <= pick_fire;
+      s1_valid_q <= pick_fire && !(pick_second && s2_block);
       if (pick_fire) begin
-        s1_fn_q   <= pick_fn;
-        s1_tag_q  <= head_q[pick_fn];
+        s1_fn_q <= pick_fn;
+        s1_tag_q <= pick_tag;
         s1_drop_q <= pick_drop;
+        s1_link_q <= pick_link;
+        s1_link_tag_q <= append.tag;
+        s1_wait_job_q <= wait_any && wait_job_q[pick_fn];
+        s1_wait_row_q <= wait_any && wait_row_q[pick_fn];
       end
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_fn_q <= s1_fn_q;
         s2_tag_q <= s1_tag_q;
         s2_drop_q <= s1_drop_q;
-        s2_fits_q <= s1_drop_q || fits(
-            s1_need, rd_room[s1_fn_q], rd_unlimited[s1_fn_q], rd_idle[s1_fn_q]
-        );
+        s2_fits_q <= s1_drop_q || fits(s1_need, s1_room, rd_unlimited[s1_fn_q], s1_idle);
         s2_job_q <= s1_job;
         s2_update_q <= s1_update;
-        s2_link_q <= append_fire && append.fn == s1_fn_q && count_q[s1_fn_q] == count_t'(1);
-        s2_link_tag_q <= append.tag;
+        s2_wait_job_q <= s1_wait_job_q;
+        s2_wait_row_q <= s1_wait_row_q;
+        if (s1_append_link) begin
+          s2_next_q <= append.tag;
+        end else if (s1_link_q) begin
+          s2_next_q <= s1_link_tag_q;
+        end else begin
+          s2_next_q <= next_tag;
+        end
       end
     end
   end
@@ -363,7 +461,13 @@ module hal_be_dispatch
   hal_be_cmd_t s2_cmd;
 
   assign s2_h2d = s2_ctx_q.dir == DIR_H2D && s2_ctx_q.length != '0;
-  assign s2_room = s2_drop_q || ((!s2_job_q || job_push_ready) && (!s2_update_q || row_ready_i));
+  // while functions wait for the job queue or the table, only they take places there
+  logic job_place;
+  logic row_place;
+
+  assign job_place = job_push_ready && (wait_job_q[s2_fn_q] || wait_job_q == '0);
+  assign row_place = row_ready_i && (wait_row_q[s2_fn_q] || wait_row_q == '0);
+  assign s2_room = s2_drop_q || ((!s2_job_q || job_place) && (!s2_update_q || row_place));
   assign s2_pop = s2_valid_q && s2_fits_q && s2_room;
   assign s2_send = s2_pop && !s2_drop_q;
   assign s2_be_send = s2_send && !s2_job_q;
@@ -541,7 +645,13 @@ module hal_be_dispatch
     end
   end
 
-  `HAL_ASSERT(pick_onehot_a, pick_fire |-> pick_grant == NUM_FN'(1) << pick_fn)
+  `HAL_ASSERT(pick_onehot_a, pick_fire |-> grant == NUM_FN'(1) << pick_fn)
+  `HAL_ASSERT(pick_second_a, pick_fire && pick_second |-> count_q[pick_fn] > count_t'(1))
+  `HAL_ASSERT(wait_job_place_a,
+              s2_valid_q && s2_wait_job_q && s2_fits_q && !s2_drop_q |-> job_push_ready)
+  `HAL_ASSERT(wait_row_place_a,
+              s2_valid_q && s2_wait_row_q && s2_fits_q && !s2_drop_q |-> row_ready_i)
+  `HAL_ASSERT(wait_kind_a, s2_valid_q && s2_wait_job_q |-> s2_job_q)
   `HAL_ASSERT(append_new_tag_a, append_fire |-> !queued_q[append.tag])
   `HAL_ASSERT(pop_queued_tag_a, s2_pop |-> queued_q[s2_tag_q])
   `HAL_ASSERT(ctx_fn_a, s2_send |-> s2_ctx_q.fn == s2_fn_q)
@@ -570,6 +680,10 @@ module hal_be_dispatch
   `HAL_COVER(job_wait_c, s2_block && s2_job_q && s2_fits_q)
   `HAL_COVER(row_wait_c, s2_block && s2_update_q && s2_fits_q)
   `HAL_COVER(drop_c, drop_valid_o)
+  `HAL_COVER(second_pick_c, pick_fire && pick_second && !s2_block)
+  `HAL_COVER(second_pick_dropped_c, pick_fire && pick_second && s2_block)
+  `HAL_COVER(wait_pick_c, wait_any && pick_any)
+  `HAL_COVER(place_kept_c, s2_valid_q && !s2_wait_job_q && s2_job_q && job_push_ready && !job_place)
   `HAL_COVER(drop_start_c, drop_start_push)
   `HAL_ASSERT(drop_start_room_a, drop_start_push |-> drop_start_ready)
 
