@@ -339,18 +339,50 @@ module hal_be_dispatch
         (!wait_row_q[f] || row_credit);
   end
 
-  // freed places go to the waiting functions first, round robin among them
+  // Freed places go to the waiting functions first, round robin among those
+  // waiting for the same kind of place. Each kind has its own pointer, so that
+  // picks for the other kind cannot move a function ahead twice.
+  logic [NUM_FN-1:0] wait_job_request;
+  logic [NUM_FN-1:0] wait_row_request;
+  logic [NUM_FN-1:0] wait_job_grant;
+  logic [NUM_FN-1:0] wait_row_grant;
+  fn_t wait_job_fn;
+  fn_t wait_row_fn;
+  logic wait_job_any;
+  logic wait_row_any;
+
+  assign wait_job_request = wait_request & wait_job_q;
+  assign wait_row_request = wait_request & wait_row_q;
+
   hal_rr_arb #(
       .N(NUM_FN)
-  ) u_wait_arb (
+  ) u_wait_job_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (wait_request),
+      .request_i    (wait_job_request),
       .advance_i    (1'b1),
-      .grant_o      (wait_grant),
-      .grant_index_o(wait_fn),
-      .grant_valid_o(wait_any)
+      .grant_o      (wait_job_grant),
+      .grant_index_o(wait_job_fn),
+      .grant_valid_o(wait_job_any)
   );
+
+  hal_rr_arb #(
+      .N(NUM_FN)
+  ) u_wait_row_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (wait_row_request),
+      .advance_i    (!wait_job_any),
+      .grant_o      (wait_row_grant),
+      .grant_index_o(wait_row_fn),
+      .grant_valid_o(wait_row_any)
+  );
+
+  // with one job pick in flight at a time, job picks come at most every third
+  // cycle and the rows cannot starve behind them
+  assign wait_any = wait_job_any || wait_row_any;
+  assign wait_grant = wait_job_any ? wait_job_grant : wait_row_grant;
+  assign wait_fn = wait_job_any ? wait_job_fn : wait_row_fn;
 
   fn_t any_fn;
 
@@ -407,8 +439,8 @@ module hal_be_dispatch
         s1_drop_q <= pick_drop;
         s1_link_q <= pick_link;
         s1_link_tag_q <= append.tag;
-        s1_wait_job_q <= wait_any && wait_job_q[pick_fn];
-        s1_wait_row_q <= wait_any && wait_row_q[pick_fn];
+        s1_wait_job_q <= wait_job_any;
+        s1_wait_row_q <= wait_row_any && !wait_job_any;
       end
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
@@ -652,6 +684,7 @@ module hal_be_dispatch
   `HAL_ASSERT(wait_row_place_a,
               s2_valid_q && s2_wait_row_q && s2_fits_q && !s2_drop_q |-> row_ready_i)
   `HAL_ASSERT(wait_kind_a, s2_valid_q && s2_wait_job_q |-> s2_job_q)
+  `HAL_ASSERT(wait_one_kind_a, (wait_job_q & wait_row_q) == '0)
   `HAL_ASSERT(append_new_tag_a, append_fire |-> !queued_q[append.tag])
   `HAL_ASSERT(pop_queued_tag_a, s2_pop |-> queued_q[s2_tag_q])
   `HAL_ASSERT(ctx_fn_a, s2_send |-> s2_ctx_q.fn == s2_fn_q)

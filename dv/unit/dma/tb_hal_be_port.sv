@@ -41,6 +41,8 @@ module tb_hal_be_port;
   int fdp_job_ready_percent;
   bit shape_sweep;
   bit merge_rate;
+  bit rate_check;
+  bit order_check;
 
   // dut ports
   logic dec_disp_valid;
@@ -363,8 +365,102 @@ module tb_hal_be_port;
   always @(posedge clk) begin
     if (ctx_rd_valid) begin
       ctx <= ctx_memory[ctx_rd_tag];
+      if (rst_n && tag_state[ctx_rd_tag] == Queued) note_read(int'(ctx_rd_tag));
     end
   end
+
+  // Dispatch order. Every command gets a serial number when the port takes
+  // it, and each port must pass a function's commands in that order. A
+  // command is at the head of its function's list from its first context
+  // read after the last read of the command before it.
+  typedef struct {
+    longint unsigned at;
+    int fn;
+  } send_t;
+
+  int tag_serial[NUM_TAGS];
+  int serial_fn[$];
+  int serial_before[$];
+  longint unsigned serial_start[$];
+  longint unsigned serial_last_read[$];
+  int serial_reads[$];
+  int last_serial[NUM_FN];
+  int last_sent_serial[2][NUM_FN];
+  send_t sends_of_kind[2][$];
+  int others_max[2];
+  int head_waits[2];
+  longint unsigned rate_first;
+  longint unsigned rate_last;
+  int rate_count;
+
+  task automatic note_queued(int t);
+    int f;
+    f = tag_fn[t];
+    tag_serial[t] = serial_fn.size();
+    serial_fn.push_back(f);
+    serial_before.push_back(last_serial[f]);
+    serial_start.push_back(0);
+    serial_last_read.push_back(0);
+    serial_reads.push_back(0);
+    last_serial[f] = tag_serial[t];
+  endtask
+
+  task automatic note_read(int t);
+    int serial;
+    int previous;
+    serial = tag_serial[t];
+    previous = serial_before[serial];
+    if (serial_start[serial] == 0 || (previous >= 0 &&
+                                      serial_start[serial] <= serial_last_read[previous])) begin
+      serial_start[serial] = cycle;
+      serial_reads[serial] = 0;
+    end
+    serial_last_read[serial] = cycle;
+    serial_reads[serial]++;
+  endtask
+
+  // port 0 is the back-end command port, port 1 the job queue
+  task automatic note_sent(int t, int port);
+    int serial;
+    int f;
+    serial = tag_serial[t];
+    f = tag_fn[t];
+    if (serial <= last_sent_serial[port][f]) begin
+      $error("tag %0d of function %0d passed port %0d out of order", t, f, port);
+      errors++;
+    end
+    last_sent_serial[port][f] = serial;
+    if (tag_job[t] || tag_update[t]) note_place_taken(t, tag_job[t] ? 1 : 0);
+  endtask
+
+  // Sends of other functions that took a place of the same kind while the
+  // command was at its head. A command read again from there has waited. A waiting command is served before any other
+  // function is served twice, after the sends already under way: three for a
+  // row (the send stage and the two stages behind it) and four for a job,
+  // whose queue adds two but whose sends at the head's first read are already
+  // in it.
+  task automatic note_place_taken(int t, int kind);
+    int serial;
+    int f;
+    int others;
+    longint unsigned start;
+    serial = tag_serial[t];
+    f = tag_fn[t];
+    start = serial_start[serial];
+    others = 0;
+    for (int i = sends_of_kind[kind].size() - 1; i >= 0; i--) begin
+      if (sends_of_kind[kind][i].at < start) break;
+      if (sends_of_kind[kind][i].fn != f) others++;
+    end
+    if (serial_reads[serial] > 1) head_waits[kind]++;
+    if (others > others_max[kind]) others_max[kind] = others;
+    if (order_check && others > functions_used + 2 + kind) begin
+      $error("%s of tag %0d waited while other functions took %0d places", kind != 0 ? "job" : "update",
+             t, others);
+      errors++;
+    end
+    sends_of_kind[kind].push_back('{at: cycle, fn: f});
+  endtask
 
   // dispatch sources
   always @(posedge clk) begin
@@ -383,6 +479,7 @@ module tb_hal_be_port;
           int t;
           t = int'(message.tag);
           tag_state[t] = Queued;
+          note_queued(t);
           tag_dispatched_at[t] = cycle;
           queued_count[tag_fn[t]]++;
         end
@@ -633,6 +730,12 @@ module tb_hal_be_port;
             longint unsigned wait_cycles;
             wait_cycles = cycle - tag_dispatched_at[t];
             if (wait_cycles > probe_latency_max) probe_latency_max = wait_cycles;
+          end
+          note_sent(t, 0);
+          if (rate_check) begin
+            if (rate_count == 0) rate_first = cycle;
+            rate_last = cycle;
+            rate_count++;
           end
           outstanding_units[f] += tag_units[t];
           queued_count[f]--;
@@ -1153,6 +1256,7 @@ module tb_hal_be_port;
              outstanding_units[f], tag_units[t]);
       errors++;
     end
+    note_sent(t, 1);
     outstanding_units[f] += tag_units[t];
     queued_count[f]--;
     tag_state[t] = AtBackEnd;
@@ -1412,6 +1516,17 @@ module tb_hal_be_port;
       unpicked[f] = 0;
       stream_xlate_in_reset[f] = 0;
     end
+    for (int f = 0; f < NUM_FN; f++) begin
+      last_serial[f] = -1;
+      last_sent_serial[0][f] = -1;
+      last_sent_serial[1][f] = -1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      sends_of_kind[k].delete();
+      others_max[k] = 0;
+      head_waits[k] = 0;
+    end
+    rate_count = 0;
     update_open.delete();
     live_updates = 0;
     fdp_in_packet = 1'b0;
@@ -1471,6 +1586,8 @@ module tb_hal_be_port;
     fdp_job_ready_percent = 70;
     shape_sweep = 1'b0;
     merge_rate = 1'b0;
+    rate_check = 1'b0;
+    order_check = 1'b0;
     shape_next = 0;
     table_full_cycles = 0;
     other_sends_while_full = 0;
@@ -1596,6 +1713,31 @@ module tb_hal_be_port;
         update_npid_min = 256;
         for (int f = 0; f < NUM_FN; f++) rd_limit[f] = BE_RD_LIMIT_W'($urandom_range(64));
       end
+      "dispatch_rate": begin
+        // one function, commands without read data, a back end always ready
+        commands_total = 4000;
+        functions_used = 1;
+        disp_percent = 100;
+        cmd_ready_percent = 100;
+        read_percent = 0;
+        cpl_delay_max = 20;
+        error_percent = 0;
+        rate_check = 1'b1;
+      end
+      "wait_order": begin
+        // every function keeps status jobs and updates waiting for places
+        commands_total = 3000;
+        disp_percent = 100;
+        cmd_ready_percent = 100;
+        read_percent = 0;
+        job_percent = 35;
+        update_percent = 35;
+        job_bytes_max = 256;
+        fdp_job_ready_percent = 5;
+        cpl_delay_max = 300;
+        error_percent = 0;
+        order_check = 1'b1;
+      end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
 
@@ -1700,6 +1842,25 @@ module tb_hal_be_port;
                probe_count, probe_latency_max);
       if (probe_latency_max > 20) begin
         $error("a queue-depth-one read waited %0d cycles behind the flood", probe_latency_max);
+        errors++;
+      end
+    end
+    if (rate_check) begin
+      real rate;
+      rate = rate_count > 1 ? real'(rate_count - 1) / real'(rate_last - rate_first) : 0.0;
+      $display("one function's commands per cycle at the back-end port: %0.3f over %0d commands",
+               rate, rate_count);
+      if (rate_count < 1000 || rate < 0.5) begin
+        $error("dispatch rate of one function below one command every two cycles");
+        errors++;
+      end
+    end
+    if (order_check) begin
+      $display("waits: %0d updates and %0d jobs read more than once", head_waits[0], head_waits[1]);
+      $display("most places taken by other functions while a command was at its head: %0d rows, %0d jobs",
+               others_max[0], others_max[1]);
+      if (head_waits[0] == 0 || head_waits[1] == 0) begin
+        $error("no update or no status job waited for a place");
         errors++;
       end
     end
