@@ -307,11 +307,37 @@ module hal_tag_ctx
   logic merge_push;
   logic [$clog2(OutputDepth+1)-1:0] output_count;
 
-  assign source_valid[SourceDecode] = dec_cpl_valid_i;
+  // A decode completion that loses the merge is held here, so that the
+  // decoder keeps its rate when the join completes a command in the same
+  // cycle. The decoder's ready comes from this register alone.
+  logic dec_held_q;
+  hal_cpl_req_t dec_held_cpl_q;
+  logic dec_taken;
+
+  assign dec_cpl_ready_o = active_q && !dec_held_q;
+  assign dec_taken = active_q && merge_ready && source_grant[SourceDecode];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_held_q <= 1'b0;
+    end else if (dec_held_q) begin
+      dec_held_q <= !dec_taken;
+    end else begin
+      dec_held_q <= dec_cpl_valid_i && dec_cpl_ready_o && !dec_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!dec_held_q) begin
+      dec_held_cpl_q <= dec_cpl_i;
+    end
+  end
+
+  assign source_valid[SourceDecode] = dec_held_q || (dec_cpl_valid_i && active_q);
   assign source_valid[SourceAdmin] = adm_cpl_valid_i;
   assign source_valid[SourceWalk] = walk_cpl_valid_i;
   assign source_valid[SourceJoin] = join_valid;
-  assign source_cpl[SourceDecode] = dec_cpl_i;
+  assign source_cpl[SourceDecode] = dec_held_q ? dec_held_cpl_q : dec_cpl_i;
   assign source_cpl[SourceAdmin] = adm_cpl_i;
   assign source_cpl[SourceWalk] = walk_cpl_i;
   assign source_cpl[SourceJoin] = join_cpl;
@@ -329,7 +355,6 @@ module hal_tag_ctx
   );
 
   assign merge_push = active_q && merge_ready && source_any;
-  assign dec_cpl_ready_o = active_q && merge_ready && source_grant[SourceDecode];
   assign adm_cpl_ready_o = active_q && merge_ready && source_grant[SourceAdmin];
   assign walk_cpl_ready_o = active_q && merge_ready && source_grant[SourceWalk];
   assign join_ready = active_q && merge_ready && source_grant[SourceJoin];
@@ -358,6 +383,7 @@ module hal_tag_ctx
   `HAL_ASSERT(free_list_no_overflow_a, free_list_in_valid |-> free_list_in_ready)
   `HAL_ASSERT(no_free_during_init_a, init_active |-> !free_valid_i)
   `HAL_ASSERT(output_count_a, 32'(output_count) <= OutputDepth)
+  `HAL_ASSERT(dec_held_stable_a, dec_held_q && !dec_taken |=> dec_held_q && $stable(dec_held_cpl_q))
 
 `ifndef SYNTHESIS
   // tags handed out and tags already completed, for the checks only

@@ -401,8 +401,20 @@ module hal_be_dispatch
   assign pick_fire = wait_any || pick_any;
   assign pick_fn = wait_any ? wait_fn : any_fn;
   assign grant = wait_any ? wait_grant : pick_grant;
+  tag_t [NUM_FN-1:0] candidate_tag;
+
+  for (genvar f = 0; f < NUM_FN; f++) begin : g_candidate
+    assign candidate_tag[f] = in_s2[f] ? s2_next_q : head_q[f];
+  end
+
+  always_comb begin
+    pick_tag = '0;
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      pick_tag |= grant[f] ? candidate_tag[f] : '0;
+    end
+  end
+
   assign pick_second = |(grant & in_s2);
-  assign pick_tag = pick_second ? s2_next_q : head_q[pick_fn];
   assign pick_drop = fn_quiesce_i[pick_fn];
   assign pick_link = append_fire && append.fn == pick_fn &&
       count_q[pick_fn] == (pick_second ? count_t'(2) : count_t'(1));
@@ -497,8 +509,8 @@ module hal_be_dispatch
   logic job_place;
   logic row_place;
 
-  assign job_place = job_push_ready && (wait_job_q[s2_fn_q] || wait_job_q == '0);
-  assign row_place = row_ready_i && (wait_row_q[s2_fn_q] || wait_row_q == '0);
+  assign job_place = job_push_ready && (s2_wait_job_q || wait_job_q == '0);
+  assign row_place = row_ready_i && (s2_wait_row_q || wait_row_q == '0);
   assign s2_room = s2_drop_q || ((!s2_job_q || job_place) && (!s2_update_q || row_place));
   assign s2_pop = s2_valid_q && s2_fits_q && s2_room;
   assign s2_send = s2_pop && !s2_drop_q;
@@ -684,6 +696,8 @@ module hal_be_dispatch
   `HAL_ASSERT(wait_row_place_a,
               s2_valid_q && s2_wait_row_q && s2_fits_q && !s2_drop_q |-> row_ready_i)
   `HAL_ASSERT(wait_kind_a, s2_valid_q && s2_wait_job_q |-> s2_job_q)
+  `HAL_ASSERT(wait_pick_job_a, s2_valid_q && !s2_drop_q |-> s2_wait_job_q == wait_job_q[s2_fn_q])
+  `HAL_ASSERT(wait_pick_row_a, s2_valid_q && !s2_drop_q |-> s2_wait_row_q == wait_row_q[s2_fn_q])
   `HAL_ASSERT(wait_one_kind_a, (wait_job_q & wait_row_q) == '0)
   `HAL_ASSERT(append_new_tag_a, append_fire |-> !queued_q[append.tag])
   `HAL_ASSERT(pop_queued_tag_a, s2_pop |-> queued_q[s2_tag_q])
