@@ -727,7 +727,9 @@ bytes, CDW10 to CDW13 as received and the resolved placement of a write (see
 `Flexible Data Placement`_). Kind ``BE_CMD_ABORT_FN`` tells the back
 end that every outstanding tag of the function is abandoned. It is sent once
 per reset of the function, after the function's last started write packet.
-The back end must still complete every tag of that function.
+The back end must still complete every tag of that function. While the back
+end is ready, one function's commands can be offered at one every two
+cycles.
 
 The back end completes each tag once on ``be_cpl_i`` with a status and DW0,
 in any order. For a command with device-to-host data the completion comes
@@ -1018,6 +1020,12 @@ a reset or bus master enable clear during   data dropped, completion as for a
 a status transfer                           Read of that function
 a reset or bus master enable clear during   data discarded or poisoned, as for a
 an update                                   Write of that function
+status reads or RUH Updates of several      freed places go to the waiting
+functions waiting for the status job queue  functions in round robin, and a
+or the update translation table             command picked for the first time
+                                            never takes one. A waiting command
+                                            is sent within one freed place per
+                                            waiting function.
 =========================================== ====================================
 
 Status codes

@@ -217,7 +217,10 @@ DW0 is passed unchanged.
 
 Completions from the decoder, from hal_admin, from the walker and from the
 join are merged round robin into a 2-entry output FIFO, which sustains one
-completion per cycle.
+completion per cycle. A decoder completion that loses the merge is held in a
+register until the merge takes it, and ``dec_cpl_ready_o`` is low only while
+that register is full. The decoder therefore does not wait when the join
+completes a back-end command in the same cycle.
 
 Memories
 --------

@@ -123,14 +123,21 @@ through the tags (next pointers in a 1,024 x 10 bit RAM) with head, tail and
 count registers.
 
 A function is picked round robin among those with a non-empty list. The pick
-reads the head's context (``ctx_rd_*``), the next cycle registers the
-context with its read units and the result of the read limit check while the
-next pointer is read, and the cycle after that sends, pops and moves the
-head. An append in the cycle of the pointer read is forwarded to the head. A
-function can be picked again three cycles after a pick, while different
-functions can be picked in consecutive cycles. The command queue to the back
-end holds 4 entries, and a pick needs room there for itself and for the
-commands picked in the two cycles before, status jobs included.
+reads the context (``ctx_rd_*``) and the next pointer of the head. The next
+cycle registers the context with its read units, the result of the read
+limit check and the next pointer, and the cycle after that sends, pops and
+moves the head to the registered pointer. An append in the cycle of the
+pointer read or in the cycle after is forwarded to the registered pointer.
+
+A function whose command is in the send stage can be picked again in that
+cycle, and the pick reads the command at the registered next pointer. If the
+command in the send stage does not go, that pick is dropped in the context
+stage and the function is picked again from its head later. So one
+function's commands can leave at one every two cycles (0.500 per cycle in
+``be_port_dispatch_rate``), and different functions can be picked in
+consecutive cycles. The command queue to the back end holds 4 entries, and a
+pick needs room there for itself and for the commands picked in the two
+cycles before, status jobs included.
 
 Two placement commands are recognised from the context. An I/O Management
 Receive (12h) with a transfer (direction device to host, length not zero) is
@@ -145,15 +152,25 @@ so the row is in place before the back end can accept the command.
 
 When the send stage finds the job queue full, or every row of the table
 taken, the command stays at the head of its list as a Read over its limit
-does. Its function is not picked again until the queue or the table has
-room, and the other functions keep their turns.
+does, and its function waits for that kind of place. While a function waits
+for a kind of place, only waiting functions take places of that kind. A
+status job or an update of any other function that reaches the send stage
+stays at its head and its function joins the waiting ones. A waiting
+function is picked ahead of all others once a place of its kind is free, in
+round robin among the functions waiting for that kind, with one pointer for
+jobs and one for rows. Only one such pick of each kind is in the pipeline at
+a time, so the place is still free when the command reaches the send stage.
+A waiting command is therefore sent within one freed place per waiting
+function, as long as its read limit lets it go. The other functions keep
+their turns for their other commands.
 
 The read limit counts each function's Reads sent and not yet completed by
 the back end, in units of ceil(length / 512). A Read of f is sent only if
 ``rd_limit_i[f]`` is 0, nothing of f is outstanding, or the outstanding
 units plus its own stay within the limit. The second case lets a Read larger
-than the limit through on its own. The check uses the room computed from the
-count two cycles before the send. A function whose head does not fit is
+than the limit through on its own. The check, in the context stage, uses the
+room computed from the count two cycles before, less the units of a send of
+the same function in the cycle before. A function whose head does not fit is
 skipped until a completion of f makes room, and the others keep their turns.
 The units of a completion are taken off the count in the second cycle after
 the back end's completion is accepted.
