@@ -80,7 +80,7 @@ hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q
 hal_arb        20,469   338.3        ``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``
 hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
 hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
+hal_tag_ctx    136,067  218.9        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
@@ -88,7 +88,7 @@ hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    201,691  133.8        ``quota_i`` to ``u_seg_store.unused_reserved_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
-hal_be_port    59,100   129.0        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_be_port    60,296   131.4        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
@@ -148,12 +148,15 @@ write request through the room check and the accept to the AW buffer, and
 four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with flexible data placement
-(status jobs, the merges of status packets and completions, and the
-translation stage), with 12,962.7 um2. The same target on the RTL before
-those changes gave 48,237 cells, 11,537.0 um2 and 169.0 ps on the same path.
-Its worst path runs from a unit input port to a unit output port, which a
-unit run times against 40% of the period.
+``SYNTH_UNITS="hal_be_port=dma"`` on the RTL in which a function can be
+picked again while its command is in the send stage and waiting status jobs
+and updates have their own round robin, with 13,079.4 um2. The same target
+on the RTL before that change gave 59,100 cells, 12,962.7 um2 and 129.0 ps
+on the same path, and on the RTL before flexible data placement 48,237
+cells, 11,537.0 um2 and 169.0 ps. Its worst path runs from a unit input port
+to a unit output port, which a unit run times against 40% of the period, so
+every register-to-register path of the unit, the send stage included, has
+at least that slack.
 
 The row of ``hal_cq`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
@@ -170,7 +173,10 @@ vector of the completion join. On the RTL before, the pick of the join
 missed the clock by 104.9 ps, from the join's write counters through the
 ready vector to the pick mask (44 cells). The pick now starts at the ready
 register, and the round-robin search over the 1,024 tags is the worst path
-of the unit (42 cells).
+of the unit (45 cells). The run was made after the held decoder completion
+was added to the completion merge, with 59,527.1 um2. The run before that
+change gave 135,716 cells and 293.0 ps on the same path, whose RTL in the
+join did not change.
 
 The row of ``hal_sq_fetch`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready

@@ -707,8 +707,12 @@ unit             checks
                  status packets merged at packet boundaries between interleaved
                  back-end packets, status data dropped under quiesce and bus master
                  enable clear, the completion merge, translated update beats beside
-                 unchanged beats of other tags, and dispatch waiting while 16 rows are
-                 taken until a completion frees one
+                 unchanged beats of other tags, dispatch waiting while 16 rows are
+                 taken until a completion frees one, each function's commands at each
+                 port in the order they were queued, one function's commands at one
+                 every two cycles (``be_port_dispatch_rate``), and waiting jobs and
+                 updates served before the sends of other functions exceed one per
+                 other function plus those already under way (``be_port_wait_order``)
 ================ ======================================================================
 
 The merge of status packets into the read stream of ``hal_be_port`` gets a
