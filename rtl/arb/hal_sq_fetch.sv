@@ -49,6 +49,7 @@ module hal_sq_fetch
     BlockRetry,
     BlockLand,
     BlockReady,
+    BlockSend,
     BlockDrop
   } block_state_e;
 
@@ -76,6 +77,7 @@ module hal_sq_fetch
   block_state_e [Blocks-1:0] state_q;
   hal_pick_t [Blocks-1:0] info_q;
   block_vector_t [Blocks-1:0] older_q;
+  block_vector_t [Blocks-1:0] fn_older_q;
   logic [Blocks-1:0] issued_all_q;
   logic [Blocks-1:0][1:0] outstanding_q;
   logic [Blocks-1:0] error_q;
@@ -88,8 +90,12 @@ module hal_sq_fetch
   block_vector_t live;
   block_vector_t unlanded;
   block_vector_t same_sq;
+  block_vector_t same_fn;
+  block_vector_t waiting;
   block_vector_t land_ready;
   block_vector_t deliverable;
+  block_vector_t fn_head;
+  block_vector_t fn_head_q;
   block_vector_t retry_ready;
   block_vector_t retry_drop;
   block_vector_t dropping;
@@ -112,7 +118,9 @@ module hal_sq_fetch
       free[b] = state_q[b] == BlockFree;
       live[b] = state_q[b] != BlockFree;
       unlanded[b] = state_q[b] inside {BlockFetch, BlockRetry, BlockLand};
+      waiting[b] = live[b] && state_q[b] != BlockSend;
       same_sq[b] = live[b] && info_q[b].sq == pick_i.sq;
+      same_fn[b] = live[b] && info_q[b].fn == pick_i.fn;
       retry_ready[b] = state_q[b] == BlockRetry && bme_q[info_q[b].fn] &&
                        !fn_quiesce_i[info_q[b].fn];
       retry_drop[b] = state_q[b] == BlockRetry && fn_quiesce_i[info_q[b].fn];
@@ -120,11 +128,28 @@ module hal_sq_fetch
     end
   end
 
-  // lands and deliveries of one SQ follow pick order
+  // Lands and deliveries of one SQ follow pick order. A block that is being
+  // sent no longer holds back the younger blocks of its SQ, because the next
+  // block can only be taken once the send register is free.
   always_comb begin
     for (int unsigned b = 0; b < Blocks; b++) begin
       land_ready[b]  = state_q[b] == BlockLand && (older_q[b] & unlanded) == '0;
-      deliverable[b] = state_q[b] == BlockReady && (older_q[b] & live) == '0;
+      deliverable[b] = state_q[b] == BlockReady && (older_q[b] & waiting) == '0;
+    end
+  end
+
+  // oldest deliverable block of every function
+  always_comb begin
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      fn_head[b] = deliverable[b] && (fn_older_q[b] & deliverable) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fn_head_q <= '0;
+    end else begin
+      fn_head_q <= fn_head;
     end
   end
 
@@ -354,21 +379,56 @@ module hal_sq_fetch
   logic [HOST_DATA_W-1:0] ram_read_data;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic out_space;
-  logic [Blocks-1:0] unused_deliver_grant;
+  logic [NUM_FN-1:0] deliver_fn_request;
+  logic [NUM_FN-1:0] deliver_fn_grant;
+  fn_t unused_deliver_fn;
+  block_vector_t deliver_grant;
+
+  // One block per turn, round robin over the functions. The heads are one
+  // cycle old, which is safe because a load is never followed by another
+  // load in the next cycle.
+  always_comb begin
+    deliver_fn_request = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (fn_head_q[b]) begin
+        deliver_fn_request[info_q[b].fn] = 1'b1;
+      end
+    end
+  end
 
   hal_rr_arb #(
-      .N(Blocks)
+      .N(NUM_FN)
   ) u_deliver_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (deliverable),
+      .request_i    (deliver_fn_request),
       .advance_i    (deliver_load),
-      .grant_o      (unused_deliver_grant),
-      .grant_index_o(deliver_select),
+      .grant_o      (deliver_fn_grant),
+      .grant_index_o(unused_deliver_fn),
       .grant_valid_o(deliver_any)
   );
 
-  assign deliver_load = !deliver_valid_q && deliver_any;
+  always_comb begin
+    deliver_select = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      deliver_grant[b] = fn_head_q[b] && deliver_fn_grant[info_q[b].fn];
+      deliver_select |= deliver_grant[b] ? block_t'(b) : '0;
+    end
+  end
+
+  // A stopped block turns back into a waiting one, so the heads are given a
+  // cycle to see it before the next load.
+  logic deliver_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deliver_hold_q <= 1'b0;
+    end else begin
+      deliver_hold_q <= deliver_stop;
+    end
+  end
+
+  assign deliver_load = !deliver_valid_q && !deliver_hold_q && deliver_any;
   assign deliver_stop = deliver_valid_q &&
       (stopped[deliver_info_q.route.sq] || fn_quiesce_i[deliver_info_q.route.fn] ||
        fatal_hold_q[deliver_info_q.route.fn]);
@@ -540,6 +600,7 @@ module hal_sq_fetch
       landed_q <= '0;
       delivered_q <= '0;
       older_q <= '0;
+      fn_older_q <= '0;
     end else begin
       for (int unsigned b = 0; b < Blocks; b++) begin
         logic [1:0] outstanding;
@@ -553,14 +614,16 @@ module hal_sq_fetch
           delivered_q[b] <= '0;
         end
 
-        // a free block leaves every dependency row
+        // a free block leaves every dependency and age row
         if (state_q[b] == BlockFree) begin
           for (int unsigned o = 0; o < Blocks; o++) begin
             older_q[o][b] <= 1'b0;
+            fn_older_q[o][b] <= 1'b0;
           end
         end
         if (allocate && alloc_block == block_t'(b)) begin
           older_q[b] <= same_sq;
+          fn_older_q[b] <= same_fn;
         end
 
         if (load_retry && load_valid && load_ready && retry_block == block_t'(b)) begin
@@ -617,6 +680,10 @@ module hal_sq_fetch
           state_q[b] <= BlockReady;
         end
 
+        if (deliver_load && deliver_select == block_t'(b)) begin
+          state_q[b] <= BlockSend;
+        end
+
         if (deliver_valid_q && deliver_block_q == block_t'(b)) begin
           if (deliver_stop) begin
             state_q[b] <= BlockDrop;
@@ -671,7 +738,10 @@ module hal_sq_fetch
   `HAL_ASSERT(
       unreserve_count_a,
       unreserve_valid_o |-> unreserve_o.count != '0 && unreserve_o.count <= count_t'(MAX_PICK))
-  `HAL_ASSERT(deliver_head_a, deliver_load |-> (older_q[deliver_select] & live) == '0)
+  `HAL_ASSERT(deliver_head_a, deliver_load |-> state_q[deliver_select] == BlockReady &&
+              (older_q[deliver_select] & waiting) == '0)
+  `HAL_ASSERT(deliver_grant_a, $onehot0(deliver_grant) && (deliver_any == (deliver_grant != '0)))
+  `HAL_ASSERT(send_single_a, $onehot0({deliver_load, deliver_valid_q}))
   `HAL_ASSERT(out_no_overflow_a, read_pending_q |-> 32'(out_count) < OutDepth)
   `HAL_ASSERT(outstanding_range_a, issue_valid |-> outstanding_q[issue_block] != 2'd3)
 
@@ -713,7 +783,7 @@ module hal_sq_fetch
   `HAL_ASSERT(issue_owned_a, issue_valid |-> state_q[issue_block] == BlockFetch)
   `HAL_ASSERT(land_owned_a, beat_ok |-> state_q[track_head.block] == BlockFetch &&
               32'(track_head.slot) + 32'(beat_slot_q) < 32'(info_q[track_head.block].count))
-  `HAL_ASSERT(deliver_owned_a, deliver_read |-> state_q[deliver_block_q] == BlockReady &&
+  `HAL_ASSERT(deliver_owned_a, deliver_read |-> state_q[deliver_block_q] == BlockSend &&
               deliver_done_q < deliver_info_q.count)
 
   `HAL_ASSERT(
