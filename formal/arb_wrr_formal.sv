@@ -72,6 +72,7 @@ module arb_wrr_formal
       .arb_feat_i     (feature),
       .fn_weight_i    (weight),
       .slot_headroom_i(headroom),
+      .fn_prefetch_full_i('0),
       .pick_allow_i   (1'b1),
       .sq_rd_valid_o  (sq_rd_valid),
       .sq_rd_sq_o     (sq_rd_sq),

@@ -48,6 +48,7 @@ module sq_fetch_formal
   logic unused_fatal_valid;
   fn_t unused_fatal_fn;
   logic [NUM_FN-1:0] unused_busy;
+  logic [NUM_FN-1:0] unused_full;
   qptr_t [QUEUES-1:0] cursor_q;
 
   always_comb begin
@@ -87,7 +88,8 @@ module sq_fetch_formal
       .pcie_bme_i       (NUM_FN'(bme_i)),
       .fatal_valid_o    (unused_fatal_valid),
       .fatal_fn_o       (unused_fatal_fn),
-      .fn_fetch_busy_o  (unused_busy)
+      .fn_fetch_busy_o  (unused_busy),
+      .fn_prefetch_full_o(unused_full)
   );
 
   // host: every entry holds its own address, reads return in request order

@@ -149,6 +149,7 @@ module hal_top
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] fn_tags_held;
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] fn_aer_held;
   logic [NUM_FN-1:0] fn_fetch_busy;
+  logic [NUM_FN-1:0] fn_prefetch_full;
   logic [NUM_FN-1:0] fn_dma_busy;
   logic [NUM_FN-1:0] fn_msix_busy;
   logic [NUM_FN-1:0] fn_h2d_busy;
@@ -526,6 +527,7 @@ module hal_top
     .arb_feat_i      (arb_feat),
     .fn_weight_i     (fn_weight),
     .slot_headroom_i (slot_headroom),
+    .fn_prefetch_full_i (fn_prefetch_full),
     .pick_allow_i    (pick_allow),
     .sq_rd_valid_o   (arb_sq_rd_valid),
     .sq_rd_sq_o      (arb_sq_rd_sq),
@@ -563,7 +565,8 @@ module hal_top
     .pcie_bme_i        (pcie_bme_i),
     .fatal_valid_o     (fetch_fatal_valid),
     .fatal_fn_o        (fetch_fatal_fn),
-    .fn_fetch_busy_o   (fn_fetch_busy)
+    .fn_fetch_busy_o   (fn_fetch_busy),
+    .fn_prefetch_full_o (fn_prefetch_full)
   );
 
   hal_decode u_decode (

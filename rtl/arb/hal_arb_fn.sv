@@ -12,6 +12,7 @@ module hal_arb_fn
     input  hal_arb_feat_t [    NUM_FN-1:0]                           arb_feat_i,
     input  logic          [    NUM_FN-1:0][                     7:0] fn_weight_i,
     input  count_t        [    NUM_FN-1:0]                           headroom_cap_i,
+    input  logic          [    NUM_FN-1:0]                           prefetch_full_i,
     input  credit_t       [    NUM_FN-1:0]                           fn_credit_i,
     input  logic          [    NUM_FN-1:0]                           fn_credited_i,
     input  class_credit_t [    NUM_FN-1:0][ARB_WEIGHTED_CLASSES-1:0] class_credit_i,
@@ -95,7 +96,9 @@ module hal_arb_fn
 
   // function pick
   logic [NUM_FN-1:0] fn_eligible;
+  logic [NUM_FN-1:0] fn_open;
   logic [NUM_FN-1:0] fn_credited;
+  logic [NUM_FN-1:0] fn_open_credited;
   logic [NUM_FN-1:0] fn_eligible_credited;
   logic [NUM_FN-1:0] fn_credited_grant;
   logic [NUM_FN-1:0] fn_reload_grant;
@@ -105,6 +108,7 @@ module hal_arb_fn
   logic fn_reload;
   logic fn_keep;
   logic fn_any;
+  logic fn_reload_any;
   fn_t fn_select;
   fn_t unused_fn_credited_index;
   fn_t unused_fn_reload_index;
@@ -118,13 +122,28 @@ module hal_arb_fn
     end
   end
 
+  // A function that holds half of the prefetch blocks waits while another
+  // function has a ready SQ. It keeps its turn order and its credit, and
+  // credits are reloaded only when no eligible function has any left, so the
+  // arbiter waits instead of starting a new round while such a function
+  // still has credit.
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FN; f++) begin
+      logic [NUM_FN-1:0] others;
+      others = fn_eligible;
+      others[f] = 1'b0;
+      fn_open[f] = fn_eligible[f] && !(prefetch_full_i[f] && others != '0);
+    end
+  end
+
   // both rounds are searched at once, the reload decides between them
   assign fn_eligible_credited = fn_eligible & fn_credited;
+  assign fn_open_credited = fn_open & fn_credited;
 
   hal_arb_rotate #(
       .N(NUM_FN)
   ) u_fn_rotate (
-      .request_i    (fn_eligible_credited),
+      .request_i    (fn_open_credited),
       .start_i      (fn_turn_q + fn_t'(1)),
       .grant_o      (fn_credited_grant),
       .grant_index_o(unused_fn_credited_index),
@@ -134,15 +153,16 @@ module hal_arb_fn
   hal_arb_rotate #(
       .N(NUM_FN)
   ) u_fn_reload_rotate (
-      .request_i    (fn_eligible),
+      .request_i    (fn_open),
       .start_i      (fn_turn_q + fn_t'(1)),
       .grant_o      (fn_reload_grant),
       .grant_index_o(unused_fn_reload_index),
-      .grant_valid_o(fn_any)
+      .grant_valid_o(fn_reload_any)
   );
 
-  assign fn_reload = !fn_credited_any;
-  assign fn_keep   = |(fn_eligible_credited & fn_turn_onehot);
+  assign fn_reload = fn_eligible_credited == '0;
+  assign fn_any    = fn_reload ? fn_reload_any : fn_credited_any;
+  assign fn_keep   = |(fn_open_credited & fn_turn_onehot);
   assign fn_grant  = fn_reload ? fn_reload_grant : (fn_keep ? fn_turn_onehot : fn_credited_grant);
 
   always_comb begin

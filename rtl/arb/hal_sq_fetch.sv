@@ -27,7 +27,8 @@ module hal_sq_fetch
     input  logic             [    NUM_FN-1:0] pcie_bme_i,
     output logic                              fatal_valid_o,
     output fn_t                               fatal_fn_o,
-    output logic             [    NUM_FN-1:0] fn_fetch_busy_o
+    output logic             [    NUM_FN-1:0] fn_fetch_busy_o,
+    output logic             [    NUM_FN-1:0] fn_prefetch_full_o
 );
 
   `include "hal_assert.svh"
@@ -37,6 +38,8 @@ module hal_sq_fetch
   localparam int unsigned SlotW = $clog2(PF_BLOCK_ENTRIES);
   localparam int unsigned TrackDepth = 64;
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned ShareBlocks = (BLOCKS > 1) ? BLOCKS / 2 : 1;
+  localparam int unsigned HeldW = $clog2(BLOCKS + 1);
 
   typedef logic [BlockW-1:0] block_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -706,6 +709,37 @@ module hal_sq_fetch
     end
   end
 
+  // blocks held per function, for the arbiter's share limit
+  logic [NUM_FN-1:0][HeldW-1:0] held_q;
+  logic sent_free;
+  logic drop_free;
+
+  assign sent_free = deliver_valid_q && !deliver_stop && deliver_read && deliver_last;
+  assign drop_free = drop_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      fn_prefetch_full_o <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FN; f++) begin
+        logic [HeldW-1:0] held;
+        held = held_q[f];
+        if (allocate && pick_i.fn == fn_t'(f)) begin
+          held = held + 1'b1;
+        end
+        if (sent_free && deliver_info_q.route.fn == fn_t'(f)) begin
+          held = held - 1'b1;
+        end
+        if (drop_free && info_q[drop_select].fn == fn_t'(f)) begin
+          held = held - 1'b1;
+        end
+        held_q[f] <= held;
+        fn_prefetch_full_o[f] <= 32'(held) >= ShareBlocks;
+      end
+    end
+  end
+
   // busy functions
   always_comb begin
     fn_fetch_busy_o = '0;
@@ -726,6 +760,7 @@ module hal_sq_fetch
   end
 
   `HAL_ASSERT_KNOWN(pick_ready_known_a, pick_ready_o)
+  `HAL_ASSERT_KNOWN(prefetch_full_known_a, fn_prefetch_full_o)
   `HAL_ASSERT_KNOWN(sqe_valid_known_a, sqe_valid_o)
   `HAL_ASSERT_KNOWN(event_known_a, {land_valid_o, unreserve_valid_o, fatal_valid_o})
   `HAL_ASSERT(sqe_stable_a, sqe_valid_o && !sqe_ready_i |=> sqe_valid_o && $stable(sqe_o))
@@ -785,6 +820,20 @@ module hal_sq_fetch
               32'(track_head.slot) + 32'(beat_slot_q) < 32'(info_q[track_head.block].count))
   `HAL_ASSERT(deliver_owned_a, deliver_read |-> state_q[deliver_block_q] == BlockSend &&
               deliver_done_q < deliver_info_q.count)
+
+  // held counts against the block table
+  logic [NUM_FN-1:0][HeldW-1:0] held_check;
+
+  always_comb begin
+    held_check = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (live[b]) begin
+        held_check[info_q[b].fn] = held_check[info_q[b].fn] + 1'b1;
+      end
+    end
+  end
+
+  `HAL_ASSERT(held_count_a, held_q == held_check)
 
   `HAL_ASSERT(
       sq_order_a,

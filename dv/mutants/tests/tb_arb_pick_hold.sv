@@ -39,6 +39,7 @@ module tb_arb_pick_hold;
       .arb_feat_i     (arb_feat),
       .fn_weight_i    (fn_weight),
       .slot_headroom_i(slot_headroom),
+      .fn_prefetch_full_i('0),
       .pick_allow_i   (1'b1),
       .sq_rd_valid_o  (sq_rd_valid),
       .sq_rd_sq_o     (sq_rd_sq),

@@ -16,6 +16,7 @@ module tb_hal_arb;
   hal_arb_feat_t [NUM_FN-1:0] arb_feat;
   logic [NUM_FN-1:0][7:0] fn_weight;
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] slot_headroom;
+  logic [NUM_FN-1:0] prefetch_full;
   logic pick_allow;
   logic sq_rd_valid;
   qidx_t sq_rd_sq;
@@ -38,6 +39,7 @@ module tb_hal_arb;
       .arb_feat_i     (arb_feat),
       .fn_weight_i    (fn_weight),
       .slot_headroom_i(slot_headroom),
+      .fn_prefetch_full_i(prefetch_full),
       .pick_allow_i   (pick_allow),
       .sq_rd_valid_o  (sq_rd_valid),
       .sq_rd_sq_o     (sq_rd_sq),
@@ -482,6 +484,7 @@ module tb_hal_arb;
   endtask
 
   task automatic clear_config();
+    prefetch_full = '0;
     for (int q = 0; q < Queues; q++) begin
       q_valid[q] = 1'b0;
       q_size[q] = 15;
@@ -555,6 +558,33 @@ module tb_hal_arb;
     end
   endtask
 
+  // prefetch share flags: each listed function holds its flag for 60 cycles at
+  // random times, and no pick of it may commit after the first 10 of those
+  bit toggle_full;
+  int full_since[NUM_FN];
+  int full_commits;
+
+  always @(posedge clk) begin
+    if (!rst_n || !toggle_full) begin
+      for (int f = 0; f < Functions; f++) full_since[f] <= 0;
+    end else begin
+      for (int f = 0; f < Functions; f++) begin
+        if (prefetch_full[f]) begin
+          if (cycle - full_since[f] >= 60) prefetch_full[f] <= 1'b0;
+        end else if (fn_running[f] && $urandom_range(99, 0) < 2) begin
+          prefetch_full[f] <= 1'b1;
+          full_since[f] <= cycle + 1;
+        end
+      end
+      if (commit_valid && prefetch_full[commit.fn] && cycle - full_since[commit.fn] >= 10) begin
+        $error("commit of function %0d, %0d cycles after its prefetch share was reached",
+               commit.fn, cycle - full_since[commit.fn]);
+        errors++;
+      end
+      if (commit_valid && prefetch_full[commit.fn]) full_commits++;
+    end
+  end
+
   // every queue of a class recorded per commit, for round checks
   int log_sq[$];
   int log_count[$];
@@ -614,6 +644,8 @@ module tb_hal_arb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    toggle_full = 1'b0;
+    full_commits = 0;
     commits = 0;
     last_commit_cycle = 0;
     model_reset();
@@ -665,6 +697,21 @@ module tb_hal_arb;
         add_pool(4, 2, 1, prios, 63);
         add_pool(9, 3, 2, prios, 63);
         add_pool(15, 5, 1, prios, 63);
+      end
+      // the same weights while functions reach their prefetch share at random
+      "fn_weights_full": begin
+        set_function(1, 0, 2, 1'b0, 32'h0000_0003, 0);
+        set_function(4, 2, 1, 1'b0, 32'h0000_0003, 3);
+        set_function(9, 3, 2, 1'b1, 32'h0101_0103, 5);
+        set_function(15, 5, 1, 1'b0, 32'h0000_0003, 8);
+        prios = '{PRIO_HIGH, PRIO_MEDIUM};
+        add_pool(1, 0, 2, prios, 63);
+        add_pool(4, 2, 1, prios, 63);
+        add_pool(9, 3, 2, prios, 63);
+        add_pool(15, 5, 1, prios, 63);
+        ready_percent = 100;
+        model_check = 1'b0;
+        toggle_full = 1'b1;
       end
       // random doorbells, tight headroom, stalls and gating
       "stress": begin
@@ -758,6 +805,16 @@ module tb_hal_arb;
         expected[9]  = 5;
         expected[15] = 8;
         check_rounds("function weights", 17, key_of_queue, expected);
+      end
+      "fn_weights_full": begin
+        run_commits(3000, 60000);
+        for (int q = 0; q < 6; q++) key_of_queue[q] = q_fn[q];
+        expected[1]  = 1;
+        expected[4]  = 3;
+        expected[9]  = 5;
+        expected[15] = 8;
+        check_rounds("function weights with prefetch shares", 17, key_of_queue, expected);
+        $display("%0d commits in the first cycles of a share", full_commits);
       end
       "stress": begin
         for (int phase = 0; phase < 8; phase++) begin
