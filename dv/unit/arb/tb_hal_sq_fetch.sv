@@ -30,6 +30,7 @@ module tb_hal_sq_fetch;
   logic fatal_valid;
   fn_t fatal_fn;
   logic [NUM_FN-1:0] fn_fetch_busy;
+  logic [NUM_FN-1:0] fn_prefetch_full;
 
   hal_sq_fetch u_dut (
       .clk_i            (clk),
@@ -56,7 +57,8 @@ module tb_hal_sq_fetch;
       .pcie_bme_i       (pcie_bme),
       .fatal_valid_o    (fatal_valid),
       .fatal_fn_o       (fatal_fn),
-      .fn_fetch_busy_o  (fn_fetch_busy)
+      .fn_fetch_busy_o  (fn_fetch_busy),
+      .fn_prefetch_full_o(fn_prefetch_full)
   );
 
   initial begin
@@ -78,6 +80,11 @@ module tb_hal_sq_fetch;
   int error_permille;
   bit picks_on;
   bit allow_skips;
+  int count_max;
+  int picks_made;
+  int pick_limit;
+  int victim;
+  bit [Queues-1:0] excluded;
 
   // queues under test
   int q_index[Queues] = '{3, 40, 41, 100, 258, 200};
@@ -125,15 +132,18 @@ module tb_hal_sq_fetch;
         end
         picked[i] += int'(pick.count);
         land_pending[i].push_back(int'(pick.count));
+        picks_made++;
       end
       if (!pick_valid || pick_ready) begin
         pick_valid <= 1'b0;
-        if (picks_on && $urandom_range(99, 0) < pick_percent) begin
+        if (picks_on && picks_made < pick_limit && $urandom_range(99, 0) < pick_percent) begin
           int i;
           int count;
           i = $urandom_range(Queues - 1, 0);
-          if (!sq_stopped[q_index[i]] && !fn_quiesce[q_fn[i]]) begin
-            count = $urandom_range((q_size[i] + 1 < 8) ? q_size[i] + 1 : 8, 1);
+          // the victim queue has at most one pick in the unit
+          if (!sq_stopped[q_index[i]] && !fn_quiesce[q_fn[i]] && !excluded[i] &&
+              !(i == victim && (expected[i].size() != 0 || (pick_valid && !pick_ready)))) begin
+            count = $urandom_range((q_size[i] + 1 < count_max) ? q_size[i] + 1 : count_max, 1);
             pick_valid <= 1'b1;
             pick.sq <= qidx_t'(q_index[i]);
             pick.fn <= fn_t'(q_fn[i]);
@@ -312,6 +322,90 @@ module tb_hal_sq_fetch;
     end
   end
 
+  // Entries of other functions that reach the decoder between the land of a
+  // victim pick and its first entry. Every other function may send one block
+  // of up to 8 entries ahead of it, and two entries can already wait in the
+  // output queue.
+  bit victim_waiting;
+  int victim_ahead;
+  int victim_ahead_max;
+  int victim_picks;
+  int victim_bound;
+
+  always @(posedge clk) begin
+    if (rst_n && victim >= 0) begin
+      if (sqe_valid && sqe_ready && victim_waiting) begin
+        if (int'(sqe.sq) == q_index[victim]) begin
+          if (victim_ahead > victim_bound) begin
+            $error("%0d entries of other functions passed a landed entry of queue %0d (bound %0d)",
+                   victim_ahead, q_index[victim], victim_bound);
+            errors++;
+          end
+          if (victim_ahead > victim_ahead_max) victim_ahead_max = victim_ahead;
+          victim_picks++;
+          victim_waiting = 1'b0;
+        end else if (int'(sqe.fn) != q_fn[victim]) begin
+          victim_ahead++;
+        end
+      end
+      if (land_valid && int'(land_sq) == q_index[victim]) begin
+        victim_waiting = 1'b1;
+        victim_ahead = 0;
+      end
+    end
+  end
+
+  // delivery times while a backlog drains
+  int sent_count;
+  int sent_first;
+  int sent_last;
+
+  always @(posedge clk) begin
+    if (rst_n && sqe_valid && sqe_ready) begin
+      if (sent_count == 0) sent_first = cycle;
+      sent_last = cycle;
+      sent_count++;
+    end
+  end
+
+  task automatic wait_landed(int limit);
+    int waited;
+    waited = 0;
+    while (waited < limit && (reads.size() != 0 || pick_valid)) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // fill the prefetch while the decoder is stalled, then drain it at full rate
+  task automatic backlog_rate(string what);
+    int landed_total;
+    int expected_cycles;
+    // fewer picks than blocks, so that none waits for a block
+    sqe_ready_percent = 0;
+    pick_limit = picks_made + PF_BLOCKS - 2;
+    picks_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    picks_on = 1'b0;
+    wait_landed(5000);
+    sent_count = 0;
+    sqe_ready_percent = 100;
+    repeat (4000) @(posedge clk);
+    expected_cycles = 2 * (sent_count - 1);
+    $display("%s: %0d entries in %0d cycles after the decoder opened", what, sent_count,
+             sent_last - sent_first);
+    if (sent_count < PF_BLOCKS - 2) begin
+      $error("%s: only %0d entries were waiting", what, sent_count);
+      errors++;
+    end
+    if (sent_last - sent_first > expected_cycles) begin
+      $error("%s: %0d entries took %0d cycles, more than one every two cycles", what, sent_count,
+             sent_last - sent_first);
+      errors++;
+    end
+  endtask
+
   task automatic drain(int limit);
     int waited;
     picks_on = 1'b0;
@@ -369,6 +463,16 @@ module tb_hal_sq_fetch;
     error_permille = 0;
     allow_skips = 1'b0;
     picks_on = 1'b1;
+    count_max = 8;
+    picks_made = 0;
+    pick_limit = 1 << 30;
+    victim = -1;
+    excluded = '0;
+    victim_waiting = 1'b0;
+    victim_ahead = 0;
+    victim_ahead_max = 0;
+    victim_picks = 0;
+    sent_count = 0;
     sq_stopped = '0;
     fn_quiesce = '0;
     pcie_bme = '1;
@@ -437,6 +541,38 @@ module tb_hal_sq_fetch;
           $error("no read was retired");
           errors++;
         end
+      end
+      // function 1 with one pick at a time against floods of functions 0, 2 and 3
+      "fair": begin
+        victim = 1;
+        excluded[2] = 1'b1;
+        victim_bound = 3 * PF_BLOCK_ENTRIES + 2;
+        pick_percent = 100;
+        latency_max = 60;
+        for (int phase = 0; phase < 4; phase++) begin
+          sqe_ready_percent = (phase % 2 == 0) ? 25 : 60;
+          repeat (6000) @(posedge clk);
+        end
+        drain(20000);
+        $display("%0d victim picks, at most %0d entries of other functions ahead (bound %0d)",
+                 victim_picks, victim_ahead_max, victim_bound);
+        if (victim_picks < 20) begin
+          $error("only %0d victim picks were delivered", victim_picks);
+          errors++;
+        end
+      end
+      // one entry every two cycles from single-entry picks, then from full picks
+      "rate": begin
+        pick_percent = 100;
+        req_ready_percent = 100;
+        beat_percent = 100;
+        latency_max = 20;
+        count_max = 1;
+        backlog_rate("single-entry picks");
+        count_max = 8;
+        backlog_rate("picks of up to 8 entries");
+        pick_limit = 1 << 30;
+        drain(20000);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
