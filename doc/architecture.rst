@@ -86,7 +86,8 @@ hal_qstate      queue configuration, SQ tail, fetch pointer and landed head, CQ
                 tail, head and phase, doorbell checks
 hal_arb         function-level weighted round robin, SQ-level round robin or
                 weighted round robin with urgent class, throttle gating
-hal_sq_fetch    fetch reads, 256-entry prefetch memory, in-order delivery per SQ
+hal_sq_fetch    fetch reads, 256-entry prefetch memory, delivery in turn over
+                functions and in order per SQ
 hal_decode      opcode, namespace, LBA range, size, placement and data pointer
                 checks, placement lookup, context write and routing
 hal_tag_ctx     free list, quotas and reservations, command context copies,
@@ -186,7 +187,10 @@ unreserve (fetch to tag_ctx)    releases reservations of entries that were
                                 quiesced).
 sqe (fetch to decode)           one 64-byte entry with its SQ, function, host
                                 SQ ID and CQ index. Entries of one SQ arrive
-                                in SQ order.
+                                in SQ order. Functions take turns, one pick
+                                per turn.
+prefetch full (fetch to arb)    per function, registered. The function holds
+                                at least half of the prefetch blocks.
 tag pop (tag_ctx to decode)     head of the free list. The decoder pops
                                 exactly one tag per entry it accepts.
 ctx write (decode to tag_ctx)   writes every context copy. It happens at
@@ -208,6 +212,18 @@ free (cq to tag_ctx)            the CQ entry write of the tag was acknowledged,
 irq (cq to msix)                an acknowledged CQ entry on a CQ, with its
                                 global vector and interrupt enable.
 =============================== =============================================
+
+Fetched entries wait in the prefetch memory in blocks of 8, one block per
+pick. Landed blocks are passed to the decoder one at a time, round robin over
+the functions, and in pick order within a function as far as their reads
+have returned. An entry therefore waits behind at most one block of every
+other function once it has landed and the older blocks of its function have
+gone. Commands that hold their tag only briefly, such as decoder completions
+and Flush, are not held back by the slot quotas, so the arbiter also limits
+the prefetch memory itself. A function that holds half of the blocks is not
+picked while another function has a ready SQ, which keeps blocks free for
+the other functions. It keeps its credit meanwhile, so the weights of a
+round are still met exactly.
 
 Completion join
 ~~~~~~~~~~~~~~~

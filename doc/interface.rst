@@ -323,6 +323,14 @@ the weights exactly. A pick is never split across functions. Several fetches
 of one SQ can be in flight, and the SQ head reported in CQ entries advances
 only over entries whose fetch has landed.
 
+Fetched entries are passed on for checking one pick at a time, round robin
+over functions. Once the entries of a pick have been read from the host and
+the older fetched picks of the same function have been passed on, at most
+one pick of every other function (at most 8 entries each, so 120 with 16
+functions) and 2 entries read earlier go ahead of them. The prefetch holds 32
+picks. While another function has an eligible SQ, a function that holds 16
+or more of them is not picked, but it keeps its round credit.
+
 Checks and routing
 ~~~~~~~~~~~~~~~~~~
 

@@ -4,7 +4,7 @@ Arbiter and SQ fetch
 ``hal_arb`` picks the next submission queue and the number of entries to
 fetch from it. ``hal_sq_fetch`` turns each committed pick into host reads,
 lands the entries in the prefetch memory and delivers them to ``hal_decode``
-in submission order per SQ.
+in submission order per SQ, taking the functions in turn.
 
 ``hal_arb`` is built from the package and modules below, all in ``rtl/arb``.
 It keeps the ready vectors, the headroom caps and stages 2 to 5 itself.
@@ -84,6 +84,16 @@ no eligible function has credit, every function's credit is reloaded with its
 weight (0 counts as 1) and the turn holder gives up the turn. A function is
 eligible when it is running, has a ready SQ and shows headroom.
 
+A function whose ``fn_prefetch_full_i`` bit is set holds half of the prefetch
+blocks. It is passed over while any other function is eligible, but it keeps
+its place and its credit. Credits are reloaded only when no eligible
+function has credit left, whether its prefetch share is full or not, so the
+arbiter waits for blocks to drain instead of starting a new round, and the
+per-round counts stay exact (``arb_fn_weights_full``). The bit is registered
+in ``hal_sq_fetch`` and a new selection starts before the commit of the
+previous pick is counted, so a function can hold one block more than its
+share.
+
 Within a function the SQs are ordered by pool index, and in round robin mode
 the admin SQ follows the last pool SQ. In weighted mode the admin SQ has
 strict priority, urgent SQs come next, then high, medium and low with HPW+1,
@@ -119,7 +129,9 @@ A pick is accepted when a block of the prefetch memory is free.
 ``pick_ready_o`` comes from a register, because the commit it forms with the
 arbiter's valid feeds the quota sums of the tag manager. It is set when a
 block other than the one taken in the cycle is free, so a freed block is
-offered one cycle after it shows as free. The memory
+offered one cycle after it shows as free. ``hal_sq_fetch`` counts the blocks
+that each function holds and sets ``fn_prefetch_full_o`` for every function
+with at least 16, one cycle after the count changes. The memory
 holds 256 entries of 512 bits in 32 blocks of 8 (one ``hal_ram_1r1w``, landing
 writes and delivery reads). Accepted picks wait in a queue of block numbers.
 A retried block goes ahead of new picks. A pick of a quiesced function is
@@ -154,14 +166,33 @@ a command that follows a lost entry from running.
 Delivery
 --------
 
-A block is delivered when it has landed and no older block of its SQ is still
-held, which a 32 by 32 dependency matrix records when the pick is accepted.
-Blocks of different SQs are served round robin, a block at a time, one entry
-per cycle into a two-entry output queue. The SQ stop, the function quiesce and
-the fatal hold are checked before every entry. When one holds, the remaining
-entries of the block are unreserved in one event. ``land``, ``unreserve`` and
-``fatal`` each carry at most one event per cycle. The block frees after its
-last entry is read or its unreserve is sent.
+A block can be delivered when it has landed and every older block of its SQ
+is being sent or has been freed, which a 32 by 32 dependency matrix records
+when the pick is accepted. A second 32 by 32 matrix, also written at
+acceptance, orders the blocks of each function by age. The oldest
+deliverable block of every function is registered as the head of that
+function. The send register takes the head of one function per turn, round
+robin over the functions, and reads the entries of the block one per cycle
+into a two-entry output queue.
+
+The heads are one cycle old when the send register reads them. This is safe
+because the register is never loaded in two cycles in a row. After a block
+is stopped, the next load waits one more cycle so that the younger blocks of
+its SQ are seen as held back again.
+
+A block of one entry is loaded in one cycle and read in the next, so blocks
+of single entries reach the decoder at one entry every two cycles
+(``sq_fetch_rate``). From the cycle a block becomes the head of its function,
+at most one block of every other function is loaded ahead of it, and at most
+two entries read before that cycle wait in the output queue. With 8 entries
+per block and three other functions sending, that allows 26 entries ahead of
+it, and ``sq_fetch_fair`` checks the limit.
+
+The SQ stop, the function quiesce and the fatal hold are checked before every
+entry. When one holds, the remaining entries of the block are unreserved in
+one event. ``land``, ``unreserve`` and ``fatal`` each carry at most one event
+per cycle. The block frees after its last entry is read or its unreserve is
+sent.
 
 ``fn_fetch_busy_o`` is high for a function that has a pick being offered, a
 block in any state, or an entry in the output path.
