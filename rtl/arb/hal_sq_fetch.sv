@@ -714,7 +714,7 @@ module hal_sq_fetch
   logic sent_free;
   logic drop_free;
 
-  assign sent_free = deliver_valid_q && !deliver_stop && deliver_read && deliver_last;
+  assign sent_free = deliver_read && deliver_last;
   assign drop_free = drop_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
