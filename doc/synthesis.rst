@@ -77,8 +77,8 @@ Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
-hal_arb        20,469   338.3        ``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``
-hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
+hal_arb        20,525   327.0        ``u_fn.sel_fn_q`` to ``u_fn.sel_class_credit_q``
+hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
 hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
@@ -97,9 +97,13 @@ context and cursor inputs before the arithmetic that used them, so
 ``hal_prp_sgl`` meets the clock.
 
 The row of ``hal_arb`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb"`` on the arbiter split into ``hal_arb_fn``,
-``hal_arb_credit`` and ``hal_arb`` with the same registers, and the arbiter
-has 2,678.0 um2. An equivalence check of that netlist against the RTL
+``SYNTH_UNITS="hal_sq_fetch=arb hal_arb=arb"`` on the arbiter that passes
+over a function holding half of the prefetch blocks, and the arbiter has
+2,677.2 um2. The run before it, with ``SYNTH_UNITS="hal_arb=arb"`` on the
+arbiter split into ``hal_arb_fn``, ``hal_arb_credit`` and ``hal_arb`` with
+the same registers, gave 20,469 cells, 2,678.0 um2 and 338.3 ps, from
+``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``. An equivalence
+check of that netlist against the RTL
 before the split, run outside the make targets, found the two equal, with
 registers matched freely rather than one to one and the netlist started from
 any state. The same target on the RTL before the split gave 20,412
@@ -172,14 +176,15 @@ ready vector to the pick mask (44 cells). The pick now starts at the ready
 register, and the round-robin search over the 1,024 tags is the worst path
 of the unit (42 cells).
 
-The row of ``hal_sq_fetch`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready
-(tns -682.8 ps, 38 failing endpoints). Its failing paths start at the
-``fn_quiesce_i`` input port, which a unit run drives 30% of the period late,
-and end in the issue stage and the block states. Their RTL did not change
-since the run before, which met the clock on them with 157 ps. Inside
-``hal_top`` the port is decoded from the state register of the function reset
-in ``hal_ctrl``.
+The row of ``hal_sq_fetch`` is from the same run as that of ``hal_arb``, on
+the RTL that delivers blocks in turn over functions (9,850.5 um2). Its worst
+paths start at the ``fn_quiesce_i`` input port, which a unit run drives 30%
+of the period late, and end in the issue stage. The run before, with
+``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready,
+gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
+ps, 38 failing endpoints), and the run before that met it with 157 ps.
+Their RTL did not change in either step. Inside ``hal_top`` the port is
+decoded from the state register of the function reset in ``hal_ctrl``.
 
 Whole design
 ------------
