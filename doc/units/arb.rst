@@ -183,10 +183,10 @@ its SQ are seen as held back again.
 A block of one entry is loaded in one cycle and read in the next, so blocks
 of single entries reach the decoder at one entry every two cycles
 (``sq_fetch_rate``). From the cycle a block becomes the head of its function,
-at most one block of every other function is loaded ahead of it, and at most
-two entries read before that cycle wait in the output queue. With 8 entries
-per block and three other functions sending, that allows 26 entries ahead of
-it, and ``sq_fetch_fair`` checks the limit.
+at most one block of every other function, the one being sent included, goes
+ahead of it, besides at most two entries read before that cycle that wait in
+the output queue. With 8 entries per block and three other functions sending,
+that allows 26 entries ahead of it, and ``sq_fetch_fair`` checks the limit.
 
 The SQ stop, the function quiesce and the fatal hold are checked before every
 entry. When one holds, the remaining entries of the block are unreserved in
