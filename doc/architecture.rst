@@ -217,10 +217,11 @@ Fetched entries wait in the prefetch memory in blocks of 8, one block per
 pick. Landed blocks are passed to the decoder one at a time, round robin over
 the functions, and in pick order within a function as far as their reads
 have returned. An entry therefore waits behind at most one block of every
-other function once it has landed and the older blocks of its function have
-gone. Commands that hold their tag only briefly, such as decoder completions
-and Flush, are not held back by the slot quotas, so the arbiter also limits
-the prefetch memory itself. A function that holds half of the blocks is not
+other function and two entries already queued for the decoder, once it has
+landed and the older blocks of its function have gone. Commands that hold
+their tag only briefly, such as those the decoder completes itself, are not
+held back by the slot quotas, so the arbiter also limits the prefetch memory
+itself. A function that holds half of the blocks is not
 picked while another function has a ready SQ, which keeps blocks free for
 the other functions. It keeps its credit meanwhile, so the weights of a
 round are still met exactly.
