@@ -542,10 +542,10 @@ module tb_hal_sq_fetch;
           errors++;
         end
       end
-      // function 1 with one pick at a time against floods of functions 0, 2 and 3
+      // one queue with one pick at a time against floods of the other three functions
       "fair": begin
-        victim = 1;
-        excluded[2] = 1'b1;
+        if (!$value$plusargs("victim=%d", victim)) victim = Queues - 1;
+        for (int i = 0; i < Queues; i++) excluded[i] = i != victim && q_fn[i] == q_fn[victim];
         victim_bound = 3 * PF_BLOCK_ENTRIES + 2;
         pick_percent = 100;
         latency_max = 60;
