@@ -62,27 +62,27 @@ module arb_wrr_formal
   logic [NUM_FN-1:0] unused_has_ready;
 
   hal_arb u_arb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .sq_ready_i     (sq_ready),
-      .sq_prio_i      (sq_prio),
-      .grant_i        (grant),
-      .fn_running_i   (running),
-      .cc_ams_i       (ams),
-      .arb_feat_i     (feature),
-      .fn_weight_i    (weight),
-      .slot_headroom_i(headroom),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .sq_ready_i        (sq_ready),
+      .sq_prio_i         (sq_prio),
+      .grant_i           (grant),
+      .fn_running_i      (running),
+      .cc_ams_i          (ams),
+      .arb_feat_i        (feature),
+      .fn_weight_i       (weight),
+      .slot_headroom_i   (headroom),
       .fn_prefetch_full_i('0),
-      .pick_allow_i   (1'b1),
-      .sq_rd_valid_o  (sq_rd_valid),
-      .sq_rd_sq_o     (sq_rd_sq),
-      .sq_rd_state_i  (sq_state_q),
-      .pick_valid_o   (pick_valid),
-      .pick_ready_i   (pick_ready_i),
-      .pick_o         (pick),
-      .commit_valid_o (commit_valid),
-      .commit_o       (commit),
-      .fn_has_ready_o (unused_has_ready)
+      .pick_allow_i      (1'b1),
+      .sq_rd_valid_o     (sq_rd_valid),
+      .sq_rd_sq_o        (sq_rd_sq),
+      .sq_rd_state_i     (sq_state_q),
+      .pick_valid_o      (pick_valid),
+      .pick_ready_i      (pick_ready_i),
+      .pick_o            (pick),
+      .commit_valid_o    (commit_valid),
+      .commit_o          (commit),
+      .fn_has_ready_o    (unused_has_ready)
   );
 
   // queue state: fetch pointers move with the commits, the tail stays 64 entries ahead

@@ -29,27 +29,27 @@ module tb_arb_pick_hold;
   logic [NUM_FN-1:0] fn_has_ready;
 
   hal_arb u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .sq_ready_i     (sq_ready),
-      .sq_prio_i      (sq_prio),
-      .grant_i        (grant),
-      .fn_running_i   (fn_running),
-      .cc_ams_i       (cc_ams),
-      .arb_feat_i     (arb_feat),
-      .fn_weight_i    (fn_weight),
-      .slot_headroom_i(slot_headroom),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .sq_ready_i        (sq_ready),
+      .sq_prio_i         (sq_prio),
+      .grant_i           (grant),
+      .fn_running_i      (fn_running),
+      .cc_ams_i          (cc_ams),
+      .arb_feat_i        (arb_feat),
+      .fn_weight_i       (fn_weight),
+      .slot_headroom_i   (slot_headroom),
       .fn_prefetch_full_i('0),
-      .pick_allow_i   (1'b1),
-      .sq_rd_valid_o  (sq_rd_valid),
-      .sq_rd_sq_o     (sq_rd_sq),
-      .sq_rd_state_i  (sq_rd_state),
-      .pick_valid_o   (pick_valid),
-      .pick_ready_i   (pick_ready),
-      .pick_o         (pick),
-      .commit_valid_o (commit_valid),
-      .commit_o       (commit),
-      .fn_has_ready_o (fn_has_ready)
+      .pick_allow_i      (1'b1),
+      .sq_rd_valid_o     (sq_rd_valid),
+      .sq_rd_sq_o        (sq_rd_sq),
+      .sq_rd_state_i     (sq_rd_state),
+      .pick_valid_o      (pick_valid),
+      .pick_ready_i      (pick_ready),
+      .pick_o            (pick),
+      .commit_valid_o    (commit_valid),
+      .commit_o          (commit),
+      .fn_has_ready_o    (fn_has_ready)
   );
 
   initial begin

@@ -33,31 +33,31 @@ module tb_hal_sq_fetch;
   logic [NUM_FN-1:0] fn_prefetch_full;
 
   hal_sq_fetch u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .pick_valid_i     (pick_valid),
-      .pick_ready_o     (pick_ready),
-      .pick_i           (pick),
-      .rd_req_valid_o   (rd_req_valid),
-      .rd_req_ready_i   (rd_req_ready),
-      .rd_req_o         (rd_req),
-      .rd_beat_valid_i  (rd_beat_valid),
-      .rd_beat_ready_o  (rd_beat_ready),
-      .rd_beat_i        (rd_beat),
-      .land_valid_o     (land_valid),
-      .land_sq_o        (land_sq),
-      .land_count_o     (land_count),
-      .sqe_valid_o      (sqe_valid),
-      .sqe_ready_i      (sqe_ready),
-      .sqe_o            (sqe),
-      .unreserve_valid_o(unreserve_valid),
-      .unreserve_o      (unreserve),
-      .sq_stopped_i     (sq_stopped),
-      .fn_quiesce_i     (fn_quiesce),
-      .pcie_bme_i       (pcie_bme),
-      .fatal_valid_o    (fatal_valid),
-      .fatal_fn_o       (fatal_fn),
-      .fn_fetch_busy_o  (fn_fetch_busy),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .pick_valid_i      (pick_valid),
+      .pick_ready_o      (pick_ready),
+      .pick_i            (pick),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_beat_valid_i   (rd_beat_valid),
+      .rd_beat_ready_o   (rd_beat_ready),
+      .rd_beat_i         (rd_beat),
+      .land_valid_o      (land_valid),
+      .land_sq_o         (land_sq),
+      .land_count_o      (land_count),
+      .sqe_valid_o       (sqe_valid),
+      .sqe_ready_i       (sqe_ready),
+      .sqe_o             (sqe),
+      .unreserve_valid_o (unreserve_valid),
+      .unreserve_o       (unreserve),
+      .sq_stopped_i      (sq_stopped),
+      .fn_quiesce_i      (fn_quiesce),
+      .pcie_bme_i        (pcie_bme),
+      .fatal_valid_o     (fatal_valid),
+      .fatal_fn_o        (fatal_fn),
+      .fn_fetch_busy_o   (fn_fetch_busy),
       .fn_prefetch_full_o(fn_prefetch_full)
   );
 
@@ -350,7 +350,7 @@ module tb_hal_sq_fetch;
       end
       if (land_valid && int'(land_sq) == q_index[victim]) begin
         victim_waiting = 1'b1;
-        victim_ahead = 0;
+        victim_ahead   = 0;
       end
     end
   end
@@ -548,7 +548,7 @@ module tb_hal_sq_fetch;
         for (int i = 0; i < Queues; i++) excluded[i] = i != victim && q_fn[i] == q_fn[victim];
         victim_bound = 3 * PF_BLOCK_ENTRIES + 2;
         pick_percent = 100;
-        latency_max = 60;
+        latency_max  = 60;
         for (int phase = 0; phase < 4; phase++) begin
           sqe_ready_percent = (phase % 2 == 0) ? 25 : 60;
           repeat (6000) @(posedge clk);
