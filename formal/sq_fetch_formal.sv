@@ -48,6 +48,7 @@ module sq_fetch_formal
   logic unused_fatal_valid;
   fn_t unused_fatal_fn;
   logic [NUM_FN-1:0] unused_busy;
+  logic [NUM_FN-1:0] unused_full;
   qptr_t [QUEUES-1:0] cursor_q;
 
   always_comb begin
@@ -63,31 +64,32 @@ module sq_fetch_formal
   hal_sq_fetch #(
       .BLOCKS(BLOCKS)
   ) u_fetch (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .pick_valid_i     (pick_valid_i),
-      .pick_ready_o     (pick_ready),
-      .pick_i           (pick),
-      .rd_req_valid_o   (rd_req_valid),
-      .rd_req_ready_i   (rd_req_ready_i),
-      .rd_req_o         (rd_req),
-      .rd_beat_valid_i  (rd_beat_valid_i),
-      .rd_beat_ready_o  (unused_beat_ready),
-      .rd_beat_i        (rd_beat),
-      .land_valid_o     (unused_land_valid),
-      .land_sq_o        (unused_land_sq),
-      .land_count_o     (unused_land_count),
-      .sqe_valid_o      (sqe_valid),
-      .sqe_ready_i      (sqe_ready_i),
-      .sqe_o            (sqe),
-      .unreserve_valid_o(unused_unreserve_valid),
-      .unreserve_o      (unused_unreserve),
-      .sq_stopped_i     ('0),
-      .fn_quiesce_i     ('0),
-      .pcie_bme_i       (NUM_FN'(bme_i)),
-      .fatal_valid_o    (unused_fatal_valid),
-      .fatal_fn_o       (unused_fatal_fn),
-      .fn_fetch_busy_o  (unused_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pick_valid_i      (pick_valid_i),
+      .pick_ready_o      (pick_ready),
+      .pick_i            (pick),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_req_o          (rd_req),
+      .rd_beat_valid_i   (rd_beat_valid_i),
+      .rd_beat_ready_o   (unused_beat_ready),
+      .rd_beat_i         (rd_beat),
+      .land_valid_o      (unused_land_valid),
+      .land_sq_o         (unused_land_sq),
+      .land_count_o      (unused_land_count),
+      .sqe_valid_o       (sqe_valid),
+      .sqe_ready_i       (sqe_ready_i),
+      .sqe_o             (sqe),
+      .unreserve_valid_o (unused_unreserve_valid),
+      .unreserve_o       (unused_unreserve),
+      .sq_stopped_i      ('0),
+      .fn_quiesce_i      ('0),
+      .pcie_bme_i        (NUM_FN'(bme_i)),
+      .fatal_valid_o     (unused_fatal_valid),
+      .fatal_fn_o        (unused_fatal_fn),
+      .fn_fetch_busy_o   (unused_busy),
+      .fn_prefetch_full_o(unused_full)
   );
 
   // host: every entry holds its own address, reads return in request order
