@@ -330,6 +330,14 @@ the weights exactly. A pick is never split across functions. Several fetches
 of one SQ can be in flight, and the SQ head reported in CQ entries advances
 only over entries whose fetch has landed.
 
+Fetched entries are passed on for checking one pick at a time, round robin
+over functions. Once the entries of a pick have been read from the host and
+the older fetched picks of the same function have been passed on, at most
+one pick of every other function (at most 8 entries each, so 120 with 16
+functions) and 2 entries read earlier go ahead of them. The prefetch holds 32
+picks. While another function has an eligible SQ, a function that holds 16
+or more of them is not picked, but it keeps its round credit.
+
 Checks and routing
 ~~~~~~~~~~~~~~~~~~
 
@@ -913,7 +921,9 @@ bytes, CDW10 to CDW13 as received and the resolved placement of a write (see
 `Flexible Data Placement`_). Kind ``BE_CMD_ABORT_FN`` tells the back
 end that every outstanding tag of the function is abandoned. It is sent once
 per reset of the function, after the function's last started write packet.
-The back end must still complete every tag of that function.
+The back end must still complete every tag of that function. While the back
+end is ready, one function's commands can be offered at one every two
+cycles.
 
 The back end completes each tag once on ``be_cpl_i`` with a status and DW0,
 in any order. For a command with device-to-host data the completion comes
@@ -1254,6 +1264,12 @@ a non-operational power state requested     with HMNARE, the request waits for
 with buffer requests outstanding            every non-admin access; without,
                                             it does not wait
 two accesses to one 512-byte window         take effect in request order
+status reads or RUH Updates of several      freed places go to the waiting
+functions waiting for the status job queue  functions in round robin, and a
+or the update translation table             command picked for the first time
+                                            never takes one. A waiting command
+                                            is sent within one freed place per
+                                            waiting function.
 =========================================== ====================================
 
 Status codes

@@ -77,10 +77,10 @@ Unit           Cells    Slack (ps)   Worst path
 ============== ======== ============ =============================================
 hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
-hal_arb        20,469   338.3        ``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``
-hal_sq_fetch   31,665   -53.8        ``fn_quiesce_i`` to ``u_issue``
+hal_arb        20,525   327.0        ``u_fn.sel_fn_q`` to ``u_fn.sel_class_credit_q``
+hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
 hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    135,716  293.0        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
+hal_tag_ctx    136,067  218.9        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
@@ -88,7 +88,7 @@ hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    203,381  -106.5       ``u_walk.stage_addr_q`` to ``u_walk.walk_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
-hal_be_port    59,980   208.2        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_be_port    60,296   131.4        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
@@ -107,9 +107,13 @@ had 671.8 ps before the change and 719.0 ps after it, and
 ``rd_beat_ready_o`` had 634.3 ps and 635.4 ps.
 
 The row of ``hal_arb`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_arb=arb"`` on the arbiter split into ``hal_arb_fn``,
-``hal_arb_credit`` and ``hal_arb`` with the same registers, and the arbiter
-has 2,678.0 um2. An equivalence check of that netlist against the RTL
+``SYNTH_UNITS="hal_sq_fetch=arb hal_arb=arb"`` on the arbiter that passes
+over a function holding half of the prefetch blocks, and the arbiter has
+2,677.2 um2. The run before it, with ``SYNTH_UNITS="hal_arb=arb"`` on the
+arbiter split into ``hal_arb_fn``, ``hal_arb_credit`` and ``hal_arb`` with
+the same registers, gave 20,469 cells, 2,678.0 um2 and 338.3 ps, from
+``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``. An equivalence
+check of that netlist against the RTL
 before the split, run outside the make targets, found the two equal, with
 registers matched freely rather than one to one and the netlist started from
 any state. The same target on the RTL before the split gave 20,412
@@ -164,15 +168,15 @@ port to output port (21 cells). The table keeps the row measured before that
 change.
 
 The row of ``hal_be_port`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_be_port=dma hal_prp_sgl=prp_sgl"`` on the RTL in which a
-translation row waits for the end of its update's data, with 13,061.1 um2.
-The run before, with ``SYNTH_UNITS="hal_be_port=dma"`` on the RTL with
-flexible data placement (status jobs, the merges of status packets and
-completions, and the translation stage), gave 59,100 cells, 12,962.7 um2 and
-129.0 ps, and the RTL before placement 48,237 cells, 11,537.0 um2 and
-169.0 ps, both on the same path.
-Its worst path runs from a unit input port to a unit output port, which a
-unit run times against 40% of the period.
+``SYNTH_UNITS="hal_be_port=dma"`` on the RTL in which a function can be
+picked again while its command is in the send stage and waiting status jobs
+and updates have their own round robin, with 13,079.4 um2. The same target
+on the RTL before that change gave 59,100 cells, 12,962.7 um2 and 129.0 ps
+on the same path, and on the RTL before flexible data placement 48,237
+cells, 11,537.0 um2 and 169.0 ps. Its worst path runs from a unit input port
+to a unit output port, which a unit run times against 40% of the period, so
+every register-to-register path of the unit, the send stage included, has
+at least that slack.
 
 The row of ``hal_cq`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
@@ -189,16 +193,20 @@ vector of the completion join. On the RTL before, the pick of the join
 missed the clock by 104.9 ps, from the join's write counters through the
 ready vector to the pick mask (44 cells). The pick now starts at the ready
 register, and the round-robin search over the 1,024 tags is the worst path
-of the unit (42 cells).
+of the unit (45 cells). The run was made after the held decoder completion
+was added to the completion merge, with 59,527.1 um2. The run before that
+change gave 135,716 cells and 293.0 ps on the same path, whose RTL in the
+join did not change.
 
-The row of ``hal_sq_fetch`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready
-(tns -682.8 ps, 38 failing endpoints). Its failing paths start at the
-``fn_quiesce_i`` input port, which a unit run drives 30% of the period late,
-and end in the issue stage and the block states. Their RTL did not change
-since the run before, which met the clock on them with 157 ps. Inside
-``hal_top`` the port is decoded from the state register of the function reset
-in ``hal_ctrl``.
+The row of ``hal_sq_fetch`` is from the same run as that of ``hal_arb``, on
+the RTL that delivers blocks in turn over functions (9,850.5 um2). Its worst
+paths start at the ``fn_quiesce_i`` input port, which a unit run drives 30%
+of the period late, and end in the issue stage. The run before, with
+``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready,
+gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
+ps, 38 failing endpoints), and the run before that met it with 157 ps.
+Their RTL did not change in either step. Inside ``hal_top`` the port is
+decoded from the state register of the function reset in ``hal_ctrl``.
 
 Whole design
 ------------

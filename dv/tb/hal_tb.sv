@@ -653,6 +653,7 @@ module hal_tb;
   `include "hal_tests_fdp_stress.svh"
   `include "hmb_tests.svh"
   `include "hmb_tests_system.svh"
+  `include "hal_tests_flood.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -671,6 +672,7 @@ module hal_tb;
     if (test == null) test = select_fdp_stress_test(name);
     if (test == null) test = select_hmb_test(name);
     if (test == null) test = select_hmb_system_test(name);
+    if (test == null) test = select_flood_test(name);
     return test;
   endfunction
 
