@@ -21,7 +21,8 @@ HEADER = [
 # rows per unit and how many of them are control lines: 15 of the first 30,
 # and a later unit draws 4 lines, half of them control
 SHARE = {"admin": (5, 3), "prp_sgl": (5, 2), "ctrl": (4, 2), "dma": (4, 2),
-         "cq": (4, 2), "arb": (4, 2), "decode": (4, 2), "fdp": (4, 2)}
+         "cq": (4, 2), "arb": (4, 2), "decode": (4, 2), "fdp": (4, 2),
+         "hmb": (4, 2)}
 
 ID = r"[A-Za-z_][\w.]*(?:\[[^\]]*\])*"
 LEFT = r"(?<=[\w)\]'])\s*"
