@@ -22,6 +22,8 @@ module hmb_xlate_formal
 );
 
   localparam hmb_sum_t OffsetGranules = hmb_sum_t'(1) << HMB_GRANULE_W;
+  // the table's running sum saturates from this value on
+  localparam hmb_sum_t RunLimit = OffsetGranules << 1;
   localparam hmb_sum_t EntryGranules = hmb_sum_t'(1) << (HMB_BSIZE_W + MPSMAX);
 
   logic req_ready;
@@ -190,7 +192,8 @@ module hmb_xlate_formal
         (!enabled_q || count_q != '0) &&
         (hsize_q == (count_q == '0 ? '0 : ref_start_q[IndexWidth'(count_q - 1'b1)] +
         ref_size_q[IndexWidth'(count_q - 1'b1)]));
-    stage_matches = table_sum == ref_stage_sum_q && 32'(loaded_q) <= DESCS;
+    stage_matches = table_sum == (ref_stage_sum_q < RunLimit ? ref_stage_sum_q : '1) &&
+        32'(loaded_q) <= DESCS;
     for (int unsigned d = 0; d < DESCS; d++) begin
       if (CountWidth'(d) < count_q) begin
         table_matches &= table_start[d] == hmb_granule_t'(ref_start_q[d]) &&
@@ -201,9 +204,10 @@ module hmb_xlate_formal
             ref_start_q[d] == ref_start_q[(d+DESCS-1)%DESCS] + ref_size_q[(d+DESCS-1)%DESCS]);
       end
       if (CountWidth'(d) < loaded_q) begin
-        stage_matches &= u_table.stage_start_q[d] == hmb_granule_t'(ref_stage_start_q[d]) &&
+        stage_matches &= (ref_stage_start_q[d] >= RunLimit ||
+            u_table.stage_start_q[d] == hmb_granule_t'(ref_stage_start_q[d]) &&
             u_table.stage_bias_q[d] == ref_stage_page_q[d] -
-            hmb_host_page_t'(hmb_granule_t'(ref_stage_start_q[d])) &&
+            hmb_host_page_t'(hmb_granule_t'(ref_stage_start_q[d]))) &&
             ref_stage_size_q[d] != '0 &&
             ref_stage_size_q[d] < EntryGranules && ref_stage_start_q[d] < EntryGranules * DESCS &&
             (d == 0 ? ref_stage_start_q[d] == '0 :

@@ -33,20 +33,34 @@ module hal_hmb_table
   hmb_desc_t [DESCS-1:0] stage_desc_q;
   hmb_granule_t [DESCS-1:0] stage_start_q;
   hmb_host_page_t [DESCS-1:0] stage_bias_q;
-  hmb_sum_t sum_q;
-  hmb_sum_t load_granules;
+  // The running sum saturates one bit above the largest buffer (2^28 granules),
+  // so its adder is 29 bits wide and not 42. A saturated sum only has to differ
+  // from every HSIZE, which no enable then matches.
+  localparam int unsigned RunWidth = HMB_GRANULE_W + 1;
 
-  assign load_granules = load_granules_i;
+  logic [RunWidth-1:0] run_q;
+  logic over_q;
+  logic [RunWidth:0] run_next;
+  logic load_over;
+  hmb_sum_t sum;
+
+  assign load_over = |load_granules_i[HMB_SUM_W-1:RunWidth];
+  assign run_next = {1'b0, run_q} + {1'b0, load_granules_i[RunWidth-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_q <= '0;
+      run_q  <= '0;
+      over_q <= 1'b0;
     end else if (start_i) begin
-      sum_q <= '0;
+      run_q  <= '0;
+      over_q <= 1'b0;
     end else if (load_valid_i) begin
-      sum_q <= sum_q + load_granules;
+      run_q  <= run_next[RunWidth-1:0];
+      over_q <= over_q || load_over || run_next[RunWidth];
     end
   end
+
+  assign sum = over_q ? '1 : hmb_sum_t'(run_q);
 
   // the bias turns an offset into a host page with one add; only starts below
   // 2^40 bytes reach the active table, so the subtract takes the low granule bits
@@ -57,8 +71,8 @@ module hal_hmb_table
       stage_bias_q  <= '0;
     end else if (load_valid_i) begin
       stage_desc_q[load_index_i]  <= '{page: load_page_i, size: load_size_i};
-      stage_start_q[load_index_i] <= hmb_granule_t'(sum_q);
-      stage_bias_q[load_index_i]  <= load_page_i - hmb_host_page_t'(hmb_granule_t'(sum_q));
+      stage_start_q[load_index_i] <= hmb_granule_t'(run_q);
+      stage_bias_q[load_index_i]  <= load_page_i - hmb_host_page_t'(hmb_granule_t'(run_q));
     end
   end
 
@@ -79,14 +93,15 @@ module hal_hmb_table
     end
   end
 
-  assign sum_o = sum_q;
+  assign sum_o = sum;
   assign read_desc_o = desc_q[read_index_i];
   assign start_o = start_q;
   assign bias_o = bias_q;
 
   `HAL_ASSERT_INIT(descs_check_a, DESCS >= 2 && DESCS <= HMB_DESCS)
   `HAL_ASSERT(no_load_at_commit_a, commit_i |-> !load_valid_i && !start_i)
-  `HAL_ASSERT(sum_no_wrap_a, load_valid_i |-> sum_q + load_granules >= sum_q)
+  `HAL_ASSERT(sum_exact_a, !over_q |-> sum_o == hmb_sum_t'(run_q))
+  `HAL_COVER(over_c, load_valid_i && !over_q && (load_over || run_next[RunWidth]))
   `HAL_ASSERT_KNOWN(commit_known_a, commit_i)
   `HAL_COVER(load_c, load_valid_i)
   `HAL_COVER(commit_c, commit_i)
