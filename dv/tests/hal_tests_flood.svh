@@ -8,7 +8,8 @@
   } flood_mix_e;
 
   // function 0 floods 64 sqs with one kind of command while function 1 reads
-  // 4 KiB at queue depth one
+  // 4 KiB at queue depth one; with interrupts every cq of function 0 sends
+  // messages on a vector of its own
   class flood_mix_test extends hal_test;
 
     flood_mix_e mix;
@@ -17,20 +18,33 @@
     bit load_stop;
     bit load_running;
     bit ringing;
+    bit interrupts;
 
-    function new(flood_mix_e mix, string what);
+    function new(flood_mix_e mix, string what, bit interrupts = 0);
       this.mix = mix;
       this.what = what;
+      this.interrupts = interrupts;
     endfunction
 
-    // 64 sqs on 16 cqs without interrupts, so that every host write of the
-    // flood is a cq entry or its data
-    task bring_up_quiet();
+    // 64 sqs on 16 cqs; without interrupts every host write of the flood is a
+    // cq entry or its data
+    task bring_up_flood_queues();
       host.enable(0);
       host.set_features(.fn(0), .fid(FID_NUM_QUEUES), .cdw11(32'h000F_003F));
-      for (int q = 1; q <= 16; q++) host.create_cq(0, q, 256, 0, 0);
+      for (int q = 1; q <= 16; q++) host.create_cq(0, q, 256, interrupts ? q : 0, interrupts);
       for (int q = 1; q <= 64; q++) host.create_sq(0, q, 64, (q - 1) % 16 + 1);
     endtask
+
+    // acknowledged entries and messages of the i/o vectors of function 0
+    function void io_vector_counts(output longint unsigned entries, output longint unsigned messages);
+      entries = 0;
+      messages = 0;
+      for (int v = 1; v <= 16; v++) begin
+        int key = vector_key(0, v);
+        if (host_memory.cq_acked_by_vector.exists(key)) entries += host_memory.cq_acked_by_vector[key];
+        if (host_memory.msix_count.exists(key)) messages += host_memory.msix_count[key];
+      end
+    endfunction
 
     function hal_tb_cmd flood_cmd(int sqid);
       hal_tb_cmd cmd;
@@ -85,6 +99,8 @@
       real flooded;
       longint unsigned start_cycle;
       longint unsigned start_done;
+      longint unsigned entries[2];
+      longint unsigned messages[2];
       real rate;
       string sign;
       boot();
@@ -94,7 +110,7 @@
       fw.weight(1, 64);
       fw.rd_limit(0, 0);
       host.cmd_timeout = 2_000_000;
-      bring_up_quiet();
+      bring_up_flood_queues();
       bring_up(1, 1, 1);
       host.set_features(.fn(0), .fid(FID_ARBITRATION), .cdw11(32'h0000_0003));
       be.latency_min = 500;
@@ -113,8 +129,10 @@
       repeat (5000) @(posedge clk);
       start_cycle = cycle;
       start_done = host.completed;
+      io_vector_counts(entries[0], messages[0]);
       qd1_latency(1, 1, 20, flooded);
       rate = 100.0 * real'(host.completed - start_done - 20) / real'(cycle - start_cycle);
+      io_vector_counts(entries[1], messages[1]);
       load_stop = 1;
       while (load_running || ringing) @(posedge clk);
       host.auto_head_doorbell = 1;
@@ -122,6 +140,11 @@
       sign = (flooded >= alone) ? "+" : "";
       $display("measure: %s from 64 sqs of fn 0 (%0.1f completions per 100 cycles): QD1 4 KiB read latency of fn 1 %0.1f cycles alone, %0.1f under the flood, %s%0.1f%% (target at most +25%%)",
                what, rate, alone, flooded, sign, 100.0 * (flooded - alone) / alone);
+      if (interrupts) begin
+        $display("measure: %0d msi-x messages of fn 0 for %0d cq entries while fn 1 was measured",
+                 messages[1] - messages[0], entries[1] - entries[0]);
+        tb_check(messages[1] > messages[0], "no msi-x message of fn 0 during the flood");
+      end
       tb_check(flooded <= 1.25 * alone, $sformatf("%s: fn 1 latency %0.1f against %0.1f alone", what,
                                                   flooded, alone));
       host.wait_idle();
@@ -398,6 +421,10 @@
     case (name)
       "flood_mgmt_recv": begin
         flood_mix_test test = new(FLOOD_MGMT_RECV, "I/O Management Receive MO 0h");
+        return test;
+      end
+      "flood_mgmt_recv_msix": begin
+        flood_mix_test test = new(FLOOD_MGMT_RECV, "I/O Management Receive MO 0h with interrupts", 1);
         return test;
       end
       "flood_decode_error": begin
