@@ -394,6 +394,9 @@ test                             stimulus and expected result                   
                                  weight 64 on both functions and no read limit;
                                  function 1 QD1 4 KiB read latency against its latency
                                  before the flood
+``flood_mgmt_recv_msix``         the same with interrupts on every CQ of function 0, a   requirements
+                                 vector of its own each, unmasked and without
+                                 coalescing
 ``flood_decode_error``           the same with opcode 80h, which fails decode            requirements
 ``flood_flush``                  the same with Flush                                     requirements
 ``flood_write``                  the same with 4 KiB Writes                              requirements
@@ -563,6 +566,7 @@ on 64 SQs, 2,000-cycle back end
 QD1 4 KiB read latency under a flood of 64   ``perf_flood_latency``,          at most +25%
 SQs                                          ``walk_flood_latency``,
                                              ``flood_mgmt_recv``,
+                                             ``flood_mgmt_recv_msix``,
                                              ``flood_decode_error``,
                                              ``flood_flush``, ``flood_write``
 coalesced interrupt after a threshold fire,   ``coalesce_timing``              within 2 us
