@@ -216,6 +216,8 @@ hmb_unit_closure       HMNARE closure with accesses on the host and admin reques
 hmb_unit_limits        32 reads and 16 writes on the host
 hmb_unit_latency       added read latency and the rate of 512-byte reads and writes
 hmb_unit_first_cycle   requests from the first cycles after reset
+hmb_unit_reset_pulse   a reset pulse inside a list read while events are held back
+hmb_unit_reset_values  register values after reset, and HMNARE while HMNAR is clear
 ====================== ===========================================================
 
 The latency test measures the cycles from a read's acceptance to its first
