@@ -54,6 +54,9 @@ module hal_dma_wr
   // cq entries and msi-x messages go ahead of bulk data
   localparam logic [DMA_WR_CLIENTS-1:0] Urgent =
       (DMA_WR_CLIENTS'(1) << DMA_WR_CQ) | (DMA_WR_CLIENTS'(1) << DMA_WR_MSIX);
+  // urgent writes accepted while bulk data waits, before bulk takes a turn
+  localparam int unsigned UrgentRun = 2;
+  localparam int unsigned RunWidth = $clog2(UrgentRun + 1);
 
   localparam logic [2:0] AxSizeBeat = 3'd6;
   localparam logic [1:0] AxBurstIncr = 2'b01;
@@ -68,6 +71,7 @@ module hal_dma_wr
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [DataCountWidth-1:0] data_count_t;
   typedef logic [BusyWidth-1:0] busy_t;
+  typedef logic [RunWidth-1:0] run_t;
 
   typedef struct packed {
     haddr_t addr;
@@ -155,6 +159,9 @@ module hal_dma_wr
   client_t bulk_client;
   logic urgent_any;
   logic bulk_any;
+  run_t urgent_run_q;
+  logic bulk_due;
+  logic urgent_turn;
   logic [DMA_WR_CLIENTS-1:0] req_grant;
   client_t req_client;
   logic req_any;
@@ -183,7 +190,7 @@ module hal_dma_wr
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (req_request & Urgent),
-      .advance_i    (req_accept && urgent_any),
+      .advance_i    (req_accept && urgent_turn),
       .grant_o      (urgent_grant),
       .grant_index_o(urgent_client),
       .grant_valid_o(urgent_any)
@@ -195,14 +202,30 @@ module hal_dma_wr
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (req_request & ~Urgent),
-      .advance_i    (req_accept && !urgent_any),
+      .advance_i    (req_accept && !urgent_turn),
       .grant_o      (bulk_grant),
       .grant_index_o(bulk_client),
       .grant_valid_o(bulk_any)
   );
 
-  assign req_grant = urgent_any ? urgent_grant : bulk_grant;
-  assign req_client = urgent_any ? urgent_client : bulk_client;
+  // class turn
+  // Urgent requests win until UrgentRun of them have been accepted while bulk
+  // data waited, and then one bulk request goes first.
+  assign bulk_due = urgent_run_q == run_t'(UrgentRun);
+  assign urgent_turn = urgent_any && !(bulk_any && bulk_due);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_run_q <= '0;
+    end else if (req_accept && !urgent_turn) begin
+      urgent_run_q <= '0;
+    end else if (req_accept && bulk_any) begin
+      urgent_run_q <= urgent_run_q + run_t'(1);
+    end
+  end
+
+  assign req_grant = urgent_turn ? urgent_grant : bulk_grant;
+  assign req_client = urgent_turn ? urgent_client : bulk_client;
   assign req_any = urgent_any || bulk_any;
 
   // every beat of a request must fit in the data buffer when it is accepted
@@ -621,6 +644,10 @@ module hal_dma_wr
     `HAL_ASSERT(busy_range_a, 32'(busy_q[f]) <= WRITE_IDS + 2)
     `HAL_ASSERT(busy_step_a, plus_one(busy_less[f]) == busy_less[f] + busy_t'(1))
   end
+  `HAL_ASSERT(urgent_run_range_a, urgent_run_q <= run_t'(UrgentRun))
+  `HAL_ASSERT(urgent_run_bound_a, req_accept && urgent_turn && bulk_any |-> !bulk_due)
+  `HAL_ASSERT(urgent_first_a, req_accept && !urgent_turn && urgent_any |-> bulk_due)
+  `HAL_COVER(bulk_turn_c, req_accept && !urgent_turn && urgent_any)
   `HAL_COVER(all_ids_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)
   `HAL_COVER(back_to_back_c, req_accept && burst_ending)

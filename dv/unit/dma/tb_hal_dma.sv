@@ -33,6 +33,7 @@ module tb_hal_dma;
   int stall_client;
   bit stall_until_others_done;
   bit toggle_fn0_only;
+  bit urgent_single_beat;
   int reset_at;
 
   // dut ports
@@ -576,6 +577,16 @@ module tb_hal_dma;
     end
   end
 
+  // write classes
+  localparam int UrgentRun = 2;
+  logic [Clients-1:0] urgent;
+
+  always_comb begin
+    urgent = '0;
+    urgent[DMA_WR_CQ] = 1'b1;
+    urgent[DMA_WR_MSIX] = 1'b1;
+  end
+
   // write clients
   typedef struct {
     longint unsigned addr;
@@ -683,7 +694,10 @@ module tb_hal_dma;
             f = pick_fn(c, 1'b1);
             next_block++;
             sequence_number++;
-            if (full_chunks) begin
+            if (urgent_single_beat && urgent[c]) begin
+              offset = 16 * $urandom_range(31);
+              length = 16;
+            end else if (full_chunks) begin
               offset = 0;
               length = 512;
             end else begin
@@ -725,20 +739,50 @@ module tb_hal_dma;
     end
   end
 
-  // cq entries and messages go ahead of bulk data
-  logic [Clients-1:0] urgent;
-
-  always_comb begin
-    urgent = '0;
-    urgent[DMA_WR_CQ] = 1'b1;
-    urgent[DMA_WR_MSIX] = 1'b1;
-  end
+  // cq entries and messages go ahead of bulk data, but while bulk data waits
+  // at most UrgentRun of them are accepted before the next bulk write
+  int urgent_run;
+  int bulk_wait_writes[Clients];
+  int bulk_wait_cycles[Clients];
+  int bulk_wait_writes_max;
+  int bulk_wait_cycles_max;
 
   always @(posedge clk) begin
-    if (rst_n && (wr_req_valid & wr_req_ready) != '0) begin
-      if ((wr_req_valid & wr_req_ready & urgent) == '0 && (wr_req_valid & urgent) != '0) begin
-        $error("bulk write accepted while an urgent request waits");
-        errors++;
+    if (!rst_n) begin
+      urgent_run = 0;
+      for (int c = 0; c < Clients; c++) begin
+        bulk_wait_writes[c] = 0;
+        bulk_wait_cycles[c] = 0;
+      end
+    end else begin
+      logic [Clients-1:0] accepted;
+      bit bulk_waits;
+      accepted = wr_req_valid & wr_req_ready;
+      bulk_waits = (wr_req_valid & ~urgent) != '0;
+      if ((accepted & ~urgent) != '0) begin
+        if ((wr_req_valid & urgent) != '0 && urgent_run < UrgentRun) begin
+          $error("bulk write accepted after %0d urgent writes while an urgent request waits",
+                 urgent_run);
+          errors++;
+        end
+        urgent_run = 0;
+      end else if ((accepted & urgent) != '0 && bulk_waits) begin
+        urgent_run++;
+        if (urgent_run > UrgentRun) begin
+          $error("%0d urgent writes accepted while bulk data waits", urgent_run);
+          errors++;
+        end
+      end
+      for (int c = 0; c < Clients; c++) begin
+        if (urgent[c] || !wr_req_valid[c]) continue;
+        bulk_wait_cycles[c]++;
+        if ((accepted & urgent) != '0) bulk_wait_writes[c]++;
+        if (bulk_wait_writes[c] > bulk_wait_writes_max) bulk_wait_writes_max = bulk_wait_writes[c];
+        if (bulk_wait_cycles[c] > bulk_wait_cycles_max) bulk_wait_cycles_max = bulk_wait_cycles[c];
+        if (accepted[c]) begin
+          bulk_wait_writes[c] = 0;
+          bulk_wait_cycles[c] = 0;
+        end
       end
     end
   end
@@ -873,6 +917,17 @@ module tb_hal_dma;
     end
   endtask
 
+  // the data mover must have waited behind exactly UrgentRun urgent writes
+  task automatic check_write_fair();
+    $display("longest bulk write wait: %0d urgent writes, %0d cycles", bulk_wait_writes_max,
+             bulk_wait_cycles_max);
+    if (bulk_wait_writes_max != UrgentRun) begin
+      $error("longest bulk write wait is %0d urgent writes, want %0d", bulk_wait_writes_max,
+             UrgentRun);
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -905,6 +960,9 @@ module tb_hal_dma;
     stall_client = -1;
     stall_until_others_done = 1'b0;
     toggle_fn0_only = 1'b0;
+    urgent_single_beat = 1'b0;
+    bulk_wait_writes_max = 0;
+    bulk_wait_cycles_max = 0;
     reset_at = 0;
     case (scenario)
       "random": begin
@@ -976,6 +1034,23 @@ module tb_hal_dma;
         read_clients_on = '0;
         write_clients_on = Clients'(1) << DMA_WR_D2H;
       end
+      "write_fair": begin
+        // both urgent clients request every cycle while the data mover streams
+        requests_per_client = 1200;
+        latency_min = 10;
+        latency_max = 40;
+        long_latency_percent = 0;
+        aw_ready_percent = 100;
+        w_ready_percent = 100;
+        b_gap_percent = 0;
+        wr_req_percent = 100;
+        errors_enabled = 1'b0;
+        full_chunks = 1'b1;
+        urgent_single_beat = 1'b1;
+        read_clients_on = '0;
+        write_clients_on = (Clients'(1) << DMA_WR_CQ) | (Clients'(1) << DMA_WR_MSIX) |
+            (Clients'(1) << DMA_WR_D2H);
+      end
       "reset": begin
         toggle_functions = 1'b1;
         reset_at = 3000;
@@ -1006,6 +1081,7 @@ module tb_hal_dma;
         errors++;
       end
     end
+    if (scenario == "write_fair") check_write_fair();
     for (int c = 0; c < Clients; c++) begin
       $display("client %0d: %0d reads, %0d writes", c, rd_done[c], wr_done[c]);
     end
