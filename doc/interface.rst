@@ -81,7 +81,8 @@ No burst crosses a 512-byte address boundary, so none crosses 4 KiB. Up to 128
 reads and 64 writes are outstanding. Read data may return in any order across
 IDs and interleaved. RRESP or BRESP of SLVERR or DECERR is an error of that
 request only (see `Errors`_). CQ entries and MSI-X messages have priority
-over bulk data writes. A request of a function whose bus master enable is
+over bulk data writes, but while a bulk write waits at most two of them are
+accepted before the next bulk write. A request of a function whose bus master enable is
 clear, or that is being reset, when it reaches the request stage of the DMA is
 retired there and never issued on the bus. The request stage reads
 ``pcie_bme_i`` in the cycle it accepts a request. Requests accepted before the

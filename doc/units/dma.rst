@@ -84,9 +84,16 @@ returns DMA_RETIRED with zero data on every beat.
 Write path
 ~~~~~~~~~~
 
-CQ entries and MSI-X messages have strict priority over the bulk clients
-(device-to-host data, admin data and the host memory buffer), with round
-robin inside each group. A request is accepted only
+CQ entries and MSI-X messages go ahead of the bulk clients (device-to-host
+data, admin data and the host memory buffer), with round robin inside each
+group. The priority is bounded so that bulk data cannot be starved. A
+counter records the urgent requests accepted while a bulk request waits, and
+when it reaches two the bulk group is served next and the counter is
+cleared. While both groups request, the write path therefore takes two
+urgent writes and one bulk write in turn. The class decision reads only the
+request valids and the registered counter. The order of a CQ entry and the
+MSI-X message that announces it does not depend on this arbiter, because the
+message is raised only after the entry's write response. A request is accepted only
 when a write ID (64, from a counter and then a free FIFO), a place in the AW
 buffer and room for all of its beats in the 16-beat W buffer are available.
 The AW entry is queued at acceptance. ``wr_beat_ready_o`` is high for the
@@ -321,7 +328,13 @@ until both its completion and the end of its data, so an update sent beyond
 In ``tb_hal_dma`` the fifth client of each path behaves as the buffer unit
 does: it uses function 0 and keeps at most 32 reads and 16 writes open. The
 testbench checks in every scenario that a waiting bulk write sees each other
-bulk client served at most once before its own turn. ``dma_hmb_stall`` holds
+bulk client served at most once before its own turn, and that a bulk write
+is accepted while an urgent request waits only after two urgent writes and
+never after more. In ``dma_write_fair`` both urgent clients request a
+16-byte write in every cycle while the device-to-host client streams full
+512-byte writes, and the test requires the longest bulk wait to be exactly
+two urgent writes. Its wait in cycles is counted from the cycle the request
+is raised, so it includes the eight beats of the client's previous write. ``dma_hmb_stall`` holds
 the buffer client's read beats until the host-to-device client has finished
 1,200 full reads, and ``dma_hmb_retire`` toggles bus master enable and
 quiesce of function 0 alone under traffic on every client.
@@ -331,6 +344,8 @@ test                      measure                               result (seed 1)
 ========================= ===================================== ==================
 dma_read_rate             read beats per cycle, latency 400     1.000
 dma_write_rate            write beats per cycle, B latency 400  1.000
+dma_write_fair            longest bulk write wait behind        2 writes,
+                          urgent clients requesting every cycle 10 cycles
 dma_read_slots            most reads on the bus, latency 400    128
 dma_hmb_stall             read beats per cycle, latency 400,    1.000
                           buffer client stalled on 32 reads
