@@ -176,7 +176,6 @@ module hal_dma_wr
   logic aw_push_ready;
   data_count_t data_count;
   logic [BeatWidth:0] data_pending;
-  logic data_space;
   logic [DMA_WR_CLIENTS-1:0][8:0] client_end;
   beat_t [DMA_WR_CLIENTS-1:0] client_last_beat;
   logic [DMA_WR_CLIENTS-1:0] client_retire;
@@ -243,24 +242,42 @@ module hal_dma_wr
   end
 
   // one-hot selects, because the client count is not a power of two
+  // Each class picks its own request, and the class turn comes last, because
+  // the turn depends on the valids of both classes and arrives late.
+  logic [1:0][$bits(hal_dma_wr_req_t)-1:0] class_picked;
+  logic [1:0][5:0] class_end_byte;
+  beat_t [1:0] class_last_beat;
+  logic [1:0] class_retire;
+  logic [1:0] class_space;
+  logic [1:0][DMA_WR_CLIENTS-1:0] class_grant;
+
+  assign class_grant[0] = bulk_grant;
+  assign class_grant[1] = urgent_grant;
+
   always_comb begin
-    logic [$bits(hal_dma_wr_req_t)-1:0] picked;
-    picked = '0;
-    req_end_byte = '0;
-    req_last_beat = '0;
-    for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
-      picked |= wr_req_i[c] & {$bits(hal_dma_wr_req_t) {req_grant[c]}};
-      req_end_byte |= client_end[c][5:0] & {6{req_grant[c]}};
-      req_last_beat |= client_last_beat[c] & {BeatWidth{req_grant[c]}};
+    for (int unsigned k = 0; k < 2; k++) begin
+      class_picked[k] = '0;
+      class_end_byte[k] = '0;
+      class_last_beat[k] = '0;
+      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+        class_picked[k] |= wr_req_i[c] & {$bits(hal_dma_wr_req_t) {class_grant[k][c]}};
+        class_end_byte[k] |= client_end[c][5:0] & {6{class_grant[k][c]}};
+        class_last_beat[k] |= client_last_beat[c] & {BeatWidth{class_grant[k][c]}};
+      end
+      class_retire[k] = |(class_grant[k] & client_retire);
+      class_space[k]  = |(class_grant[k] & client_space);
     end
-    req = hal_dma_wr_req_t'(picked);
   end
 
-  assign req_retire = |(req_grant & client_retire);
-  assign data_space = |(req_grant & client_space);
+  assign req = hal_dma_wr_req_t'(class_picked[urgent_turn]);
+  assign req_end_byte = class_end_byte[urgent_turn];
+  assign req_last_beat = class_last_beat[urgent_turn];
+  assign req_retire = class_retire[urgent_turn];
 
-  assign req_accept = req_any && (!burst_active_q || burst_ending) &&
-      (req_retire || (id_available && aw_push_ready && data_space));
+  logic [1:0] class_ready;
+
+  assign class_ready = class_retire | (class_space & {2{id_available && aw_push_ready}});
+  assign req_accept = req_any && (!burst_active_q || burst_ending) && class_ready[urgent_turn];
   assign wr_req_ready_o = req_accept ? req_grant : '0;
   assign free_pop = req_accept && !req_retire && !fresh_left;
 
@@ -540,16 +557,22 @@ module hal_dma_wr
     end
   end
 
+  logic [1:0][NUM_FN-1:0] class_fn;
+
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       busy_less[f] = busy_q[f] - busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
           busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
-      busy_raise[f] = 1'b0;
-      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
-        busy_raise[f] |= req_grant[c] && client_fn[c][f];
+      for (int unsigned k = 0; k < 2; k++) begin
+        class_fn[k][f] = 1'b0;
+        for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+          class_fn[k][f] |= class_grant[k][c] && client_fn[c][f];
+        end
       end
     end
   end
+
+  assign busy_raise = class_fn[urgent_turn];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
