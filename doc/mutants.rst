@@ -173,7 +173,10 @@ The four ``dma`` rows were run again with ``python3 dv/mutants/run.py --unit
 dma --jobs 1`` in the default simulator after the DMA gained its fifth read
 and write client, and all four were killed. Row 16 is now caught by
 ``dma_random``, whose testbench checks that a waiting bulk write is served
-before any other bulk client is served twice.
+before any other bulk client is served twice. After the write path's
+priority for CQ entries and MSI-X messages was bounded, row 16 was moved to
+the class turn that now advances the bulk arbiter, and the four ``dma`` rows
+were run again with the same command. All four were killed.
 
 == ======= ===================== ======= ===================== ====== ======================
 id unit    file                  kind    operator              status caught by
@@ -191,9 +194,9 @@ id unit    file                  kind    operator              status caught by
 12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
 13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
 15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
-16 dma     hal_dma_wr.sv:199     control and-to-or             killed dma_random
+16 dma     hal_dma_wr.sv:204     control and-to-or             killed dma_random
 17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
-18 dma     hal_dma_wr.sv:211     data    zero-to-one           killed dma_write_rate
+18 dma     hal_dma_wr.sv:232     data    zero-to-one           killed dma_write_rate
 19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
 20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
 22 cq      hal_msix.sv:337       data    zero-to-one           waived none

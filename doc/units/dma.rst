@@ -87,22 +87,27 @@ Write path
 CQ entries and MSI-X messages go ahead of the bulk clients (device-to-host
 data, admin data and the host memory buffer), with round robin inside each
 group. The priority is bounded so that bulk data cannot be starved. A
-counter records the urgent requests accepted while a bulk request waits, and
-when it reaches two the bulk group is served next and the counter is
-cleared. While both groups request, the write path therefore takes two
-urgent writes and one bulk write in turn. The class decision reads only the
-request valids and the registered counter. The order of a CQ entry and the
-MSI-X message that announces it does not depend on this arbiter, because the
-message is raised only after the entry's write response. A request is accepted only
-when a write ID (64, from a counter and then a free FIFO), a place in the AW
-buffer and room for all of its beats in the 16-beat W buffer are available.
-The AW entry is queued at acceptance. ``wr_beat_ready_o`` is high for the
-accepted client from the next cycle until its last beat, and each beat gets
-its strobes (partial first and last beats) as it enters the W buffer. The
-next request can be accepted in the cycle of the previous last beat, so one
-client can stream one beat per cycle. W data follow AW order. The path waits
-for the beats of the accepted request, so a client must request a write only
-when it can deliver every beat without waiting for another event.
+counter records the urgent requests accepted while a bulk request waits.
+When it reaches two, the bulk group is served next and the counter is
+cleared, so while both groups request the path takes two urgent writes and
+one bulk write in turn. A bulk write that is due but waits for an ID or for
+buffer room holds the urgent requests back as well. Each group selects its
+request and checks its room on its own, and the turn between the groups is
+applied last, because it depends on the valids of both. A CQ entry and the
+MSI-X message that announces it keep their order without help from this
+arbiter, because the message is requested only after the entry's write
+response.
+
+A request is accepted only when a write ID (64, from a counter and then a
+free FIFO), a place in the AW buffer and room for all of its beats in the
+16-beat W buffer are available. The AW entry is queued at acceptance.
+``wr_beat_ready_o`` is high for the accepted client from the next cycle
+until its last beat, and each beat gets its strobes (partial first and last
+beats) as it enters the W buffer. The next request can be accepted in the
+cycle of the previous last beat, so one client can stream one beat per
+cycle. W data follow AW order. The path waits for the beats of the accepted
+request, so a client must request a write only when it can deliver every
+beat without waiting for another event.
 
 The W channel is driven by a port stage of two registers that are filled
 and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage, and
