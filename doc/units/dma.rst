@@ -84,18 +84,30 @@ returns DMA_RETIRED with zero data on every beat.
 Write path
 ~~~~~~~~~~
 
-CQ entries and MSI-X messages have strict priority over the bulk clients
-(device-to-host data, admin data and the host memory buffer), with round
-robin inside each group. A request is accepted only
-when a write ID (64, from a counter and then a free FIFO), a place in the AW
-buffer and room for all of its beats in the 16-beat W buffer are available.
-The AW entry is queued at acceptance. ``wr_beat_ready_o`` is high for the
-accepted client from the next cycle until its last beat, and each beat gets
-its strobes (partial first and last beats) as it enters the W buffer. The
-next request can be accepted in the cycle of the previous last beat, so one
-client can stream one beat per cycle. W data follow AW order. The path waits
-for the beats of the accepted request, so a client must request a write only
-when it can deliver every beat without waiting for another event.
+CQ entries and MSI-X messages go ahead of the bulk clients (device-to-host
+data, admin data and the host memory buffer), with round robin inside each
+group. The priority is bounded so that bulk data cannot be starved. A
+counter records the urgent requests accepted while a bulk request waits.
+When it reaches two, the bulk group is served next and the counter is
+cleared, so while both groups request the path takes two urgent writes and
+one bulk write in turn. A bulk write that is due but waits for an ID or for
+buffer room holds the urgent requests back as well. Each group selects its
+request and checks its room on its own, and the turn between the groups is
+applied last, because it depends on the valids of both. A CQ entry and the
+MSI-X message that announces it keep their order without help from this
+arbiter, because the message is requested only after the entry's write
+response.
+
+A request is accepted only when a write ID (64, from a counter and then a
+free FIFO), a place in the AW buffer and room for all of its beats in the
+16-beat W buffer are available. The AW entry is queued at acceptance.
+``wr_beat_ready_o`` is high for the accepted client from the next cycle
+until its last beat, and each beat gets its strobes (partial first and last
+beats) as it enters the W buffer. The next request can be accepted in the
+cycle of the previous last beat, so one client can stream one beat per
+cycle. W data follow AW order. The path waits for the beats of the accepted
+request, so a client must request a write only when it can deliver every
+beat without waiting for another event.
 
 The W channel is driven by a port stage of two registers that are filled
 and sent in turn. WVALID, WDATA, WSTRB and WLAST come from that stage, and
@@ -321,7 +333,13 @@ until both its completion and the end of its data, so an update sent beyond
 In ``tb_hal_dma`` the fifth client of each path behaves as the buffer unit
 does: it uses function 0 and keeps at most 32 reads and 16 writes open. The
 testbench checks in every scenario that a waiting bulk write sees each other
-bulk client served at most once before its own turn. ``dma_hmb_stall`` holds
+bulk client served at most once before its own turn, and that a bulk write
+is accepted while an urgent request waits only after two urgent writes and
+never after more. In ``dma_write_fair`` both urgent clients request a
+16-byte write in every cycle while the device-to-host client streams full
+512-byte writes, and the test requires the longest bulk wait to be exactly
+two urgent writes. Its wait in cycles is counted from the cycle the request
+is raised, so it includes the eight beats of the client's previous write. ``dma_hmb_stall`` holds
 the buffer client's read beats until the host-to-device client has finished
 1,200 full reads, and ``dma_hmb_retire`` toggles bus master enable and
 quiesce of function 0 alone under traffic on every client.
@@ -331,6 +349,8 @@ test                      measure                               result (seed 1)
 ========================= ===================================== ==================
 dma_read_rate             read beats per cycle, latency 400     1.000
 dma_write_rate            write beats per cycle, B latency 400  1.000
+dma_write_fair            longest bulk write wait behind        2 writes,
+                          urgent clients requesting every cycle 10 cycles
 dma_read_slots            most reads on the bus, latency 400    128
 dma_hmb_stall             read beats per cycle, latency 400,    1.000
                           buffer client stalled on 32 reads

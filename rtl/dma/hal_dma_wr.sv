@@ -54,6 +54,9 @@ module hal_dma_wr
   // cq entries and msi-x messages go ahead of bulk data
   localparam logic [DMA_WR_CLIENTS-1:0] Urgent =
       (DMA_WR_CLIENTS'(1) << DMA_WR_CQ) | (DMA_WR_CLIENTS'(1) << DMA_WR_MSIX);
+  // urgent writes accepted while bulk data waits, before bulk takes a turn
+  localparam int unsigned UrgentRun = 2;
+  localparam int unsigned RunWidth = $clog2(UrgentRun + 1);
 
   localparam logic [2:0] AxSizeBeat = 3'd6;
   localparam logic [1:0] AxBurstIncr = 2'b01;
@@ -68,6 +71,7 @@ module hal_dma_wr
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [DataCountWidth-1:0] data_count_t;
   typedef logic [BusyWidth-1:0] busy_t;
+  typedef logic [RunWidth-1:0] run_t;
 
   typedef struct packed {
     haddr_t addr;
@@ -155,6 +159,9 @@ module hal_dma_wr
   client_t bulk_client;
   logic urgent_any;
   logic bulk_any;
+  run_t urgent_run_q;
+  logic bulk_due;
+  logic urgent_turn;
   logic [DMA_WR_CLIENTS-1:0] req_grant;
   client_t req_client;
   logic req_any;
@@ -169,7 +176,6 @@ module hal_dma_wr
   logic aw_push_ready;
   data_count_t data_count;
   logic [BeatWidth:0] data_pending;
-  logic data_space;
   logic [DMA_WR_CLIENTS-1:0][8:0] client_end;
   beat_t [DMA_WR_CLIENTS-1:0] client_last_beat;
   logic [DMA_WR_CLIENTS-1:0] client_retire;
@@ -183,7 +189,7 @@ module hal_dma_wr
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (req_request & Urgent),
-      .advance_i    (req_accept && urgent_any),
+      .advance_i    (req_accept && urgent_turn),
       .grant_o      (urgent_grant),
       .grant_index_o(urgent_client),
       .grant_valid_o(urgent_any)
@@ -195,14 +201,30 @@ module hal_dma_wr
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (req_request & ~Urgent),
-      .advance_i    (req_accept && !urgent_any),
+      .advance_i    (req_accept && !urgent_turn),
       .grant_o      (bulk_grant),
       .grant_index_o(bulk_client),
       .grant_valid_o(bulk_any)
   );
 
-  assign req_grant = urgent_any ? urgent_grant : bulk_grant;
-  assign req_client = urgent_any ? urgent_client : bulk_client;
+  // class turn
+  // Urgent requests win until UrgentRun of them have been accepted while bulk
+  // data waited, and then one bulk request goes first.
+  assign bulk_due = urgent_run_q == run_t'(UrgentRun);
+  assign urgent_turn = urgent_any && !(bulk_any && bulk_due);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_run_q <= '0;
+    end else if (req_accept && !urgent_turn) begin
+      urgent_run_q <= '0;
+    end else if (req_accept && bulk_any) begin
+      urgent_run_q <= urgent_run_q + run_t'(1);
+    end
+  end
+
+  assign req_grant = urgent_turn ? urgent_grant : bulk_grant;
+  assign req_client = urgent_turn ? urgent_client : bulk_client;
   assign req_any = urgent_any || bulk_any;
 
   // every beat of a request must fit in the data buffer when it is accepted
@@ -220,24 +242,42 @@ module hal_dma_wr
   end
 
   // one-hot selects, because the client count is not a power of two
+  // Each class picks its own request, and the class turn comes last, because
+  // the turn depends on the valids of both classes and arrives late.
+  logic [1:0][$bits(hal_dma_wr_req_t)-1:0] class_picked;
+  logic [1:0][5:0] class_end_byte;
+  beat_t [1:0] class_last_beat;
+  logic [1:0] class_retire;
+  logic [1:0] class_space;
+  logic [1:0][DMA_WR_CLIENTS-1:0] class_grant;
+
+  assign class_grant[0] = bulk_grant;
+  assign class_grant[1] = urgent_grant;
+
   always_comb begin
-    logic [$bits(hal_dma_wr_req_t)-1:0] picked;
-    picked = '0;
-    req_end_byte = '0;
-    req_last_beat = '0;
-    for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
-      picked |= wr_req_i[c] & {$bits(hal_dma_wr_req_t) {req_grant[c]}};
-      req_end_byte |= client_end[c][5:0] & {6{req_grant[c]}};
-      req_last_beat |= client_last_beat[c] & {BeatWidth{req_grant[c]}};
+    for (int unsigned k = 0; k < 2; k++) begin
+      class_picked[k] = '0;
+      class_end_byte[k] = '0;
+      class_last_beat[k] = '0;
+      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+        class_picked[k] |= wr_req_i[c] & {$bits(hal_dma_wr_req_t) {class_grant[k][c]}};
+        class_end_byte[k] |= client_end[c][5:0] & {6{class_grant[k][c]}};
+        class_last_beat[k] |= client_last_beat[c] & {BeatWidth{class_grant[k][c]}};
+      end
+      class_retire[k] = |(class_grant[k] & client_retire);
+      class_space[k]  = |(class_grant[k] & client_space);
     end
-    req = hal_dma_wr_req_t'(picked);
   end
 
-  assign req_retire = |(req_grant & client_retire);
-  assign data_space = |(req_grant & client_space);
+  assign req = hal_dma_wr_req_t'(class_picked[urgent_turn]);
+  assign req_end_byte = class_end_byte[urgent_turn];
+  assign req_last_beat = class_last_beat[urgent_turn];
+  assign req_retire = class_retire[urgent_turn];
 
-  assign req_accept = req_any && (!burst_active_q || burst_ending) &&
-      (req_retire || (id_available && aw_push_ready && data_space));
+  logic [1:0] class_ready;
+
+  assign class_ready = class_retire | (class_space & {2{id_available && aw_push_ready}});
+  assign req_accept = req_any && (!burst_active_q || burst_ending) && class_ready[urgent_turn];
   assign wr_req_ready_o = req_accept ? req_grant : '0;
   assign free_pop = req_accept && !req_retire && !fresh_left;
 
@@ -517,16 +557,22 @@ module hal_dma_wr
     end
   end
 
+  logic [1:0][NUM_FN-1:0] class_fn;
+
   always_comb begin
     for (int unsigned f = 0; f < NUM_FN; f++) begin
       busy_less[f] = busy_q[f] - busy_t'(b_valid_q && id_fn_q[b_id_q] == fn_t'(f)) -
           busy_t'(retire_rsp_q && retire_fn_q == fn_t'(f));
-      busy_raise[f] = 1'b0;
-      for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
-        busy_raise[f] |= req_grant[c] && client_fn[c][f];
+      for (int unsigned k = 0; k < 2; k++) begin
+        class_fn[k][f] = 1'b0;
+        for (int unsigned c = 0; c < DMA_WR_CLIENTS; c++) begin
+          class_fn[k][f] |= class_grant[k][c] && client_fn[c][f];
+        end
       end
     end
   end
+
+  assign busy_raise = class_fn[urgent_turn];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -621,6 +667,10 @@ module hal_dma_wr
     `HAL_ASSERT(busy_range_a, 32'(busy_q[f]) <= WRITE_IDS + 2)
     `HAL_ASSERT(busy_step_a, plus_one(busy_less[f]) == busy_less[f] + busy_t'(1))
   end
+  `HAL_ASSERT(urgent_run_range_a, urgent_run_q <= run_t'(UrgentRun))
+  `HAL_ASSERT(urgent_run_bound_a, req_accept && urgent_turn && bulk_any |-> !bulk_due)
+  `HAL_ASSERT(urgent_first_a, req_accept && !urgent_turn && urgent_any |-> bulk_due)
+  `HAL_COVER(bulk_turn_c, req_accept && !urgent_turn && urgent_any)
   `HAL_COVER(all_ids_used_c, !fresh_left && !free_valid)
   `HAL_COVER(retire_c, req_accept && req_retire)
   `HAL_COVER(back_to_back_c, req_accept && burst_ending)
