@@ -411,11 +411,26 @@ module hal_sq_fetch
       .grant_valid_o(deliver_any)
   );
 
+  // the grant is one-hot, so the block's fields are taken by an and-or tree
+  // straight from it rather than through an encoded index
+  deliver_t deliver_info;
+  deliver_t candidate;
+
   always_comb begin
     deliver_select = '0;
+    deliver_info = '0;
+    candidate = '0;
     for (int unsigned b = 0; b < Blocks; b++) begin
       deliver_grant[b] = fn_head_q[b] && deliver_fn_grant[info_q[b].fn];
       deliver_select |= deliver_grant[b] ? block_t'(b) : '0;
+      candidate.route.sq = info_q[b].sq;
+      candidate.route.fn = info_q[b].fn;
+      candidate.route.host_qid = info_q[b].host_qid;
+      candidate.route.cqidx = info_q[b].cqidx;
+      candidate.size = info_q[b].size;
+      candidate.start = info_q[b].start;
+      candidate.count = info_q[b].count;
+      deliver_info |= deliver_grant[b] ? candidate : '0;
     end
   end
 
@@ -457,17 +472,7 @@ module hal_sq_fetch
   always_ff @(posedge clk_i) begin
     if (deliver_load) begin
       deliver_block_q <= deliver_select;
-      deliver_info_q <= '{
-          route: '{
-              sq: info_q[deliver_select].sq,
-              fn: info_q[deliver_select].fn,
-              host_qid: info_q[deliver_select].host_qid,
-              cqidx: info_q[deliver_select].cqidx
-          },
-          size: info_q[deliver_select].size,
-          start: info_q[deliver_select].start,
-          count: info_q[deliver_select].count
-      };
+      deliver_info_q <= deliver_info;
     end
   end
 

@@ -622,6 +622,10 @@ module tb_hal_dma;
         wr_done[c]   = 0;
         write_limit  = c == DMA_WR_HMB ? HMB_WRITES : WRITE_IDS;
       end else begin
+        // ready only from the cycle after an accepted request until its last beat
+        if (wr_beat_ready[c] && beat_queue.size() == 0) begin
+          $error("client %0d wr_beat_ready with no accepted beat left", c);
+        end
         if (wr_beat_valid[c] && wr_beat_ready[c]) begin
           void'(beat_queue.pop_front());
         end
