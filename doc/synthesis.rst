@@ -310,30 +310,35 @@ time hold, so the latency does not change its results.
 
 Flow settings that differ from the platform's defaults are listed below.
 
-=========================== ================= =========================================
-Variable                    Value             Reason
-=========================== ================= =========================================
-``CORNERS``                 ``WC BC``         setup and hold at both corners
-``CORE_UTILIZATION``        20 to 40 %        units with many ports for their logic
-                                              get a larger die, so that every pin fits,
-                                              and ``hal_tag_ctx`` and ``hal_dma``
-                                              room around their macros
-``PLACE_PINS_ARGS``         every track       the same, for the pin count
-``MACRO_PLACE_HALO``        2 um              room for the macro pins
-``GDS_ALLOW_EMPTY``         ``fake.*``        the macros have no layout
-``ADDITIONAL_LEFS``         copies of the     the register-file abstracts leave M4
-                            macro LEF files,  open between their edge pins and their
-                            each obstructed   supply stripes, where the router's vias
-                            layer blocked     on the pins break the spacing rules
+=========================== ======================== ==============================================
+Variable                    Value                    Reason
+=========================== ======================== ==============================================
+``CORNERS``                 ``WC BC``                setup and hold at both corners
+``CORE_UTILIZATION``        20 to 40 %               units with many ports for their logic
+                                                     get a larger die, so that every pin fits,
+                                                     and ``hal_tag_ctx`` and ``hal_dma``
+                                                     room around their macros
+``PLACE_PINS_ARGS``         every track              the same, for the pin count
+``MACRO_PLACE_HALO``        2 um                     room for the macro pins
+``GDS_ALLOW_EMPTY``         ``fake.*``               the macros have no layout
+``ADDITIONAL_LEFS``         copies of the            the register-file abstracts leave M4
+                            macro LEF files,         open between their edge pins and their
+                            each obstructed          supply stripes, where the router's vias
+                            layer blocked            on the pins break the spacing rules
                             over the whole
                             macro
-``POST_CTS_TCL``,           ``hold_cts.tcl``, the flow's hold repair stops at buffers
-``POST_GLOBAL_ROUTE_TCL``   ``hold_grt.tcl``  for 20% of the instances, too few where
-                                              wide input ports feed registers and
-                                              macros directly, so hold is repaired
-                                              again at the ends that still miss it,
-                                              with a cap of 60%
-=========================== ================= =========================================
+``POST_CTS_TCL``,           ``hold_cts.tcl``,        the flow's hold repair stops at buffers
+``POST_GLOBAL_ROUTE_TCL``   ``hold_grt.tcl``         for 20% of the instances, too few where
+                                                     wide input ports feed registers and
+                                                     macros directly, so hold is repaired
+                                                     again at the ends that still miss it,
+                                                     with a cap of 60%
+``POST_DETAIL_ROUTE_TCL``   ``pnr_route_hold.tcl``   repairs on estimated wires can leave an
+                            (in ``tools/``)          end a few ps short of hold once it is
+                                                     routed, so hold is timed again on the
+                                                     extracted routes and repaired there only
+                                                     where an end misses
+=========================== ======================== ==============================================
 
 Results
 ~~~~~~~
@@ -367,42 +372,75 @@ hal_power    none                     4,194   none   725.6    55.0    933.8    3
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 
 The units that placement changed were laid out again on the RTL of this
-tree by ``make pnr-units`` into one ``PNR_DIR``, one unit per call, and the
-table below is the output of ``make pnr-report`` for the four that pass. Each
+tree by ``make pnr-units``, one unit per call. The first four rows below are
+the output of ``make pnr-report`` for one ``PNR_DIR``, and each of those units
 passed in its first run on its final RTL. ``hal_fdp``, ``hal_decode`` and
 ``hal_be_port`` had been laid out once before on earlier placement RTL, and
-``hal_admin`` once before a change of its event arbiter.
+``hal_admin`` once before a change of its event arbiter. The row of
+``hal_tag_ctx`` is the output of ``make pnr-report`` for the ``PNR_DIR`` of
+its run with the check of hold on the routes, described below.
 
-=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
-Unit        Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
-=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
-hal_fdp     none       37,951 none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
-hal_decode  none       11,793 none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
-hal_be_port none       69,406 16     252.2    38.5    695.2    5.9     0   proved      same make pnr-units pass
-hal_admin   none       54,794 22     746.0    34.2    930.9    24.2    0   proved      same make pnr-units pass
-=========== ========== ====== ====== ======== ======= ======== ======= === =========== ==== ============== ======
+=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+Unit        Parameters Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
+=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+hal_fdp     none       37,951  none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
+hal_decode  none       11,793  none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
+hal_be_port none       69,406  16     252.2    38.5    695.2    5.9     0   proved      same make pnr-units pass
+hal_admin   none       54,794  22     746.0    34.2    930.9    24.2    0   proved      same make pnr-units pass
+hal_tag_ctx none       304,831 136    128.3    1.3     712.7    2.8     0   proved      same make pnr-units pass
+=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 
 ``hal_tag_ctx`` changed only through the wider back-end context of
 ``hal_pkg`` (243 bits a tag instead of 192, 136 register-file macros instead
-of 128). Its three runs routed every net with no DRC violation and met setup
-at both corners, but each missed hold by a few ps after detailed routing.
-Hold is repaired twice, after the clock tree and after global routing, to
-the margin that ``UNIT_HOLD_MARGIN`` of ``syn/config.mk`` sets for the unit.
+of 128). Its first three runs repaired hold after the clock tree and after
+global routing to margins of 0, 5 and 15 ps. Each routed every net with no
+DRC violation and met setup at both corners, but each missed hold by a few ps
+after detailed routing. In the run with 5 ps the ends that missed were
+register-to-register copies in ``u_quota`` (``room_q`` through one inverter
+to ``room_late_q``), whose launch and capture registers hang from distant
+branches of the clock tree. They are not input paths, so the sender latency
+does not bear on them, and a larger margin on estimated wires did not close
+the miss.
 
-=========== ============= ======== ======= ======== ======= ============
-Repair      Placed cells  Setup WC Hold WC Setup BC Hold BC Equivalence
-=========== ============= ======== ======= ======== ======= ============
-0 ps        304,632       138.8    0.3     712.7    -1.2    proved
-5 ps        307,961       236.1    -0.7    729.4    1.2     proved
-15 ps       313,494       201.8    -7.1    778.9    -3.9    not finished
-=========== ============= ======== ======= ======== ======= ============
+Hold is therefore timed once more after detailed routing, on the routes
+extracted with the rules of the final report (``POST_DETAIL_ROUTE_TCL``
+above). Where an end misses at either corner, the router repairs the routed
+design. It adds hold buffers on the extracted parasitics with a margin of 0,
+mends the slew and load limits that it finds broken, routes the changed nets
+again with the options of the detailed route step and extracts again, and a
+round that leaves timing, limits or design rules worse is undone. A unit that
+meets hold on its routes is not changed. The log of the route step gives the
+worst hold slack of each corner before and after the repair (``route
+hold:``). The unit margin of 5 ps was dropped from ``syn/config.mk``, so
+every unit repairs hold to 0 ps before routing.
 
-The margin stays at 5 ps, the closest run, and the miss is listed in
-``known_issues.list``. The other nine units were not laid out again. Their
-own RTL files are those of the release and ``hal_pkg`` gained only types
-and fields that they do not use, but the hash of ``make pnr-report`` covers
-``hal_pkg``, so their release rows read as other RTL in a report of this
-tree.
+The table gives the runs of ``make pnr-units`` for ``hal_tag_ctx``, with
+slacks in ps.
+
+==================== ============ ======== ======= ======== ======= ============
+Hold repair          Placed cells Setup WC Hold WC Setup BC Hold BC Equivalence
+==================== ============ ======== ======= ======== ======= ============
+0 ps                 304,632      138.8    0.3     712.7    -1.2    proved
+5 ps                 307,961      236.1    -0.7    729.4    1.2     proved
+15 ps                313,494      201.8    -7.1    778.9    -3.9    not finished
+0 ps, then on routes 304,831      128.3    1.3     712.7    2.8     proved
+==================== ============ ======== ======= ======== ======= ============
+
+Before the repair, the routes of the last run had 0.3 ps at WC and -1.2 ps at
+BC (at ``room_late_q[5]`` of ``u_quota``), the final figures of the first
+run. The repair kept two rounds. They added 3 hold buffers and resized 2
+cells for hold, added 52 buffers and resized 48 cells for slew and load
+limits, and put 144 buffers behind constant cells that drive macro pins and
+ports. Against the first run it cost 10.5 ps of WC setup slack.
+``hal_decode`` was laid out once more by ``make pnr-units`` with the check.
+Its routes met hold (37.2 ps at WC and 35.9 ps at BC), no repair ran, and the
+run gave exactly the figures of its row above. The other rows come from runs
+without the check.
+
+The other nine units were not laid out again. Their own RTL files are those
+of the release and ``hal_pkg`` gained only types and fields that they do not
+use, but the hash of ``make pnr-report`` covers ``hal_pkg``, so their release
+rows read as other RTL in a report of this tree.
 
 ``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
 (below). The runs took 4 to 50 minutes each, and 99 minutes for

@@ -52,14 +52,15 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# hold repair again after clock tree and global route, with more buffers.
-# hal_tag_ctx repairs to a margin of 5 ps, because detailed routing took up
-# to 1.2 ps of hold slack after a repair to zero. Its run with 5 ps came
-# closest to meeting hold, and a run with 15 ps ended further off.
+# hold repair again after clock tree and global route, with more buffers, and
+# a check of hold on the extracted parasitics of the detailed routes, which
+# repairs and routes again only where an end misses. The repairs on estimated
+# wires met hold in hal_tag_ctx, yet its detailed routes missed it by a few ps
+# between registers on distant branches of its clock tree.
 export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_grt.tcl
-UNIT_HOLD_MARGIN := hal_tag_ctx=5
-export HOLD_REPAIR_MARGIN ?= $(or $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_HOLD_MARGIN)))),0)
+export POST_DETAIL_ROUTE_TCL = $(PROJECT_DIR)/tools/pnr_route_hold.tcl
+export HOLD_REPAIR_MARGIN ?= 0
 
 # floorplan
 # Units with many ports for their logic get a lower utilization, so that the
