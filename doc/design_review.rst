@@ -324,6 +324,19 @@ shown with its failing case and fixed in the plan.
        the memory page size before the compare with HMMIN.
      - ``hmb_small_last_entry``
 
+A review of the buffer RTL against the specification found five faults,
+each fixed before the RTL was merged. A refused write of more than 16 beats
+(a length above 512) hung the access port, and now drops its beats as they
+arrive. A write held back by the back end could land in a buffer after its
+disable had completed, and an enable now waits for every request checked
+against an earlier table. A reset of function 0 in the decide cycle of an
+enable still committed it, and now drops it. The specification gave no beat
+for a request of length 0, and now gives one with keep zero. It promised a
+status per read beat where the DMA reports one per read, and now gives host
+error on every beat of a read that failed anywhere. The unit tests
+``hmb_unit_statuses``, ``hmb_unit_reset``, ``hmb_unit_reset_pulse`` and
+``hmb_unit_window_order`` cover them.
+
 Protocol model
 --------------
 
