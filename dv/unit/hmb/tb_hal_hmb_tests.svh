@@ -565,6 +565,106 @@
       test_enable(2);
     endtask
 
+    // a reset pulse that begins and ends inside the list read, while firmware
+    // takes no event
+    task test_reset_pulse();
+      desc_t descs[$];
+      hal_hmb_done_t answer;
+      int prior_events;
+      int prior_reads;
+      set_limits(1, 32, 0);
+      cc_mps = 4'd0;
+      make_descs(8, 0, descs);
+      enable(descs, total_pages(descs), ListBase, 1'b0, 1'b0, answer);
+      check("first enable", answer.status, STATUS_SUCCESS);
+      disable_buffer();
+      rd_latency_min = 150;
+      rd_latency_max = 150;
+      evt_ready = 1'b0;
+      prior_events = events.size();
+      prior_reads = dma_reads;
+      fork
+        send_set_within(make_set(1, 1, 0, total_pages(descs), ListBase, descs.size()), 2000,
+                        answer);
+        begin
+          wait (dma_reads != prior_reads && rd_jobs.size() != 0);
+          idle(pick(2, 20));
+          fn_reset = 1'b1;
+          idle(pick(1, 5));
+          fn_reset = 1'b0;
+          check("pulse ends inside the list read", rd_jobs.size() != 0, 1);
+        end
+      join
+      check("pulsed enable dropped", answer.drop, 1);
+      check("no event for a dropped enable", evt_valid, 0);
+      check("attr zero after a dropped enable", attr, 0);
+      check_state_bit("still disabled", HMB_STATE_ENABLED, 0);
+      check_state_bit("record kept over a pulsed enable", HMB_STATE_RECORD, 1);
+      evt_ready = 1'b1;
+      idle(4);
+      check("no event taken for a dropped enable", events.size(), prior_events);
+      rd_latency_min = 2;
+      rd_latency_max = 40;
+      traffic(10, 50, 0);
+      drain();
+      enable(descs, total_pages(descs), ListBase, 1'b1, 1'b0, answer);
+      check("return after a pulsed enable", answer.status, STATUS_SUCCESS);
+      check_state_bit("returned after a pulsed enable", HMB_STATE_RETURNED, 1);
+      disable_buffer();
+    endtask
+
+    // sends one set and fails when its answer takes longer than the limit
+    task send_set_within(hal_hmb_set_t value, int limit, output hal_hmb_done_t answer);
+      int waited;
+      @(negedge clk);
+      set_valid = 1'b1;
+      set = value;
+      do @(posedge clk); while (!set_ready);
+      @(negedge clk);
+      set_valid = 1'b0;
+      waited = 0;
+      while (!(done_valid && done.tag == value.tag) && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      check("set answered within the limit", done_valid && done.tag == value.tag, 1);
+      answer = done;
+      @(negedge clk);
+    endtask
+
+    // register values after rst_ni, and HMNARE while HMNAR is clear
+    task test_reset_values();
+      logic [31:0] value;
+      reg_read(FW_HMB_MIN, value);
+      check("FW_HMB_MIN after reset", value, 0);
+      reg_read(FW_HMB_MINDS, value);
+      check("FW_HMB_MINDS after reset", value, 0);
+      reg_read(FW_HMB_CONFIG, value);
+      check("FW_HMB_CONFIG after reset", value, 0);
+      reg_read(FW_HMB_STATE, value);
+      check("FW_HMB_STATE after reset", value, 0);
+      reg_read(FW_HMB_HSIZE, value);
+      check("FW_HMB_HSIZE after reset", value, 0);
+      reg_read(FW_HMB_LIST_LO, value);
+      check("FW_HMB_LIST_LO after reset", value, 0);
+      reg_read(FW_HMB_LIST_HI, value);
+      check("FW_HMB_LIST_HI after reset", value, 0);
+      reg_read(FW_HMB_LIST_COUNT, value);
+      check("FW_HMB_LIST_COUNT after reset", value, 0);
+      check("attr zero after reset", attr, 0);
+      set_limits(1, 32, 0);
+      enable_ok(4, 0, 1'b0, 1'b1, ListBase);
+      check("hmnare ignored without HMNAR", attr.hmnare, 0);
+      check_state_bit("hmnare not in effect", HMB_STATE_HMNARE, 0);
+      close = 1'b1;
+      idle(3);
+      check("closed without HMNAR", closed, 1);
+      traffic(20, 50, 0);
+      drain();
+      close = 1'b0;
+      disable_buffer();
+    endtask
+
     task run_test(string name);
       case (name)
         "enable_1": test_enable(1);
@@ -579,6 +679,8 @@
         "limits": test_limits();
         "latency": test_latency();
         "first_cycle": test_first_cycle();
+        "reset_pulse": test_reset_pulse();
+        "reset_values": test_reset_values();
         default: fail({"unknown test ", name});
       endcase
     endtask
