@@ -1,9 +1,9 @@
 Mutation testing
 ================
 
-Thirty-four one-line faults are planted, one at a time, in copies of the
+Thirty-eight one-line faults are planted, one at a time, in copies of the
 unit RTL, and each copy is run against a unit test. Thirty are drawn across
-the units of the first release and four in ``hal_fdp``. These are
+the units of the first release, four in ``hal_fdp`` and four in ``hal_hmb``. These are
 deliberate test bugs. They are never applied to the product sources, and no
 switch in the RTL enables them. A fault that makes its test fail is killed. A fault that every test of
 its unit lets pass has survived and shows a gap in the tests.
@@ -36,6 +36,7 @@ cq       4      2
 arb      4      2
 decode   4      2
 fdp      4      2
+hmb      4      2
 ======== ====== =======
 
 The random source of ``shuf`` is a byte stream made from a fixed seed and the
@@ -175,6 +176,16 @@ and write client, and all four were killed. Row 16 is now caught by
 ``dma_random``, whose testbench checks that a waiting bulk write is served
 before any other bulk client is served twice.
 
+Rows 41 to 44 were first run with ``python3 dv/mutants/run.py --unit hmb
+--jobs 2`` in the default simulator on the unit tests of ``dv/unit/hmb``.
+Row 42 was killed and rows 41, 43 and 44 survived. Two unit tests were then
+added, ``hmb_unit_reset_pulse`` (with a second seed) and
+``hmb_unit_reset_values``, and all 18 tests of the unit passed in both
+simulators on the current RTL. The second run of the same command, with row
+43 waived, ended with 4 passed and 0 failed. The ``hmb`` unit is in
+``dv/mutants/enabled.list``, and the rows of the other units were not run
+again.
+
 == ======= ===================== ======= ===================== ====== ======================
 id unit    file                  kind    operator              status caught by
 == ======= ===================== ======= ===================== ====== ======================
@@ -212,6 +223,10 @@ id unit    file                  kind    operator              status caught by
 38 fdp     hal_fdp_source.sv:313 control or-to-and             killed fdp_shapes
 39 fdp     hal_fdp_source.sv:170 data    one-to-zero           killed fdp_shapes
 40 fdp     hal_fdp_regs.sv:193   data    one-to-zero           killed fdp_registers_random
+41 hmb     hal_hmb_set.sv:362    control or-to-and             killed hmb_unit_reset_pulse
+42 hmb     hal_hmb_set.sv:465    control eq-to-ne              killed hmb_unit_reset
+43 hmb     hal_hmb_issue.sv:393  data    zero-to-one           waived none
+44 hmb     hal_hmb_regs.sv:65    data    zero-to-one           killed hmb_unit_reset_values
 == ======= ===================== ======= ===================== ====== ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
@@ -231,6 +246,31 @@ both, so row 4 no longer needs its waiver.
 Row 22 (``open_q`` of ``hal_msix``) is waived in ``dv/mutants/waivers.list``.
 The flop is reloaded on every clock from the function state, and no vector is
 owed before the first clock after reset, so no port can differ.
+
+Row 41 lets an enable whose list read saw a reset of function 0 go on to
+the event state when ``reset_i`` is low again at the decide step. No event
+is raised, because the commit still sees the abort, but the dropped enable
+is answered only after ``evt_ready_i`` has been high. In
+``hmb_unit_reset_pulse`` a ``reset_i`` pulse of 1 to 5 cycles starts and ends
+inside a list read of 150 cycles while ``evt_ready_i`` is low. The test
+expects the answer with drop set within 2,000 cycles, no event, the buffer
+disabled and the record kept, and on the planted copy the answer never came.
+
+Row 44 resets HMNAR to one. ``hmb_unit_reset_values`` reads every readable
+``FW_HMB_*`` register after ``rst_ni`` and expects zero, and it failed on
+``FW_HMB_CONFIG``. ``FW_HMB_RELEASE`` is write-only and is not read. The test
+then enables with HMNARE set while HMNAR is clear and checks that HMNARE
+reads 0 in ``attr_o`` and in ``FW_HMB_STATE``. That part cannot see the
+fault alone, because the write of HMMAXD that an enable needs also writes
+HMNAR.
+
+Row 43 (``close_q`` of ``hal_hmb_issue``) is waived in
+``dv/mutants/waivers.list``. The flop is loaded from ``close_i`` on every
+clock, and it is used only together with HMNARE in effect, which is low from
+``rst_ni`` until an enable commits, so no port of ``hal_hmb`` can differ.
+An equivalence run of the planted copy against the RTL at the ports of
+``hal_hmb`` with eqy was stopped after 10 minutes with 308 partitions proved
+and most still to run, so the row has no proof.
 
 Rows 11 (no build), 14, 21, 29, 30 and 31 (lines gone) left the table and
 were replaced by rows 32 to 36.
