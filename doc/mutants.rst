@@ -3,7 +3,7 @@ Mutation testing
 
 Thirty-eight one-line faults are planted, one at a time, in copies of the
 unit RTL, and each copy is run against a unit test. Thirty are drawn across
-the units of the first release, four in ``hal_fdp`` and four in ``hal_hmb``. These are
+the units of the first release, four in ``hal_fdp`` and four in ``hal_hmb``. Row 16 left the table when its line was gone, and row 45 replaced it. These are
 deliberate test bugs. They are never applied to the product sources, and no
 switch in the RTL enables them. A fault that makes its test fail is killed. A fault that every test of
 its unit lets pass has survived and shows a gap in the tests.
@@ -175,9 +175,13 @@ dma --jobs 1`` in the default simulator after the DMA gained its fifth read
 and write client, and all four were killed. Row 16 is now caught by
 ``dma_random``, whose testbench checks that a waiting bulk write is served
 before any other bulk client is served twice. After the write path's
-priority for CQ entries and MSI-X messages was bounded, row 16 was moved to
-the class turn that now advances the bulk arbiter, and the four ``dma`` rows
-were run again with the same command. All four were killed.
+priority for CQ entries and MSI-X messages was bounded, the line of row 16
+was gone, so the row left the table and ``dv/mutants/draw.py`` drew row 45
+in its place, a control line of ``hal_dma_wr``. Row 45 (``burst_active_q``
+ORed into the write beat ready) survived its first run with ``--id 45``. The
+DMA testbench then gained a check that ``wr_beat_ready_o`` is high only for
+beats of an accepted request, as the unit's interface rule states, and the
+second run with the same command killed it in ``dma_retire``.
 
 Rows 41 to 44 were first run with ``python3 dv/mutants/run.py --unit hmb
 --jobs 2`` in the default simulator on the unit tests of ``dv/unit/hmb``.
@@ -205,7 +209,6 @@ id unit    file                  kind    operator              status caught by
 12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
 13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
 15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
-16 dma     hal_dma_wr.sv:204     control and-to-or             killed dma_random
 17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
 18 dma     hal_dma_wr.sv:232     data    zero-to-one           killed dma_write_rate
 19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
@@ -230,6 +233,7 @@ id unit    file                  kind    operator              status caught by
 42 hmb     hal_hmb_set.sv:465    control eq-to-ne              killed hmb_unit_reset
 43 hmb     hal_hmb_issue.sv:393  data    zero-to-one           waived none
 44 hmb     hal_hmb_regs.sv:65    data    zero-to-one           killed hmb_unit_reset_values
+45 dma     hal_dma_wr.sv:152     control and-to-or             killed dma_retire
 == ======= ===================== ======= ===================== ====== ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
