@@ -217,21 +217,28 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,013,111
-area                             252,291.1 um2
-RAM macros                       366
-RAM macro area                   101,818.9 um2
-worst setup slack                40.0 ps
+cells                            1,094,053
+area                             266,802.1 um2
+RAM macros                       378
+RAM macro area                   102,807.8 um2
+worst setup slack                21.1 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs from ``partial_q`` of the device-to-host chunker into its
-staging flops, through 42 cells. The release RTL gave 967,786 cells and a
-worst slack of 6.0 ps, on a path of the fetch unit that is not among the
-worst paths now. The worst paths of ``make synth`` move between runs by
-100 ps or more, also where the RTL on a path has not changed, so the margin
-stays listed in ``known_issues.list``.
+The worst path runs from ``s3_bias_q`` of the buffer's translation pipeline
+through the add of the page bias into its output register, through 50 cells.
+The placement RTL gave 1,013,111 cells and 40.0 ps, from ``partial_q`` of the
+device-to-host chunker, which is not among the three worst paths now. Two
+runs on earlier RTL of this tree missed the clock and were fixed in the RTL.
+The first (-208.8 ps) came from the buffer table's running sum of 42 bits,
+which now saturates one bit above the largest buffer and needs an adder of
+29 bits. The second (-65.3 ps) came from the new delivery of the fetch unit,
+which took a block's fields through an encoded index after the function
+round robin and now takes them through an and-or tree straight from the
+one-hot grant. The worst paths of ``make synth`` move between runs by 100 ps
+or more, also where the RTL on a path has not changed, so the margin stays
+listed in ``known_issues.list``.
 
 Two paths that failed in earlier runs now have a register stage of their
 own. The host-to-device mover works out the chunk length and next cursor in
