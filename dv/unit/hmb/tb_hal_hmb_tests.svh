@@ -166,6 +166,9 @@
       make_descs(4, 1, descs);
       refuse_list("sum differs", descs, total_pages(descs) + 1, invalid);
       make_descs(4, 1, descs);
+      descs[3].bsize = 32'hFFFF_FFFF;
+      refuse_list("sum beyond the largest buffer", descs, 64'h10, invalid);
+      make_descs(4, 1, descs);
       error_low  = ListBase;
       error_high = ListBase + 512;
       refuse_list("list read error", descs, total_pages(descs),
