@@ -199,9 +199,9 @@ The review was independent of the writing of the section and had only the
 requirements and the whole plan. Cases were worked through the section, and
 each fault below was shown with its failing case and fixed in the plan.
 Every test named in these rows passes in both simulators except
-``fdp_event_flood`` in the simulator, whose event count and latency checks
-pass but whose window of 4,000 CQ entries reads 0.4997 entries per cycle
-against one every two cycles, so it is listed in ``known_issues.list``.
+``fdp_event_flood`` in Verilator, whose event count and latency checks pass
+but whose window of 4,000 CQ entries reads just below one entry every two
+cycles, so it is listed in ``known_issues.list``.
 
 .. list-table::
    :header-rows: 1
