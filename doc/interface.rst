@@ -1249,7 +1249,7 @@ a reset or bus master enable clear during   data dropped, completion as for a
 a status transfer                           Read of that function
 a reset or bus master enable clear during   data discarded or poisoned, as for a
 an update                                   Write of that function
-a Set Features 0Dh while an enable or      Command Sequence Error
+a Set Features 0Dh while an enable or       Command Sequence Error
 disable is in progress
 a buffer request during a disable           served until FW_HMB_RELEASE, then
                                             answered as disabled

@@ -822,7 +822,8 @@ again. Host memory buffer writes that landed are checked against the shadow
 through the model's translation at the end of each test, so a write that
 lands in another descriptor's region is found.
 
-======================== =======================================================check                    how
+======================== ==============================================================
+check                    how
 ======================== ==============================================================
 buffer host accesses     host memory accepts a read or write of function 0 only inside
                          an open descriptor region, and a read inside the list while an
@@ -945,31 +946,24 @@ and of writes alone, 100-cycle host read and                              target
 10 to 40-cycle write latency
 ============================================ ============================ ==============
 
-A read or write of length 0 is out of range by the specification, but the
-specification does not say how many beats such a read returns, so no test
-sends one. The proof of the translation at four descriptors named in the
-architecture is not part of these tests.
+A read or write of length 0 is out of range, with one beat whose keep is
+zero, and only the buffer unit tests send one. The proof of the translation
+at four descriptors is ``hmb_xlate`` of ``make formal``, and its simulation
+form runs as ``formal_hmb_xlate``.
 
-The 23 tests of ``dv/tests/hmb.list`` were run by ``dv/run_tests.py`` in
-both simulators on the design with the buffer unit, its DMA clients and the
-admin, features and power changes merged. 19 passed in both and four failed
-in both, and the four are listed in ``known_issues.list``.
+The 23 tests of ``dv/tests/hmb.list`` were first run by ``dv/run_tests.py``
+in both simulators on the design with the buffer unit, its DMA clients and
+the admin, features and power changes merged. 19 passed in both and four
+failed in both. ``hmb_disable_outstanding`` saw requests accepted before the
+``FW_HMB_RELEASE`` write answered as disabled, on a buffer unit older than
+its final RTL, and ``hmb_get_sel`` and both ``random_hmb`` seeds tripped the
+bound of ``outstanding_range_a`` in ``hal_admin_mover``, which allowed seven
+open writes where a 4 KiB move to an address off a 512-byte boundary takes
+nine chunks. With the final buffer unit and the bound set to the chunks of
+such a move, all 23 pass in both simulators in the ``make test`` run of
+``.ci/run``.
 
-=================================== =================================================
-test                                result
-=================================== =================================================
-``hmb_disable_outstanding``         requests accepted before the ``FW_HMB_RELEASE``
-                                    write but not yet sent to the host are answered
-                                    as disabled
-``hmb_get_sel``                     the 4 KiB attributes move under 600 to 900-cycle
-                                    host write responses fails the
-                                    ``outstanding_range_a`` assertion of
-                                    ``hal_admin_mover``
-``random_hmb_seed1``,               the same two causes
-``random_hmb_seed2``
-=================================== =================================================
-
-The figures of that run are below.
+The figures of the first run are below.
 
 ============================================ ============================ ===================
 measurement                                  simulator                    Verilator
@@ -983,7 +977,7 @@ bytes per cycle
 ``hmb_latency_rate``, 512-byte writes alone, 56.4                         56.3
 bytes per cycle
 ============================================ ============================ ===================
-=======
+
 ``fdp_wait_order`` cannot see the dispatch queue, so it judges from the
 ports. Updates are taken in the order of their back-end commands, and since
 every row is taken, each dispatch uses the row of one completion. Status
