@@ -377,116 +377,67 @@ Variable                    Value                    Reason
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-report`` on the release RTL. The
-units were laid out by ``make pnr-units`` into one ``PNR_DIR``, in four calls
-with ``PNR_UNITS`` naming groups of units (``PNR_JOBS`` 1 or 2, ``PNR_CORES``
-2 or 3), from checkouts whose RTL of each unit is that of the release, as the
-RTL column shows. Every unit passed in its first run under the present
-constraints, no step was continued or run again by hand, and every signal net
+The table is the output of ``make pnr-report`` on the RTL of this tree. The
+units were laid out by ``make pnr-units`` into one ``PNR_DIR``, from
+checkouts whose RTL of each unit is that of this tree, as the RTL column
+shows, with ``PNR_JOBS`` 1 or 2 and ``PNR_CORES`` 3, beside other work on
+the build machine. Nine units of the first call stopped before their
+synthesis when the machine's disk was full. Their folders were removed and
+they were laid out by one more call of the target. Every unit passed in the
+run shown, no step was continued or run again by hand, and every signal net
 is routed with no wiring fault. Cells are the placed standard cells without
 taps and fillers, and slacks are in ps at 2,778 ps.
 
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-hal_prp_sgl  none                     295,944 44     94.0     17.1    606.4    27.1    0   proved      same make pnr-units pass
-hal_tag_ctx  none                     259,024 128    111.1    41.0    754.4    30.3    0   proved      same make pnr-units pass
+hal_prp_sgl  none                     280,572 44     130.4    33.5    636.4    26.7    0   proved      same make pnr-units pass
+hal_tag_ctx  none                     275,496 136    158.6    50.2    692.0    24.9    0   proved      same make pnr-units pass
 hal_qstate   POOL_QUEUES=64 QUEUES=80 67,755  2      608.4    68.8    1,046.9  12.7    0   proved      same make pnr-units pass
-hal_dma      none                     121,212 77     362.4    30.5    751.6    12.6    0   proved      same make pnr-units pass
-hal_be_port  none                     62,556  16     234.4    49.6    690.7    33.0    0   proved      same make pnr-units pass
+hal_dma      none                     144,642 77     130.4    42.1    637.9    15.2    0   proved      same make pnr-units pass
+hal_be_port  none                     71,485  16     269.2    36.3    691.5    11.9    0   proved      same make pnr-units pass
 hal_cq       none                     72,111  40     311.6    60.3    712.9    20.5    0   proved      same make pnr-units pass
-hal_features none                     66,972  none   1,144.3  52.1    1,551.3  36.0    0   proved      same make pnr-units pass
-hal_admin    none                     54,920  22     759.0    34.3    936.7    19.4    0   proved      same make pnr-units pass
+hal_features none                     69,867  none   1,059.3  64.0    1,520.6  29.7    0   proved      same make pnr-units pass
+hal_admin    none                     58,300  22     738.4    53.0    934.6    20.5    0   proved      same make pnr-units pass
 hal_msix     none                     48,958  9      752.1    69.0    936.7    16.1    0   proved      same make pnr-units pass
-hal_sq_fetch none                     37,147  16     772.2    63.3    964.5    34.2    0   proved      same make pnr-units pass
-hal_arb      none                     23,698  none   900.8    53.4    1,039.1  34.8    0   proved      same make pnr-units pass
-hal_ctrl     none                     19,516  none   842.7    60.5    1,394.5  34.5    0   proved      same make pnr-units pass
-hal_decode   none                     10,164  none   934.1    36.0    1,073.1  36.5    0   proved      same make pnr-units pass
-hal_power    none                     4,194   none   725.6    55.0    933.8    38.0    0   proved      same make pnr-units pass
+hal_sq_fetch none                     43,506  16     553.4    71.7    868.6    34.1    0   proved      same make pnr-units pass
+hal_fdp      none                     37,951  none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
+hal_hmb      none                     69,639  12     431.1    46.7    824.5    25.8    0   proved      same make pnr-units pass
+hal_arb      none                     23,732  none   924.0    53.8    1,050.4  34.8    0   proved      same make pnr-units pass
+hal_ctrl     none                     19,687  none   865.6    62.0    1,399.4  34.0    0   proved      same make pnr-units pass
+hal_decode   none                     11,793  none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
+hal_power    none                     4,293   none   730.6    75.4    933.5    38.3    0   proved      same make pnr-units pass
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
 
-The units that placement changed were laid out again on the RTL of this
-tree by ``make pnr-units``, one unit per call. The first four rows below are
-the output of ``make pnr-report`` for one ``PNR_DIR``, and each of those units
-passed in its first run on its final RTL. ``hal_fdp``, ``hal_decode`` and
-``hal_be_port`` had been laid out once before on earlier placement RTL, and
-``hal_admin`` once before a change of its event arbiter. The row of
-``hal_tag_ctx`` is the output of ``make pnr-report`` for the ``PNR_DIR`` of
-its run with the check of hold on the routes, described below.
+Hold is timed once more after detailed routing, on the routes extracted with
+the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
+end misses at either corner, the router repairs the routed design. It adds
+hold buffers on the extracted parasitics with a margin of 0, mends the slew
+and load limits that it finds broken, routes the changed nets again with the
+options of the detailed route step and extracts again, and a round that
+leaves timing, limits or design rules worse is undone. A unit that meets
+hold on its routes is not changed. The log of the route step gives the worst
+hold slack of each corner before any repair (``route hold:``). In the runs
+of the table every unit met hold on its routes and no repair ran. Every unit
+repairs hold to 0 ps before routing.
 
-=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-Unit        Parameters Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
-=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-hal_fdp     none       37,951  none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
-hal_decode  none       11,793  none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
-hal_be_port none       69,406  16     252.2    38.5    695.2    5.9     0   proved      same make pnr-units pass
-hal_admin   none       54,794  22     746.0    34.2    930.9    24.2    0   proved      same make pnr-units pass
-hal_tag_ctx none       304,831 136    128.3    1.3     712.7    2.8     0   proved      same make pnr-units pass
-=========== ========== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-
-``hal_tag_ctx`` changed only through the wider back-end context of
-``hal_pkg`` (243 bits a tag instead of 192, 136 register-file macros instead
-of 128). Its first three runs repaired hold after the clock tree and after
-global routing to margins of 0, 5 and 15 ps. Each routed every net with no
-DRC violation and met setup at both corners, but each missed hold by a few ps
-after detailed routing. In the run with 5 ps the ends that missed were
-register-to-register copies in ``u_quota`` (``room_q`` through one inverter
-to ``room_late_q``), whose launch and capture registers hang from distant
-branches of the clock tree. They are not input paths, so the sender latency
-does not bear on them, and a larger margin on estimated wires did not close
-the miss.
-
-Hold is therefore timed once more after detailed routing, on the routes
-extracted with the rules of the final report (``POST_DETAIL_ROUTE_TCL``
-above). Where an end misses at either corner, the router repairs the routed
-design. It adds hold buffers on the extracted parasitics with a margin of 0,
-mends the slew and load limits that it finds broken, routes the changed nets
-again with the options of the detailed route step and extracts again, and a
-round that leaves timing, limits or design rules worse is undone. A unit that
-meets hold on its routes is not changed. The log of the route step gives the
-worst hold slack of each corner before and after the repair (``route
-hold:``). The unit margin of 5 ps was dropped from ``syn/config.mk``, so
-every unit repairs hold to 0 ps before routing.
-
-The table gives the runs of ``make pnr-units`` for ``hal_tag_ctx``, with
-slacks in ps.
-
-==================== ============ ======== ======= ======== ======= ============
-Hold repair          Placed cells Setup WC Hold WC Setup BC Hold BC Equivalence
-==================== ============ ======== ======= ======== ======= ============
-0 ps                 304,632      138.8    0.3     712.7    -1.2    proved
-5 ps                 307,961      236.1    -0.7    729.4    1.2     proved
-15 ps                313,494      201.8    -7.1    778.9    -3.9    not finished
-0 ps, then on routes 304,831      128.3    1.3     712.7    2.8     proved
-==================== ============ ======== ======= ======== ======= ============
-
-Before the repair, the routes of the last run had 0.3 ps at WC and -1.2 ps at
-BC (at ``room_late_q[5]`` of ``u_quota``), the final figures of the first
-run. The repair kept two rounds. They added 3 hold buffers and resized 2
-cells for hold, added 52 buffers and resized 48 cells for slew and load
-limits, and put 144 buffers behind constant cells that drive macro pins and
-ports. Against the first run it cost 10.5 ps of WC setup slack.
-``hal_decode`` was laid out once more by ``make pnr-units`` with the check.
-Its routes met hold (37.2 ps at WC and 35.9 ps at BC), no repair ran, and the
-run gave exactly the figures of its row above. The other rows come from runs
-without the check.
-
-The other nine units were not laid out again. Their own RTL files are those
-of the release and ``hal_pkg`` gained only types and fields that they do not
-use, but the hash of ``make pnr-report`` covers ``hal_pkg``, so their release
-rows read as other RTL in a report of this tree.
+The check was added for ``hal_tag_ctx``, whose earlier runs on the
+placement RTL repaired hold after the clock tree and after global routing to
+margins of 0, 5 and 15 ps and each missed hold by a few ps after detailed
+routing. In the run with 5 ps the ends that missed were register-to-register
+copies in ``u_quota`` (``room_q`` through one inverter to ``room_late_q``),
+whose launch and capture registers hang from distant branches of the clock
+tree. They are not input paths, so the sender latency does not bear on them,
+and a larger margin on estimated wires did not close the miss. On that RTL,
+a run with the check had 0.3 ps at WC and -1.2 ps at BC on its routes
+(at ``room_late_q[5]``), and the repair ended with 1.3 ps and 2.8 ps
+(304,831 cells, 128.3 ps of WC setup slack).
 
 ``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
-(below). The runs took 4 to 50 minutes each, and 99 minutes for
-``hal_tag_ctx``, on a machine shared with other work. The clock trees of
-``hal_tag_ctx`` and ``hal_prp_sgl`` reach their registers 353 to 797 ps after
-the clock port at WC, against the sender latency of 240 ps, so their hold
-repairs add many buffers (92,241 in ``hal_tag_ctx``, whose earlier run with a
-latency of 400 ps had 167,029 placed cells), and they have the smallest WC
-setup slack of the table. The trees of ``hal_msix``, ``hal_decode`` and
-``hal_power`` reach their registers 234 to 242 ps after the clock port, close
-to the sender latency, so input hold in those units is met by their own tree
-delay rather than by the input paths.
+(below). The clock trees of ``hal_tag_ctx`` and ``hal_prp_sgl`` reach their
+registers several hundred ps after the clock port at WC, against the sender
+latency of 240 ps, so their hold repairs add many buffers, and they have the
+smallest WC setup slack of the table together with ``hal_dma``.
 
 Earlier layouts, on older RTL and with a minimum input delay of 0 from
 ``clk_i`` or a sender latency of 400 ps at both corners, showed where the
@@ -509,7 +460,7 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 40.0 ps).
+run recorded under Whole design (worst slack 21.1 ps).
 
 Parameters
 ~~~~~~~~~~
