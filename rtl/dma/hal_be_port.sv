@@ -305,7 +305,11 @@ module hal_be_port
           tag: be_rd_tid_i,
           offset: be_rd_tuser_i.offset,
           poison: 1'b0,
-          last: be_rd_tlast_i
+          last: be_rd_tlast_i,
+          meta_valid: be_rd_tuser_i.meta_valid,
+          meta: be_rd_tuser_i.meta,
+          meta_chunk: 1'b0,
+          no_write: 1'b0
       };
 
   hal_be_merge #(
@@ -435,7 +439,12 @@ module hal_be_port
   assign be_wr_tdata_o = wr_beat.data;
   assign be_wr_tkeep_o = wr_beat.keep;
   assign be_wr_tid_o = wr_beat.tag;
-  assign be_wr_tuser_o = '{poison: wr_beat.poison, offset: wr_beat.offset};
+  assign be_wr_tuser_o = '{
+          meta_valid: wr_beat.meta_valid,
+          meta: wr_beat.meta,
+          poison: wr_beat.poison,
+          offset: wr_beat.offset
+      };
   assign be_wr_tlast_o = wr_beat.last;
   assign stream_pop = be_wr_tvalid_o && be_wr_tready_i;
   assign stream_count = 2'(32'(wr_count) + 32'(xlate_valid));

@@ -303,7 +303,11 @@ module hal_fdp_source
         tag: read_q.tag,
         offset: read_q.offset,
         poison: 1'b0,
-        last: read_q.packet_last
+        last: read_q.packet_last,
+        meta_valid: 1'b0,
+        meta: '0,
+        meta_chunk: 1'b0,
+        no_write: 1'b0
     };
     formed.job_last = read_q.job_last;
   end

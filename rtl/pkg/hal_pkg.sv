@@ -107,6 +107,17 @@ package hal_pkg;
   localparam int unsigned HMB_WRITES = 16;
   localparam int unsigned HMB_MAXD_W = 6;
 
+  // protection information and metadata
+  localparam int unsigned PI_BYTES = 8;
+  localparam int unsigned PI_W = 64;
+  localparam int unsigned GUARD_W = 16;
+  localparam logic [GUARD_W-1:0] GUARD_POLY = 16'h8BB7;
+  localparam int unsigned LBADS_512 = 9;
+  localparam int unsigned LBADS_4K = 12;
+  localparam int unsigned META_GROUP_BLOCKS = 8;
+  localparam int unsigned META_GROUP_BYTES = META_GROUP_BLOCKS * PI_BYTES;
+  localparam int unsigned META_LEN_W = 7;
+
   // dma clients
   localparam int unsigned DMA_RD_CLIENTS = 5;
   localparam int unsigned DMA_RD_FETCH = 0;
@@ -349,6 +360,7 @@ package hal_pkg;
   localparam logic [7:0] SC_SGL_TYPE_INVALID = 8'h11;
   localparam logic [7:0] SC_PRP_OFFSET_INVALID = 8'h13;
   localparam logic [7:0] SC_SGL_OFFSET_INVALID = 8'h16;
+  localparam logic [7:0] SC_METADATA_SGL_LENGTH_INVALID = 8'h10;
   localparam logic [7:0] SC_FDP_DISABLED = 8'h29;
   localparam logic [7:0] SC_LBA_OUT_OF_RANGE = 8'h80;
 
@@ -360,6 +372,12 @@ package hal_pkg;
   localparam logic [7:0] SC_INVALID_QUEUE_DELETION = 8'h0C;
   localparam logic [7:0] SC_FEATURE_NOT_SAVEABLE = 8'h0D;
   localparam logic [7:0] SC_FEATURE_NOT_CHANGEABLE = 8'h0E;
+  localparam logic [7:0] SC_INVALID_PI = 8'h81;
+
+  // media and data integrity errors
+  localparam logic [7:0] SC_GUARD_CHECK = 8'h82;
+  localparam logic [7:0] SC_APP_TAG_CHECK = 8'h83;
+  localparam logic [7:0] SC_REF_TAG_CHECK = 8'h84;
 
   function automatic hal_status_t status_generic(logic [7:0] sc);
     return '{dnr: (sc != SC_SUCCESS) && (sc != SC_DATA_TRANSFER_ERROR),
@@ -368,6 +386,10 @@ package hal_pkg;
 
   function automatic hal_status_t status_specific(logic [7:0] sc);
     return '{dnr: 1'b1, more: 1'b0, crd: 2'b00, sct: SCT_CMD_SPECIFIC, sc: sc};
+  endfunction
+
+  function automatic hal_status_t status_media(logic [7:0] sc);
+    return '{dnr: 1'b1, more: 1'b0, crd: 2'b00, sct: SCT_MEDIA, sc: sc};
   endfunction
 
   localparam hal_status_t STATUS_SUCCESS = '0;
@@ -390,8 +412,18 @@ package hal_pkg;
     logic [SEG_SLOT_CNT_W-1:0] seg_min;
   } hal_quota_t;
 
+  typedef enum logic [1:0] {
+    PI_NONE  = 2'd0,
+    PI_TYPE1 = 2'd1,
+    PI_TYPE2 = 2'd2,
+    PI_TYPE3 = 2'd3
+  } hal_pi_type_e;
+
+  // meta: 8 bytes of metadata with every block
   typedef struct packed {
     logic valid;
+    hal_pi_type_e pi_type;
+    logic meta;
     logic [3:0] lbads;
     logic [63:0] nsze;
   } hal_ns_t;
@@ -426,6 +458,15 @@ package hal_pkg;
   localparam logic [7:0] FW_NS_NSZE_LO = 8'h00;
   localparam logic [7:0] FW_NS_NSZE_HI = 8'h04;
   localparam logic [7:0] FW_NS_FORMAT = 8'h08;
+
+  // FW_NS_FORMAT fields
+  localparam int unsigned NS_FORMAT_LBADS = 0;
+  localparam int unsigned NS_FORMAT_META = 4;
+  localparam int unsigned NS_FORMAT_PI = 8;
+  localparam int unsigned NS_FORMAT_VALID = 31;
+
+  // FW_CFG_ERROR bit of a rejected namespace format write
+  localparam int unsigned CFG_ERROR_NS_FORMAT = 10;
 
   localparam logic [FW_ADDR_W-1:0] FW_PS_BASE = 16'h0700;
 
@@ -786,6 +827,16 @@ package hal_pkg;
     logic aer;
   } hal_ctx_cpl_t;
 
+  // protection information of a command, taken at decode; meta_host: the
+  // metadata moves between the host and the block
+  typedef struct packed {
+    logic meta;
+    logic meta_host;
+    hal_pi_type_e pi_type;
+    logic [3:0] lbads;
+    haddr_t mptr;
+  } hal_ctx_pi_t;
+
   typedef struct packed {
     fn_t fn;
     logic [7:0] opcode;
@@ -794,12 +845,17 @@ package hal_pkg;
     logic [31:0] cdw11;
     logic [31:0] cdw12;
     logic [31:0] cdw13;
+    logic [31:0] cdw14;
+    logic [31:0] cdw15;
     hal_dir_e dir;
     logic [XFER_LEN_W-1:0] length;
     hal_place_t place;
     hal_fdp_copy_t fdp;
+    hal_ctx_pi_t pi;
   } hal_ctx_be_t;
 
+  // meta: metadata moves between the host and the block; meta_walk: its
+  // address is read from the sgl descriptor at mptr
   typedef struct packed {
     fn_t fn;
     hal_dir_e dir;
@@ -808,7 +864,15 @@ package hal_pkg;
     logic [XFER_LEN_W-1:0] length;
     logic [63:0] dptr1;
     logic [63:0] dptr2;
+    logic meta;
+    logic meta_walk;
+    logic [3:0] lbads;
   } hal_ctx_data_t;
+
+  typedef struct packed {
+    hal_ctx_data_t data;
+    haddr_t mptr;
+  } hal_ctx_walk_t;
 
   typedef struct packed {
     hal_ctx_cpl_t cpl;
@@ -832,6 +896,28 @@ package hal_pkg;
     hal_status_t status;
     logic [31:0] dw0;
   } hal_cpl_req_t;
+
+  // first failing protection check of a command
+  typedef struct packed {
+    tag_t tag;
+    logic [7:0] sc;
+  } hal_pi_err_t;
+
+  // a walked command ready for the back end, with the metadata buffer
+  // address that the walker read from the descriptor at mptr
+  typedef struct packed {
+    tag_t tag;
+    fn_t fn;
+    logic meta_valid;
+    haddr_t meta_addr;
+  } hal_disp_t;
+
+  // a host-to-device command joining its function's write-data list
+  typedef struct packed {
+    tag_t tag;
+    fn_t fn;
+    haddr_t meta_addr;
+  } hal_h2d_start_t;
 
   // completion and interrupts
 
@@ -907,6 +993,8 @@ package hal_pkg;
     logic [31:0] cdw11;
     logic [31:0] cdw12;
     logic [31:0] cdw13;
+    logic [31:0] cdw14;
+    logic [31:0] cdw15;
     hal_place_t place;
   } hal_be_cmd_t;
 
@@ -916,16 +1004,25 @@ package hal_pkg;
     logic [31:0] dw0;
   } hal_be_cpl_t;
 
+  // meta_valid marks the beat that holds a block's last data byte, and meta
+  // then carries that block's 8 bytes of metadata, byte 0 in bits 7:0
   typedef struct packed {
+    logic meta_valid;
+    logic [PI_W-1:0] meta;
     logic poison;
     logic [XFER_OFF_W-1:0] offset;
   } hal_be_wr_user_t;
 
   typedef struct packed {
+    logic meta_valid;
+    logic [PI_W-1:0] meta;
     logic [XFER_OFF_W-1:0] offset;
   } hal_be_rd_user_t;
 
-  // one beat of a back-end data packet inside the block
+  // one beat of a back-end data packet inside the block. meta_chunk: a
+  // host-to-device beat of metadata read from the host, lane i holding
+  // metadata byte (offset & ~63) + i; no_write: a device-to-host beat whose
+  // bytes are not written to the host
   typedef struct packed {
     logic [HOST_DATA_W-1:0] data;
     logic [HOST_STRB_W-1:0] keep;
@@ -933,7 +1030,44 @@ package hal_pkg;
     logic [XFER_OFF_W-1:0] offset;
     logic poison;
     logic last;
+    logic meta_valid;
+    logic [PI_W-1:0] meta;
+    logic meta_chunk;
+    logic no_write;
   } hal_be_beat_t;
+
+  // prinfo, cdw12 bits 29:26 of read, write and write zeroes
+  typedef struct packed {
+    logic pract;
+    logic check_guard;
+    logic check_app;
+    logic check_ref;
+  } hal_prinfo_t;
+
+  // command fields of the protection checks, written at dispatch
+  typedef struct packed {
+    tag_t tag;
+    fn_t fn;
+    logic meta;
+    logic meta_host;
+    hal_pi_type_e pi_type;
+    hal_prinfo_t prinfo;
+    logic [3:0] lbads;
+    logic [31:0] ilbrt;
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+    haddr_t meta_addr;
+  } hal_pi_cmd_t;
+
+  // gathered device-to-host metadata write of up to eight blocks, which
+  // never crosses a 512-byte host boundary; data[k] is host beat k of the
+  // write, host aligned
+  typedef struct packed {
+    tag_t tag;
+    haddr_t addr;
+    logic [META_LEN_W-1:0] length;
+    logic [1:0][HOST_DATA_W-1:0] data;
+  } hal_pi_meta_wr_t;
 
   // admin data moves between a buffer and a command's data
 
