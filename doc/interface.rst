@@ -114,9 +114,10 @@ be_cmd_*           out valid, ready (in), ``hal_be_cmd_t``
 be_cpl_*           in  valid, ready (out), ``hal_be_cpl_t``
 be_wr_t*           out AXI4-Stream: valid, ready (in), data[511:0],
                        keep[63:0], id[9:0] (tag), user (``hal_be_wr_user_t``:
-                       poison, offset[16:0]), last
+                       meta_valid, meta[63:0], poison, offset[16:0]), last
 be_rd_t*           in  AXI4-Stream: valid, ready (out), data[511:0],
-                       keep[63:0], id[9:0] (tag), user (offset[16:0]), last
+                       keep[63:0], id[9:0] (tag), user (``hal_be_rd_user_t``:
+                       meta_valid, meta[63:0], offset[16:0]), last
 be_credit_valid_i  in  credits returned this cycle
 be_credit_count_i  in  number of credits returned, 1 to 255
 be_ruh_*           in  valid, ready (out), ``hal_ruh_update_t``: reclaim
@@ -376,6 +377,12 @@ failed command never touches host memory.
 15  PRP list needed, PRP2 not 8-byte aligned               Invalid PRP Offset
 16  I/O Management Send with MO 1h and an SGL: SGL1 not a  Invalid Field in Command
     data block, or its address odd
+17  metadata moves, PSDT 00b or 01b, MPTR not dword        Invalid Field in Command
+    aligned
+18  metadata moves, PSDT 10b, MPTR not 16-byte aligned     Invalid Field in Command
+19  Read, Write, Write Zeroes on PI type 1 with the        Invalid Protection
+    reference tag check enabled and ILBRT not equal to     Information
+    SLBA bits 31:0
 === ====================================================== =========================
 
 The transfer length is (NLB + 1) times the namespace's LBA data size for Read
@@ -410,8 +417,9 @@ and all its host-to-device data has been sent or discarded. The CQ entry
 holds DW0 (the back end's DW0 for I/O, the feature value or 0 for admin),
 the SQ head (the landed head of its SQ when the entry is posted), SQ ID, CID,
 phase and status. The status is Data Transfer Error when any of the
-command's host data transfers failed, otherwise the back end's status
-unchanged. The controller sets DNR in every error status it generates, except
+command's host data or metadata transfers failed, otherwise the status of a
+failed protection check (see `End-to-end protection information`_),
+otherwise the back end's status unchanged. The controller sets DNR in every error status it generates, except
 Data Transfer Error.
 
 Entries of one CQ are written in the order their commands complete, never
@@ -859,6 +867,157 @@ host master while it is clear with host error and leaves the buffer enabled.
 ``rst_ni`` disables the buffer and drops the record, and ``hmb_req_ready_o``
 and ``hmb_wdata_ready_o`` are low while the block is in reset.
 
+End-to-end protection information
+----------------------------------
+
+A namespace can carry 8 bytes of metadata with every logical block, and the
+metadata can hold protection information (PI) of type 1, 2 or 3 in the 16b
+Guard format. Firmware owns Identify and Format NVM and describes each
+namespace in its format register (see `Namespaces, features and power`_):
+the LBA data size, whether the namespace has metadata, and its PI type. The
+metadata always travels in a separate buffer at MPTR (Identify MC = 02h).
+Extended LBA formats, metadata sizes other than 0 and 8 bytes, PI in the last
+bytes of larger metadata, and the 32b and 64b Guard formats are not
+supported, and firmware must not offer them. Firmware changes a namespace's
+format only while no command of that namespace is in flight. The rules below
+follow the section End-to-end Data Protection and the Read, Write and Write
+Zeroes commands of the NVM Command Set Specification.
+
+Command fields
+~~~~~~~~~~~~~~
+
+Read, Write and Write Zeroes take PRINFO from CDW12 bits 29:26 (``hal_prinfo_t``:
+PRACT bit 29, and the guard, application tag and reference tag checks in bits
+28, 27 and 26), the initial logical block reference tag ILBRT from CDW14, and
+LBAT and LBATM from CDW15 bits 15:0 and 31:16. On a namespace without PI,
+PRINFO is ignored. Block k of a command is counted from 0 at SLBA.
+
+Metadata moves between the host and the block for Read and Write on a
+namespace with metadata, except with PRACT set on a namespace with PI. Write
+Zeroes never moves metadata. The metadata of block k is then the 8 bytes at
+the metadata address plus 8k. With PSDT 00b or 01b the metadata address is
+MPTR, which must be dword aligned (decode check 17). With PSDT 10b, MPTR must
+be 16-byte aligned (check 18) and holds one SGL descriptor, read by the block
+before the data pointer's list. It must be a Data Block descriptor (type 0,
+subtype 0) of at least (NLB + 1) x 8 bytes, and its address, at any byte
+alignment, is the metadata address.
+
+============================================ ======================================
+metadata descriptor at MPTR (PSDT 10b)       status
+============================================ ======================================
+read answered with an error or retired       Data Transfer Error
+type or subtype other than 0                 SGL Descriptor Type Invalid
+length below (NLB + 1) x 8                   Metadata SGL Length Invalid
+============================================ ======================================
+
+The descriptor is checked before the data SGL or PRP list is walked, so its
+status wins over a walk error of the same command. A command that fails a
+data or metadata pointer check reaches the back end with neither and touches
+no host data or metadata.
+
+Protection information
+~~~~~~~~~~~~~~~~~~~~~~
+
+=========== =====================================================================
+bytes       field
+=========== =====================================================================
+0 to 1      guard, byte 0 most significant: CRC-16 T10-DIF of the block's data
+2 to 3      application tag, big endian
+4 to 7      reference tag, big endian
+=========== =====================================================================
+
+The guard is the CRC of the block's data bytes in offset order with
+polynomial 8BB7h, initial value 0, no reflection and no final XOR. For
+example, the nine bytes 31h to 39h ("123456789") have guard D0DBh, and a
+block of zeros has guard 0000h.
+
+A block is checked when the command reads data from the back end, or writes
+host data with PRACT clear, on a namespace with PI. It is not checked at all
+when its application tag is FFFFh on PI type 1 or 2, or when its application
+tag is FFFFh and its reference tag FFFF_FFFFh on PI type 3. Otherwise its
+checks run in the order below, and the first that fails gives the block's
+status.
+
+=== =================================================== ==============================
+#   check (enabled by PRCHK)                            status (SCT 2h)
+=== =================================================== ==============================
+1   guard equals the CRC of the block's data            End-to-end Guard Check Error
+                                                        (82h)
+2   application tag and LBATM equals LBAT and LBATM     End-to-end Application Tag
+                                                        Check Error (83h)
+3   PI type 1 or 2: reference tag equals ILBRT + k      End-to-end Reference Tag
+    modulo 2^32; PI type 3 has no reference tag check   Check Error (84h)
+=== =================================================== ==============================
+
+A Write with PRACT set on a namespace with PI checks nothing and generates
+each block's PI: the guard of its data, LBAT as application tag, and ILBRT + k
+as reference tag for PI type 1 and 2 or ILBRT for every block for PI type 3.
+A command's PI status is that of its first failing block in data order. A
+Data Transfer Error of the same command wins over it, and it wins over the
+back end's status. Every PI status carries DNR.
+
+Metadata on the back-end streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block of a namespace with metadata carries its 8 bytes of metadata in
+TUSER in both directions, whatever PRACT says: ``meta_valid`` is set and
+``meta`` holds metadata byte i in bits 8i + 7:8i on the beat that holds the
+block's last data byte, and both are zero on every other beat. Blocks of 512
+bytes and 4 KiB begin and end on 64-byte beat boundaries of the transfer, so
+a beat carries at most one block's metadata. On a namespace without metadata
+``meta_valid`` is always clear.
+
+============================== ======================== ==============================
+namespace and PRACT            Write: TUSER meta        Read: TUSER meta from the
+                               carries                  back end
+============================== ======================== ==============================
+metadata, no PI                host metadata, unchecked written to the host, unchecked
+PI, PRACT clear                host metadata, checked   checked, written to the host
+PI, PRACT set                  generated PI             checked, not written
+============================== ======================== ==============================
+
+Host to device
+~~~~~~~~~~~~~~
+
+The block reads the metadata of blocks 8j to 8j + 7 of a Write before the
+first host read of data that holds a byte of block 8j, and checks or
+generates each block's PI as its data goes to the back end. The block adds at
+most 4 cycles to the write stream and keeps one beat per cycle. When a check
+fails, the packet that holds the failing block's last byte and every later
+packet of the command carry TUSER.poison, so the back end discards the write,
+and the command completes with the PI status. A failed metadata read poisons
+every packet from the first one that holds a byte of a block of that
+metadata, and the command completes with Data Transfer Error. A host read
+error of data poisons as described in `Errors`_.
+
+Device to host
+~~~~~~~~~~~~~~
+
+The block checks each block of a Read at its last beat and adds at most 4
+cycles to the read stream, at one beat per cycle. Metadata written to the
+host is gathered over consecutive blocks into writes that close after eight
+blocks, at a 512-byte host address boundary of the metadata buffer and at the
+end of the back-end packet, so every metadata write holds 8 to 64 bytes. The
+command's completion waits for these writes like data writes.
+
+When a check fails, the rest of the failing packet is taken from the back end
+and not written to the host, later packets of the command are taken and
+dropped, and the command completes with the PI status after the back end's
+completion. The data of the failing block and of earlier blocks can already
+have reached the host. Metadata of the failing block and of later blocks is
+not written, and metadata of earlier blocks may or may not be written.
+Nothing is written outside the command's data and metadata buffers.
+
+Resets and protection information
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A controller reset or FLR of a function discards the function's write data
+that has not been read from the host, including its metadata reads. Packets
+already started go to the back end, checked or generated as usual, and the
+abort to the back end, FLR done and CSTS.RDY = 0 wait until the last of them
+has left the block. Read data of the function is dropped at the stream input
+as described in `Read data`_. ``rst_ni`` clears every PI state.
+
 Interrupts
 ----------
 
@@ -918,8 +1077,9 @@ Commands
 
 ``be_cmd_o`` carries ``hal_be_cmd_t``. Kind ``BE_CMD_IO`` is a command with
 its tag, function, opcode, NSID, SLBA, NLB (zero-based), transfer length in
-bytes, CDW10 to CDW13 as received and the resolved placement of a write (see
-`Flexible Data Placement`_). Kind ``BE_CMD_ABORT_FN`` tells the back
+bytes, CDW10 to CDW15 as received and the resolved placement of a write (see
+`Flexible Data Placement`_). CDW14 and CDW15 let the back end form the PI of
+Write Zeroes, which moves no data. Kind ``BE_CMD_ABORT_FN`` tells the back
 end that every outstanding tag of the function is abandoned. It is sent once
 per reset of the function, after the function's last started write packet.
 The back end must still complete every tag of that function. While the back
@@ -939,7 +1099,10 @@ accepted its command, as packets of at most 512 bytes. Packets of different
 tags may interleave at packet boundaries. TUSER.offset is the transfer offset
 of the packet's first byte on every beat, byte lane i of a beat holds the
 transfer byte whose offset is i modulo 64, and TKEEP marks the valid lanes.
-TUSER.poison marks a packet whose host read failed. The data of I/O
+TUSER.poison marks a packet whose host read failed or that follows a failed
+protection check of its command. TUSER.meta_valid and TUSER.meta carry the
+metadata of each block as described in `Metadata on the back-end streams`_.
+The data of I/O
 Management Send with MO 1h carries translated identifiers (``hal_ruh_xlate_t``)
 in place of the host's. Every packet, whatever its
 length, offset or poison, occupies one 512-byte unit of the write buffer. The
@@ -953,7 +1116,7 @@ Read data
 
 Device-to-host data of a tag comes in offset order, in packets that are whole
 multiples of 512 bytes except the last of the transfer, with the same lane,
-TKEEP and TUSER.offset rules. Packets of different tags may interleave. Data
+TKEEP, TUSER.offset and TUSER.meta rules. Packets of different tags may interleave. Data
 of a tag that has already completed with an error, of a function whose bus
 master enable is clear, or of a function being reset is accepted and dropped.
 Once a packet of a tag has been dropped, every later packet of that tag is
@@ -1023,7 +1186,10 @@ Namespaces, features and power
 
 Namespace n + 1 (n from 0 to 15) has NSZE at 0600h + 10h x n (low dword) and
 +4 (high dword), and its format at +8: bit 31 valid, bits 3:0 LBA data size
-shift (9 for 512 bytes, 12 for 4 KiB).
+shift (9 for 512 bytes, 12 for 4 KiB), bit 4 set for 8 bytes of metadata per
+block, and bits 9:8 the PI type (0 for none, 1, 2 or 3). A format write with
+a PI type other than 0 and bit 4 clear is rejected, leaves the format as it
+was and sets ``FW_CFG_ERROR`` bit 10 (``CFG_ERROR_NS_FORMAT``).
 
 The features region 0800h to 0FFFh holds, per function at 0800h + 40h x f,
 the default and saved values of the saveable features and a saved-valid
@@ -1265,6 +1431,18 @@ a non-operational power state requested     with HMNARE, the request waits for
 with buffer requests outstanding            every non-admin access; without,
                                             it does not wait
 two accesses to one 512-byte window         take effect in request order
+a failed protection check and a host read   Data Transfer Error
+error in one command
+a failed check in a Read packet while later those packets are taken and dropped
+packets of the tag are already taken        whole, and the completion counts
+                                            them as taken
+an FLR of a function with checked or        the abort, FLR done and
+generated write beats inside the block      CSTS.RDY = 0 follow their last beat
+the metadata of eight blocks split over two either order of the two reads is
+host reads at a 512-byte boundary           free; both precede the data of
+                                            their blocks
+a namespace format write while a command    not allowed; the command's use of
+of that namespace is in flight              the format is then undefined
 status reads or RUH Updates of several      freed places go to the waiting
 functions waiting for the status job queue  functions in round robin, and a
 or the update translation table             command picked for the first time
@@ -1282,7 +1460,7 @@ status                              SCT   SC   produced by
 Successful Completion               0     00h  every command that succeeds
 Invalid Command Opcode              0     01h  decode check 3
 Invalid Field in Command            0     02h  decode checks 1, 2, 6, 7, 9,
-                                               10, 16; queue creation;
+                                               10, 16 to 18; queue creation;
                                                features
 Data Transfer Error                 0     04h  AXI error or retire on the
                                                command's data or PRP list,
@@ -1298,7 +1476,9 @@ Command Sequence Error              0     0Ch  Number of Queues after queue
 Invalid SGL Segment Descriptor      0     0Dh  SGL walk
 Invalid Number of SGL Descriptors   0     0Eh  SGL walk
 Data SGL Length Invalid             0     0Fh  decode check 11, SGL walk
-SGL Descriptor Type Invalid         0     11h  decode check 12, SGL walk
+Metadata SGL Length Invalid         0     10h  metadata descriptor at MPTR
+SGL Descriptor Type Invalid         0     11h  decode check 12, SGL walk,
+                                               metadata descriptor at MPTR
 Invalid PRP Offset                  0     13h  decode checks 13 to 15, walk,
                                                queue creation
 FDP Disabled                        0     29h  decode check 8
@@ -1312,4 +1492,10 @@ Feature Identifier Not Saveable     1     0Dh  Set Features Number of Queues
                                                or Host Memory Buffer with SV
 Feature Not Changeable              1     0Eh  Set Features on a virtual
                                                function for FID 02h, 0Ch, 10h
+Invalid Protection Information      1     81h  decode check 19
+End-to-end Guard Check Error        2     82h  protection check 1
+End-to-end Application Tag Check    2     83h  protection check 2
+Error
+End-to-end Reference Tag Check      2     84h  protection check 3
+Error
 =================================== ===== ==== ================================
