@@ -108,6 +108,8 @@ hal_fdp         placement registers and namespace rows, reclaim unit handle
                 status memory, status data source, placement event queue
 hal_hmb         host memory buffer registers, Set Features 0Dh sequence,
                 descriptor table, offset translation, access queues
+hal_pi          guard networks, protection checks and generation, metadata
+                gathering, per-command fields of both data directions
 hal_top         wiring only
 =============== ==================================================================
 
@@ -250,7 +252,9 @@ dma_data_err       a host read of the tag's write data, or a host write of its
                    read data, failed or was retired
 wr_issue, wr_done  a host write of the tag's read data was issued, and its
                    response arrived
-h2d_done           the tag's host-to-device data is finished
+h2d_done           the tag's host-to-device data is finished, taken at the
+                   output of hal_pi
+pi_err             the tag's first failing protection check and its status
 ================== ============================================================
 
 After a back-end error on a host-to-device command, be_port sends
@@ -545,6 +549,91 @@ random 4 KiB reads with one 64-byte buffer at least one command per 100 cycles
 read per command                           (``perf_rand_read_hmb``)
 ========================================== =============================================
 
+End-to-end protection information
+---------------------------------
+
+Protection information adds the unit ``hal_pi`` (``rtl/pi``) on both data
+streams between ``hal_prp_sgl`` and ``hal_be_port``, and extends
+``hal_decode``, ``hal_tag_ctx``, ``hal_prp_sgl``, ``hal_be_port``,
+``hal_admin`` and ``hal_top``. The behaviour at the ports is given in the
+interface specification (section End-to-end protection information).
+
+Decode and walk
+~~~~~~~~~~~~~~~
+
+The namespace row (``hal_ns_t``) gains the metadata flag and the PI type.
+The decoder applies checks 17 to 19 after the existing ones and writes the
+command's PI fields into the back-end context (``hal_ctx_pi_t``, with CDW14
+and CDW15) and the metadata flag, the walk flag and the LBA data size into
+the data context. A command whose metadata address is read from an SGL
+descriptor (PSDT 10b) always goes to the walker, also when its data pointer
+needs no list. The walk copy of the context holds MPTR beside the data
+fields (``hal_ctx_walk_t``). The walker reads the descriptor before the data
+list and passes its address with the dispatch (``hal_disp_t``).
+
+Dispatch
+~~~~~~~~
+
+``hal_be_port`` takes the metadata address from the walker's dispatch when
+it carries one and from the context otherwise. In the cycle it sends a
+command to the back end or to the placement unit it writes the command's
+fields (``hal_pi_cmd_t``) into the table of ``hal_pi``, indexed by tag, and
+it passes the metadata address to the mover with the start of a
+host-to-device command (``hal_h2d_start_t``).
+
+Host to device
+~~~~~~~~~~~~~~
+
+The mover reads the metadata of blocks 8j to 8j + 7 as its own chunk, cut at
+512-byte host boundaries, before the first data chunk that holds a byte of
+block 8j. A metadata chunk takes a read slot and no write-buffer credit and
+leaves the mover as one beat marked ``meta_chunk``, rotated so that lane i
+holds metadata byte 64j + i. ``hal_pi`` keeps per function the context of the
+one write that the mover serves for it: two metadata beats for the group in
+use and the next, the running guard, the block position, the first error and
+the poison state. A chunk can end block 8j - 1 and start block 8j, so the two
+beats are needed, and a group is freed at the last beat of its eighth block.
+The guard network takes any run of valid byte lanes in one cycle. At a
+block's last beat the unit generates the PI or checks the host's, and puts
+the block's metadata on the beat. ``h2d_done`` and the function's busy flag
+are taken at the output of ``hal_pi``, so the abort that follows a
+function's last packet, FLR done and the release of an update translation
+row wait for beats still in the unit, and a metadata chunk ends its share of
+the busy flag when ``hal_pi`` consumes it.
+
+Device to host
+~~~~~~~~~~~~~~
+
+``hal_pi`` sits between the input stage of the read stream in
+``hal_be_port``, which counts and drops packets as before, and the chunker.
+A 4 KiB block can span packets of one tag with packets of other tags in
+between, so the running guard of every tag is kept in a 1,024 x 16-bit RAM,
+read as a packet starts and written as it ends, with a bypass between
+back-to-back packets of one tag. A packet at a multiple of the block size
+starts a fresh guard. Metadata that goes to the host is gathered in one
+64-byte register into writes of up to eight blocks that also close at a
+512-byte host boundary and at the packet's end. The chunker sends them
+through the device-to-host write client and counts them in the tag's
+outstanding writes ahead of the packet's ``data_dec``. A failed check never
+removes beats that ``hal_be_port`` has counted: the rest of the packet goes
+on marked ``no_write``, so the chunker still sees its end, ``hal_pi`` marks
+the tag errored in ``hal_be_port`` so that its later packets are dropped at
+the input, and packets already past the input are passed on as
+``no_write``.
+
+Budgets
+~~~~~~~
+
+========================================== =============================================
+path                                       requirement
+========================================== =============================================
+cycles added to each stream by hal_pi      at most 4, one beat per cycle
+sequential 128 KiB writes with PI, 400-    at least 40 bytes per cycle, on 512-byte and
+cycle host reads, every check, PRACT clear 4 KiB blocks
+random 4 KiB reads with PI on 64 SQs,      at least one command per 100 cycles, on
+2,000-cycle back end, every check          512-byte and 4 KiB blocks
+========================================== =============================================
+
 Memories
 --------
 
@@ -569,4 +658,6 @@ namespace rows and staging        hal_fdp      17 x 36 b            flops
 reclaim unit handle status        hal_fdp      4 banks of 16 x 96 b flops
 placement event queue             hal_fdp      4 x 24 b             flops
 update translation table          hal_be_port  16 x 53 b            flops
+command fields, two copies        hal_pi       1,024 entries each   ``hal_ram_1r1w``
+running guard of read data        hal_pi       1,024 x 16 b         ``hal_ram_1r1w``
 ================================= ============ ==================== ================
