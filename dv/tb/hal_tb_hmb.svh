@@ -279,6 +279,7 @@
     function void power_on();
       phase = HMB_OFF;
       record_valid = 0;
+      last_returned = 0;
       hmmin = 0;
       hmminds = 0;
       hmmaxd = 0;
@@ -437,6 +438,7 @@
     longint unsigned first_beat_cycle;
     longint unsigned done_cycle;
     bit accepted;
+    bit beats_offered;
     bit done;
     bit lost;
     int beats_seen;
@@ -448,7 +450,9 @@
     longint unsigned expected_writer[];
     logic [7:0] got[];
 
+    // a request of length 0 still has one beat, with keep zero
     function int beats();
+      if (length == 0) return 1;
       return int'(((offset % 64) + u64'(length) + 63) / 64);
     endfunction
 

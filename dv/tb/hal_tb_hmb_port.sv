@@ -23,6 +23,9 @@ module hal_tb_hmb_port
   int unsigned wdata_gap_pct = 0;
   int unsigned rdata_ready_pct = 100;
   int unsigned wrsp_ready_pct = 100;
+  // offer a write's data from the cycle it is posted, ahead of its request;
+  // change it only while the port is quiet
+  bit wdata_early = 0;
 
   hal_tb_hmb_req queued[$];
   hal_tb_hmb_req reads[$];
@@ -66,6 +69,22 @@ module hal_tb_hmb_port
     req.id = int'(req.serial % 256);
     req.post_cycle = cycle;
     queued.push_back(req);
+    if (wdata_early && req.write) offer_beats(req);
+  endfunction
+
+  // the beats that cover a write's bytes, in request order
+  function automatic void offer_beats(hal_tb_hmb_req req);
+    int first = int'(req.offset % 64);
+    for (int b = 0; b < req.beats(); b++) begin
+      hal_hmb_wbeat_t beat;
+      beat.data = '0;
+      beat.keep = req.keep_of(b);
+      beat.last = (b == req.beats() - 1);
+      for (int i = 0; i < 64; i++)
+        if (beat.keep[i]) beat.data[8*i+:8] = req.data[64 * b + i - first];
+      wbeats.push_back(beat);
+    end
+    req.beats_offered = 1;
   endfunction
 
   function automatic hal_tb_hmb_req issue(bit write, u64 offset, int length, bit admin = 0);
@@ -119,16 +138,7 @@ module hal_tb_hmb_port
     req.allowed = model.hmb.allowed(req.admin, req.offset, req.length);
     tb_debug($sformatf("hmb: accepted %s, allowed %s", req.describe(), hmb_mask_text(req.allowed)));
     if (req.write) begin
-      int first = int'(req.offset % 64);
-      for (int b = 0; b < req.beats(); b++) begin
-        hal_hmb_wbeat_t beat;
-        beat.data = '0;
-        beat.keep = req.keep_of(b);
-        beat.last = (b == req.beats() - 1);
-        for (int i = 0; i < 64; i++)
-          if (beat.keep[i]) beat.data[8*i+:8] = req.data[64 * b + i - first];
-        wbeats.push_back(beat);
-      end
+      if (!req.beats_offered) offer_beats(req);
       for (int i = 0; i < req.length; i++) begin
         u64 offset = req.offset + u64'(i);
         shadow[offset] = req.data[i];
@@ -175,6 +185,8 @@ module hal_tb_hmb_port
                        req.describe(), read_beat, beat.id, beat.keep, beat.last, req.id, keep,
                        read_beat == req.beats() - 1));
     check_status(req, beat.status);
+    if (req.length == 0)
+      tb_check(beat.data == '0, $sformatf("%s: the beat of a read of length 0 carries data", req.describe()));
     req.beat_status.push_back(beat.status);
     by_status[0][int'(beat.status)]++;
     for (int i = 0; i < 64; i++) begin
@@ -318,6 +330,9 @@ module hal_tb_hmb_port
       reads.delete();
       writes.delete();
       wbeats.delete();
+      // data offered early goes again for the writes still waiting on the
+      // port, since the block forgets any of it taken before the reset
+      foreach (queued[i]) if (queued[i].write && queued[i].beats_offered) offer_beats(queued[i]);
       to_check.delete();
       read_beat = 0;
       wdata_valid_o <= 0;
