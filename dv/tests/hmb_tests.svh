@@ -786,6 +786,541 @@
     endtask
   endclass
 
+  // requests of length 0, alone and among ordinary accesses, with write
+  // data offered after and ahead of the request
+  class test_hmb_zero_length extends hmb_test;
+
+    task zeros(hal_hmb_status_e status, u64 base = 0);
+      int offsets[$] = '{0, 5, 63, 64, 200, 511};
+      foreach (offsets[i]) access(i % 2, base + u64'(offsets[i]), 0, status, i % 3 == 0);
+    endtask
+
+    // one zero-length request in three, the others random in the buffer
+    task mixed(int count, int depth);
+      hal_tb_hmb_req zero[$];
+      u64 size = model.hmb.buffer_bytes();
+      for (int i = 0; i < count; i++) begin
+        hal_tb_hmb_req req;
+        if (i % 3 == 0) begin
+          req = hmb_port.make($urandom_range(1), u64'($urandom_range(int'(size) - 1)), 0,
+                              $urandom_range(3) == 0);
+          zero.push_back(req);
+        end else req = hmb_port.random_req(size, 60, 10);
+        while (hmb_port.outstanding() >= depth) @(posedge clk);
+        hmb_port.post(req);
+      end
+      hmb_port.wait_quiet();
+      foreach (zero[i]) expect_req(zero[i], HMB_OUT_OF_RANGE);
+      hmb_port.check_placement();
+    endtask
+
+    virtual task run();
+      longint unsigned reads;
+      longint unsigned writes;
+      hmb_start();
+      zeros(HMB_DISABLED);
+      list = mixed_list(4, 3);
+      enable_buffer(list);
+
+      // out of range before any other check, with no host access
+      reads = mem.hmb_reads;
+      writes = mem.hmb_writes;
+      zeros(HMB_OUT_OF_RANGE);
+      zeros(HMB_OUT_OF_RANGE, model.hmb.buffer_bytes() - 512);
+      access(0, model.hmb.buffer_bytes(), 0, HMB_OUT_OF_RANGE);
+      access(1, model.hmb.buffer_bytes() + 100, 0, HMB_OUT_OF_RANGE, 1);
+      tb_check(mem.hmb_reads == reads && mem.hmb_writes == writes,
+               $sformatf("requests of length 0 made %0d host reads and %0d host writes",
+                         mem.hmb_reads - reads, mem.hmb_writes - writes));
+
+      // the keep-zero beat of a write must not shift the data of the next
+      mixed(150, 1);
+      hmb_port.wdata_gap_pct = 30;
+      hmb_port.rdata_ready_pct = 70;
+      mixed(300, 16);
+      hmb_port.wdata_early = 1;
+      mixed(300, 16);
+      hmb_port.wdata_early = 0;
+      hmb_port.wdata_gap_pct = 0;
+      hmb_port.rdata_ready_pct = 100;
+
+      disable_buffer();
+      zeros(HMB_DISABLED, 4096);
+      hmb_finish();
+    endtask
+  endclass
+
+  // a set features 0dh dropped by a reset of function 0: while an enable
+  // waits for its list read and while a disable waits for the release.
+  // Function 0 has a single tag, so a tag that the drop kept would stall
+  // every later command of the function.
+  class test_hmb_drop_unit_scope extends hmb_test;
+
+    u64 list_line;
+    longint unsigned list_ar_cycle;
+    longint unsigned list_done_cycle;
+
+    // the host read of the list line and the cycle of its last beat
+    task watch_list();
+      int id = -1;
+      forever begin
+        @(posedge clk);
+        if (m_host_rvalid && m_host_rready && m_host_rlast && int'(m_host_rid) == id) begin
+          list_done_cycle = cycle;
+          id = -1;
+        end
+        if (m_host_arvalid && m_host_arready && list_line != 0 &&
+            (u64'(m_host_araddr) >> 6) <= list_line &&
+            (u64'(m_host_araddr) >> 6) + u64'(m_host_arlen) >= list_line) begin
+          id = int'(m_host_arid);
+          list_ar_cycle = cycle;
+        end
+      end
+    endtask
+
+    // cc.en cleared, or flr; returns the cycle at which the end was seen
+    task reset_fn0(bit flr, output longint unsigned ended);
+      if (flr) begin
+        pcie_flr[0] = 1'b1;
+        host.hmb_reset_begin();
+        while (!pcie_flr_done[0]) @(posedge clk);
+        ended = cycle;
+        @(posedge clk);
+        pcie_flr[0] = 1'b0;
+        @(posedge clk);
+        host.forget_function(0);
+        host.fns[0].msix_addr.delete();
+      end else begin
+        logic [31:0] value;
+        host.reg_read(0, REG_CC, value);
+        host.reg_write(0, REG_CC, value & ~32'h1);
+        host.hmb_reset_begin();
+        do begin
+          host.reg_read(0, REG_CSTS, value);
+          ended = cycle;
+        end while (value[0]);
+        host.forget_function(0);
+      end
+    endtask
+
+    function string kind(bit flr);
+      return flr ? "an FLR" : "a controller reset";
+    endfunction
+
+    // an enable of another list, dropped while its list read is on the host
+    task drop_enable(bit flr);
+      hal_tb_hmb_list other = mixed_list(5, 2);
+      hal_tb_cmd cmd;
+      longint unsigned ended;
+      int enabled = fw.count_events(EVT_HMB_ENABLED, 0);
+      list_line = other.list_addr >> 6;
+      list_ar_cycle = 0;
+      list_done_cycle = 0;
+      mem.slow_read_lines[list_line] = 3000;
+      host.hmb_set_submit(cmd, 0, 1, other);
+      while (list_ar_cycle == 0 && !cmd.done) @(posedge clk);
+      repeat (100) @(posedge clk);
+      reset_fn0(flr, ended);
+      tb_check(cmd.done_cycle == 0, $sformatf("enable with its list read on the host completed with %s before %s ended",
+                                    status_text(cmd.cqe.status), kind(flr)));
+      tb_check(list_done_cycle != 0 && list_done_cycle < ended,
+               $sformatf("%s ended at cycle %0d, the list read's last beat came at cycle %0d", kind(flr),
+                         ended, list_done_cycle));
+      repeat (200) @(posedge clk);
+      tb_check(fw.count_events(EVT_HMB_ENABLED, 0) == enabled,
+               $sformatf("a dropped enable raised EVT_HMB_ENABLED after %s", kind(flr)));
+      mem.slow_read_lines.delete(list_line);
+      list_line = 0;
+      fw.hmb_check_registers();
+    endtask
+
+    // a disable dropped while firmware holds the release
+    task drop_disable(bit flr);
+      hal_tb_cmd cmd;
+      longint unsigned ended;
+      int requests = fw.count_events(EVT_HMB_DISABLE_REQUEST, 0);
+      fw.hmb_release_delay = -1;
+      fork
+        traffic(120, 50, 10, 16);
+        begin
+          host.hmb_set_submit(cmd, 0, 0);
+          fw.wait_event(EVT_HMB_DISABLE_REQUEST, 0, requests + 1);
+          repeat (300) @(posedge clk);
+          reset_fn0(flr, ended);
+        end
+      join
+      tb_check(cmd.done_cycle == 0, $sformatf("disable waiting for the release completed with %s before %s ended",
+                                    status_text(cmd.cqe.status), kind(flr)));
+      hmb_port.wait_quiet();
+      // the release comes too late and is ignored
+      fw.hmb_release();
+      fw.hmb_release_delay = 50;
+      repeat (200) @(posedge clk);
+      fw.hmb_check_registers();
+    endtask
+
+    // the next set of the function is served and returns the kept record
+    task next_set();
+      fn0_up(0);
+      host.hmb_get(0, 0);
+      enable_buffer(list, 1, 0, 1);
+      traffic(100, 50, 10);
+      hmb_port.wait_quiet();
+    endtask
+
+    virtual task run();
+      boot();
+      setup_function(0, 0, 8, 0, 4, 0, 5, 1, 1);
+      fn0_up(0);
+      fw.hmb_limits(1, 1, 32);
+      fork
+        watch_list();
+      join_none
+      list = mixed_list(6, 3);
+      enable_buffer(list);
+      traffic(150, 60, 10);
+      hmb_port.wait_quiet();
+      disable_buffer();
+
+      drop_enable(0);
+      next_set();
+      disable_buffer();
+      drop_enable(1);
+      next_set();
+      drop_disable(0);
+      next_set();
+      drop_disable(1);
+      next_set();
+      tb_check(host.dropped >= 4, $sformatf("%0d commands dropped, expected the four sets", host.dropped));
+      hmb_finish();
+    endtask
+  endclass
+
+  // a second set features 0dh while an enable waits for its list read and
+  // while a disable waits for the release, with admin commands of other
+  // functions and of function 0 served meanwhile
+  class test_hmb_set_ready_wait extends hmb_test;
+
+    hal_tb_cmd others[$];
+
+    task identify(int fn);
+      hal_tb_cmd cmd = host.new_cmd(fn, 0, OPC_ADM_IDENTIFY, "identify");
+      cmd.sqe.cdw10 = 1;
+      host.build_data(cmd, 4096, DIR_D2H);
+      cmd.exp_dw0 = 0;
+      cmd.exp_dw0_valid = 1;
+      host.run(cmd);
+      others.push_back(cmd);
+    endtask
+
+    task admin_of(int fn, int round);
+      host.get_features(fn, FID_ARBITRATION);
+      others.push_back(host.last_cmd);
+      host.set_features(.fn(fn), .fid(FID_ARBITRATION), .cdw11(32'h0000_0003 | (round << 8)));
+      others.push_back(host.last_cmd);
+      identify(fn);
+      if (round == 0) begin
+        host.set_features(.fn(fn), .fid(FID_NUM_QUEUES), .cdw11(32'h0));
+        others.push_back(host.last_cmd);
+      end
+      host.create_cq(fn, 1, 16);
+      others.push_back(host.last_cmd);
+      host.create_sq(fn, 1, 16, 1);
+      others.push_back(host.last_cmd);
+      host.io(fn, 1, OPC_IO_WRITE, 64 * round, 7);
+      others.push_back(host.last_cmd);
+      host.delete_sq(fn, 1);
+      others.push_back(host.last_cmd);
+      host.delete_cq(fn, 1);
+      others.push_back(host.last_cmd);
+      host.hmb_set(fn, 1, list);
+      others.push_back(host.last_cmd);
+    endtask
+
+    // second sets of function 0, then admin commands of functions 0 to 2
+    task meanwhile(int round, hal_tb_cmd first);
+      hal_tb_cmd second;
+      others.delete();
+      host.hmb_set_submit(second, 0, 1, list);
+      host.hmb_set_finish(second);
+      steps.expect_status("second enable", status_generic(SC_COMMAND_SEQUENCE_ERROR));
+      others.push_back(second);
+      host.hmb_set_submit(second, 0, 0);
+      host.hmb_set_finish(second);
+      steps.expect_status("second disable", status_generic(SC_COMMAND_SEQUENCE_ERROR));
+      others.push_back(second);
+      fork
+        admin_of(1, round);
+        admin_of(2, round);
+        begin
+          host.hmb_get(0, 0);
+          others.push_back(host.last_cmd);
+          host.get_features(0, FID_POWER_MGMT);
+          others.push_back(host.last_cmd);
+          host.io(0, 1, OPC_IO_READ, 8 * round, 7);
+          others.push_back(host.last_cmd);
+        end
+      join
+      tb_check(!first.done, $sformatf("round %0d: the first set completed before the other commands",
+                                      round));
+      foreach (others[i])
+        tb_check(others[i].done && others[i].cqe.status == others[i].exp_status,
+                 $sformatf("round %0d: %s of fn %0d %s", round, others[i].describe(), others[i].fn,
+                           others[i].done ? status_text(others[i].cqe.status) : "not done"));
+      $display("measure: %0d admin and i/o commands served while a set features 0dh waited (round %0d), the last %0d cycles after it",
+               others.size(), round, cycle - first.submit_cycle);
+    endtask
+
+    virtual task run();
+      hal_tb_cmd first;
+      hmb_start();
+      setup_function(1, 8, 4, 4, 2, 5, 3);
+      setup_function(2, 12, 4, 6, 2, 8, 3);
+      host.enable(1);
+      host.enable(2);
+      list = mixed_list(6, 3);
+
+      for (int round = 0; round < 2; round++) begin
+        // an enable whose list read the host holds
+        mem.slow_read_lines[list.list_addr >> 6] = 40000;
+        host.hmb_set_submit(first, 0, 1, list, round);
+        repeat (200) @(posedge clk);
+        meanwhile(2 * round, first);
+        host.hmb_set_finish(first, 100000);
+        steps.expect_status("enable after the wait", STATUS_SUCCESS);
+        mem.slow_read_lines.delete(list.list_addr >> 6);
+        fw.wait_event(EVT_HMB_ENABLED, 0, model.hmb.enables, 2000);
+        traffic(100, 50, 10);
+        hmb_port.wait_quiet();
+
+        // a disable whose release firmware holds
+        fw.hmb_release_delay = -1;
+        host.hmb_set_submit(first, 0, 0);
+        fork
+          traffic(60, 50, 10);
+        join_none
+        fw.wait_event(EVT_HMB_DISABLE_REQUEST, 0, model.hmb.disables);
+        meanwhile(2 * round + 1, first);
+        fw.hmb_release_delay = 50;
+        fw.hmb_release();
+        host.hmb_set_finish(first);
+        steps.expect_status("disable after the release", STATUS_SUCCESS);
+        hmb_port.wait_quiet();
+        fw.hmb_check_registers();
+      end
+      hmb_finish();
+    endtask
+  endclass
+
+  // non-admin requests in every cycle around the start of a closure and
+  // around the opening that ends the stay. Each request reads or writes its
+  // own 64-byte line, so a line reached on the host tells which request
+  // reached it.
+  class test_hmb_status_at_issue extends hmb_test;
+
+    bit touched[u64];
+    longint unsigned nonop_cycle;
+    longint unsigned op_ack_cycle;
+    int next_line;
+    int admin_line;
+    int plain_windows;
+    bit streaming;
+    hal_tb_hmb_req stream_reqs[$];
+
+    // 64-byte host lines reached by reads and writes, and the power handshake
+    task watch();
+      bit pm_req_seen = 0;
+      forever begin
+        @(posedge clk);
+        if (m_host_arvalid && m_host_arready)
+          for (int b = 0; b <= int'(m_host_arlen); b++) touched[(u64'(m_host_araddr) >> 6) + u64'(b)] = 1;
+        if (m_host_awvalid && m_host_awready)
+          for (int b = 0; b <= int'(m_host_awlen); b++) touched[(u64'(m_host_awaddr) >> 6) + u64'(b)] = 1;
+        if (pm_req && !pm_req_seen && model.ps_nonop[pm_ps] && nonop_cycle == 0) nonop_cycle = cycle;
+        if (pm_ack && !model.ps_nonop[pm_ps] && op_ack_cycle == 0) op_ack_cycle = cycle;
+        pm_req_seen = pm_req;
+      end
+    endtask
+
+    function u64 host_line(hal_tb_hmb_req req);
+      u64 address;
+      int descriptor;
+      void'(model.hmb.translate(req.offset, address, descriptor));
+      return address >> 6;
+    endfunction
+
+    // plain requests take lines outside descriptor 0 in turn over the
+    // windows, so that two requests of one window are far apart
+    function hal_tb_hmb_req next_request(int write_pct, int admin_pct);
+      u64 first = u64'(list.descs[0].bsize) * 4096;
+      bit write = $urandom_range(99) < write_pct;
+      if ($urandom_range(99) < admin_pct) begin
+        int line = admin_line++;
+        int windows = int'(first / HMB_WINDOW_BYTES);
+        return hmb_port.make(write, u64'(HMB_WINDOW_BYTES * (line % windows) + 64 * ((line / windows) % 8)),
+                             64, 1);
+      end else begin
+        int line = next_line++;
+        u64 window = u64'(line % plain_windows);
+        u64 offset = first + window * HMB_WINDOW_BYTES + u64'(64 * (line / plain_windows));
+        tb_check(line < plain_windows * 8, "the test ran out of buffer lines");
+        return hmb_port.make(write, offset, 64);
+      end
+    endfunction
+
+    task stream(int write_pct, int admin_pct);
+      while (streaming) begin
+        if (hmb_port.queued.size() < 2) begin
+          hal_tb_hmb_req req = next_request(write_pct, admin_pct);
+          hmb_port.post(req);
+          stream_reqs.push_back(req);
+        end
+        @(posedge clk);
+      end
+    endtask
+
+    // checks of one stream against the rule: in acceptance order the plain
+    // requests switch once between served and restricted, and a restricted
+    // one reached no host line
+    task judge(string what, bit closing, longint unsigned mark);
+      int served = 0;
+      int refused = 0;
+      int switches = 0;
+      longint unsigned last_served = 0;
+      longint unsigned first_refused = 0;
+      hal_hmb_status_e previous = closing ? HMB_SUCCESS : HMB_RESTRICTED;
+      foreach (stream_reqs[i]) begin
+        hal_tb_hmb_req req = stream_reqs[i];
+        bit reached = touched.exists(host_line(req));
+        if (!req.done) begin
+          tb_error($sformatf("%s: %s unanswered", what, req.describe()));
+          continue;
+        end
+        if (req.admin) begin
+          expect_req(req, HMB_SUCCESS);
+          continue;
+        end
+        tb_check(req.status inside {HMB_SUCCESS, HMB_RESTRICTED},
+                 $sformatf("%s: %s: %s", what, req.describe(), req.status.name()));
+        if (req.status != previous) switches++;
+        previous = req.status;
+        if (req.status == HMB_RESTRICTED) begin
+          refused++;
+          if (first_refused == 0) first_refused = req.accept_cycle;
+          tb_check(!reached, $sformatf("%s: %s accepted at cycle %0d was restricted but reached the host",
+                                       what, req.describe(), req.accept_cycle));
+        end else begin
+          served++;
+          last_served = req.accept_cycle;
+          tb_check(reached, $sformatf("%s: %s was served without a host access", what, req.describe()));
+        end
+        if (closing)
+          tb_check(req.accept_cycle < mark || req.status == HMB_RESTRICTED,
+                   $sformatf("%s: %s accepted at cycle %0d, %0d cycles after pm_req_o asked for the state, was served",
+                             what, req.describe(), req.accept_cycle, req.accept_cycle - mark));
+        else
+          tb_check(req.accept_cycle <= mark || req.status == HMB_SUCCESS,
+                   $sformatf("%s: %s accepted at cycle %0d, %0d cycles after the acknowledge, was restricted",
+                             what, req.describe(), req.accept_cycle, req.accept_cycle - mark));
+      end
+      tb_check(switches == 1, $sformatf("%s: the plain requests switched %0d times between served and restricted",
+                                        what, switches));
+      tb_check(served > 0 && refused > 0, $sformatf("%s: %0d served and %0d restricted, the stream missed the change",
+                                                    what, served, refused));
+      $display("measure: %s: %0d served, %0d restricted; last served accepted at %0d, first restricted at %0d, %s at %0d",
+               what, served, refused, last_served, first_refused,
+               closing ? "pm_req_o for the state" : "acknowledge of the operational state", mark);
+    endtask
+
+    // the submission of the set that asks for ps4 to pm_req_o, with no traffic
+    task calibrate(output int lead);
+      longint unsigned start = cycle;
+      nonop_cycle = 0;
+      model.hmb.close(1);
+      host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(4));
+      while (nonop_cycle == 0) @(posedge clk);
+      model.hmb.settle();
+      lead = int'(nonop_cycle - start);
+      wake();
+    endtask
+
+    task wake();
+      op_ack_cycle = 0;
+      model.hmb.close(0);
+      hmb_port.widen(hmb_bit(HMB_SUCCESS), 1);
+      host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(0));
+      while (op_ack_cycle == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      model.hmb.settle();
+    endtask
+
+    task round(int number, int lead, int write_pct, int admin_pct);
+      string what = $sformatf("round %0d", number);
+      // closure: the stream starts ahead of the expected closure
+      nonop_cycle = 0;
+      stream_reqs.delete();
+      model.hmb.close(1);
+      hmb_port.widen(hmb_bit(HMB_RESTRICTED), 1);
+      fork
+        host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(4));
+        begin
+          repeat ((lead > 100) ? lead - 100 : 0) @(posedge clk);
+          streaming = 1;
+          fork
+            stream(write_pct, admin_pct);
+          join_none
+          while (nonop_cycle == 0) @(posedge clk);
+          repeat (40) @(posedge clk);
+          streaming = 0;
+        end
+      join
+      hmb_port.wait_quiet();
+      model.hmb.settle();
+      judge({what, ", closure"}, 1, nonop_cycle);
+
+      // opening: the stream runs from the set that wakes the device
+      stream_reqs.delete();
+      op_ack_cycle = 0;
+      model.hmb.close(0);
+      hmb_port.widen(hmb_bit(HMB_SUCCESS), 1);
+      streaming = 1;
+      fork
+        stream(write_pct, admin_pct);
+      join_none
+      host.set_features(.fn(0), .fid(FID_POWER_MGMT), .cdw11(0));
+      while (op_ack_cycle == 0) @(posedge clk);
+      repeat (40) @(posedge clk);
+      streaming = 0;
+      hmb_port.wait_quiet();
+      model.hmb.settle();
+      judge({what, ", opening"}, 0, op_ack_cycle);
+    endtask
+
+    virtual task run();
+      int unsigned pages[$] = '{4, 8, 8, 8, 4};
+      int lead;
+      hmb_start(0, 1, 32, 1);
+      power_states(4, 32'b11100);
+      pm_delay_min = 10;
+      pm_delay_max = 40;
+      list = host.hmb_list(0, pages);
+      enable_buffer(list, 0, 1);
+      model.hmb.buffer_regions[0].hmb_admin = 1;
+      plain_windows = int'((model.hmb.buffer_bytes() - u64'(pages[0]) * 4096) / HMB_WINDOW_BYTES);
+      fork
+        watch();
+      join_none
+      calibrate(lead);
+      $display("measure: pm_req_o asked for PS4 %0d cycles after the set was submitted, with no buffer traffic",
+               lead);
+      round(0, lead, 0, 0);
+      round(1, lead, 100, 0);
+      round(2, lead, 50, 0);
+      round(3, lead, 50, 20);
+      hmb_finish();
+    endtask
+  endclass
+
   function automatic hal_test select_hmb_test(string name);
     case (name)
       "hmb_enable_1": begin
@@ -862,6 +1397,22 @@
       end
       "hmb_first_cycle": begin
         test_hmb_first_cycle test = new();
+        return test;
+      end
+      "hmb_zero_length": begin
+        test_hmb_zero_length test = new();
+        return test;
+      end
+      "hmb_drop_unit_scope": begin
+        test_hmb_drop_unit_scope test = new();
+        return test;
+      end
+      "hmb_set_ready_wait": begin
+        test_hmb_set_ready_wait test = new();
+        return test;
+      end
+      "hmb_status_at_issue": begin
+        test_hmb_status_at_issue test = new();
         return test;
       end
       default: return null;

@@ -224,6 +224,96 @@
     endtask
   endclass
 
+  // write data offered ahead of its request, under random back-pressure and
+  // request gaps, with disables and resets of function 0 among the rounds
+  class test_hmb_wdata_early extends hmb_test;
+
+    int disturbances[4];
+
+    task knobs();
+      mem.rd_latency_min = $urandom_range(100, 10);
+      mem.rd_latency_max = mem.rd_latency_min + $urandom_range(400);
+      mem.wr_latency_min = $urandom_range(100, 10);
+      mem.wr_latency_max = mem.wr_latency_min + $urandom_range(400);
+      mem.aw_ready_pct = $urandom_range(100, 60);
+      mem.w_ready_pct = $urandom_range(100, 60);
+      hmb_port.req_gap_pct = $urandom_range(80);
+      hmb_port.wdata_gap_pct = $urandom_range(30);
+      hmb_port.rdata_ready_pct = $urandom_range(100, 50);
+      hmb_port.wrsp_ready_pct = $urandom_range(100, 50);
+      fw.hmb_release_delay = $urandom_range(1000, 1);
+    endtask
+
+    task disturb();
+      int action = $urandom_range(3);
+      disturbances[action]++;
+      case (action)
+        1: disable_buffer();
+        2: begin
+          host.disable_fn(0);
+          fn0_up(0);
+        end
+        3: begin
+          host.flr(0);
+          fn0_up(0);
+        end
+        default: ;
+      endcase
+    endtask
+
+    virtual task run();
+      hal_tb_hmb_req req;
+      hmb_start();
+      list = mixed_list(8, 4);
+      hmb_port.wdata_early = 1;
+      for (int i = 0; i < 20; i++) hmb_port.post(hmb_port.random_req(65536, 80));
+      hmb_port.wait_quiet();
+
+      for (int round = 0; round < 6; round++) begin
+        bit stop = 0;
+        knobs();
+        if (!model.hmb.ehm) begin
+          bit mr = $urandom_range(1);
+          enable_buffer(list, mr, 0, mr && model.hmb.record_valid);
+        end
+        fork
+          while (!stop) begin
+            traffic(1, 70, 10, 24);
+            if (!model.hmb.ehm) repeat (10) @(posedge clk);
+          end
+          begin
+            repeat ($urandom_range(6000, 1500)) @(posedge clk);
+            disturb();
+            stop = 1;
+          end
+        join
+        hmb_port.wait_quiet();
+        if (model.hmb.ehm) hmb_port.check_placement();
+      end
+
+      // a write that waits on the port through rst_ni offers its data again
+      // after it
+      hmb_port.req_gap_pct = 0;
+      hmb_port.wdata_gap_pct = 0;
+      @(posedge clk);
+      rst_n <= 1'b0;
+      model.hmb.power_on();
+      repeat (4) @(posedge clk);
+      req = hmb_port.issue(1, 64, 300);
+      repeat (6) @(posedge clk);
+      rst_n <= 1'b1;
+      wait_req(req, 2000);
+      expect_req(req, HMB_DISABLED);
+      host.forget_function(0);
+      host.fns[0].msix_addr.delete();
+      boot();
+      fw.hmb_limits(1, 1, 32);
+      $display("measure: write data ahead of requests: %0d quiet rounds, %0d disables, %0d controller resets, %0d FLRs",
+               disturbances[0], disturbances[1], disturbances[2], disturbances[3]);
+      hmb_finish();
+    endtask
+  endclass
+
   function automatic hal_test select_hmb_system_test(string name);
     case (name)
       "perf_rand_read_hmb": begin
@@ -236,6 +326,10 @@
       end
       "random_hmb": begin
         test_random_hmb test = new();
+        return test;
+      end
+      "hmb_wdata_early": begin
+        test_hmb_wdata_early test = new();
         return test;
       end
       default: return null;
