@@ -32,6 +32,7 @@ module hal_tb_hmb_port
   hal_tb_hmb_req writes[$];
   hal_tb_hmb_req to_check[$];
   hal_hmb_wbeat_t wbeats[$];
+  hal_tb_hmb_req wbeat_owner[$];
   longint unsigned serial;
   int read_beat;
 
@@ -48,6 +49,8 @@ module hal_tb_hmb_port
   longint unsigned write_bytes;
   longint unsigned lost;
   int unsigned mismatches;
+  longint unsigned early_offer_cycles;
+  longint unsigned early_beats_taken;
 
   // requests
 
@@ -83,6 +86,7 @@ module hal_tb_hmb_port
       for (int i = 0; i < 64; i++)
         if (beat.keep[i]) beat.data[8*i+:8] = req.data[64 * b + i - first];
       wbeats.push_back(beat);
+      wbeat_owner.push_back(req);
     end
     req.beats_offered = 1;
   endfunction
@@ -330,6 +334,7 @@ module hal_tb_hmb_port
       reads.delete();
       writes.delete();
       wbeats.delete();
+      wbeat_owner.delete();
       // data offered early goes again for the writes still waiting on the
       // port, since the block forgets any of it taken before the reset
       foreach (queued[i]) if (queued[i].write && queued[i].beats_offered) offer_beats(queued[i]);
@@ -344,7 +349,17 @@ module hal_tb_hmb_port
       rdata_ready_o <= ($urandom_range(99) < rdata_ready_pct);
       wrsp_ready_o <= ($urandom_range(99) < wrsp_ready_pct);
 
-      if (wdata_valid_o && wdata_ready_i) void'(wbeats.pop_front());
+      // beats on the port before their request has been taken
+      if (wdata_valid_o && wbeat_owner.size() > 0 && !wbeat_owner[0].accepted &&
+          !(req_valid_o && req_ready_i && queued.size() > 0 && queued[0] == wbeat_owner[0])) begin
+        early_offer_cycles++;
+        if (wdata_ready_i) early_beats_taken++;
+      end
+
+      if (wdata_valid_o && wdata_ready_i) begin
+        void'(wbeats.pop_front());
+        void'(wbeat_owner.pop_front());
+      end
       if (wbeats.size() > 0 && (wdata_valid_o || $urandom_range(99) >= wdata_gap_pct)) begin
         wdata_valid_o <= 1;
         wdata_o <= wbeats[0];

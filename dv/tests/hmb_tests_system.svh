@@ -310,6 +310,9 @@
       fw.hmb_limits(1, 1, 32);
       $display("measure: write data ahead of requests: %0d quiet rounds, %0d disables, %0d controller resets, %0d FLRs",
                disturbances[0], disturbances[1], disturbances[2], disturbances[3]);
+      $display("measure: write beats on the port before their request was taken: %0d cycles, %0d beats taken so",
+               hmb_port.early_offer_cycles, hmb_port.early_beats_taken);
+      tb_check(hmb_port.early_offer_cycles > 0, "no write beat was offered ahead of its request");
       hmb_finish();
     endtask
   endclass
