@@ -787,7 +787,9 @@ beats that cover its bytes: ceil(((offset mod 64) + length) / 64) beats, lane
 i holding the byte whose offset is i modulo 64, last on the final beat. A
 request of length 0 has exactly one beat, with keep zero. Keep
 must mark exactly the bytes of the range, and the block writes every byte of
-the range. Every write takes its beats, a refused one included.
+the range. Every write takes its beats, a refused one included. The back end
+can offer a write's beats before, in or after the cycle in which its request
+is accepted.
 
 Every request is answered: a read by its beats on ``hmb_rdata_*``, the same
 number and lanes as a write of that range, with keep marking the requested
@@ -804,8 +806,9 @@ aborted        function 0 is in a controller reset or FLR (from its reset event
 disabled       the buffer is not enabled, or firmware has released it
 out of range   length 0 or above 512, the range crosses a 512-byte window, or it
                ends beyond HSIZE pages
-restricted     the buffer is closed by HMNARE (see `Non-operational states`_)
-               and the request's admin flag is clear
+restricted     the request leaves the issue stage while the buffer is closed by
+               HMNARE (see `Non-operational states`_), and its admin flag is
+               clear
 host error     bus master enable of function 0 was clear when the request
                reached the host master, or the host answered with SLVERR or
                DECERR
@@ -842,6 +845,25 @@ answered as restricted from then on, and the request on ``pm_req_o`` waits
 until no such request is outstanding on the host. The buffer opens again when
 the operational state that ends the stay has been acknowledged. Requests with
 the admin flag pass in every state. Without HMNARE the buffer is never closed.
+
+The closure and the opening act on a request when it leaves the issue stage,
+where the block decides its status. Requests leave the issue stage in
+acceptance order, a few cycles after acceptance, or later while an access to
+the same window holds them. A request without the admin flag that leaves the
+issue stage after the closure has begun is answered as restricted, whatever
+its acceptance cycle, and one that leaves it after the buffer has opened
+again is not restricted. The start of a closure is not visible at the ports.
+For requests without the admin flag, what can be observed there is:
+
+* a request accepted before the closure begins can be served or restricted;
+* a request accepted in or after the cycle in which ``pm_req_o`` asks for the
+  non-operational state is restricted;
+* a request accepted after the cycle in which ``pm_ack_i`` acknowledges the
+  operational state that ends the stay is not restricted;
+* in acceptance order, the requests around a closure are served up to one
+  request and restricted from it on, and the requests around an opening are
+  restricted up to one request and served from it on;
+* a restricted request makes no host access.
 
 Resets and the buffer
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1264,6 +1286,10 @@ during buffer traffic                       meanwhile answered with host error
 a non-operational power state requested     with HMNARE, the request waits for
 with buffer requests outstanding            every non-admin access; without,
                                             it does not wait
+a non-admin buffer request accepted around  restricted when it leaves the issue
+the start of a closure                      stage after the closure begins,
+                                            whatever its acceptance cycle,
+                                            served otherwise
 two accesses to one 512-byte window         take effect in request order
 status reads or RUH Updates of several      freed places go to the waiting
 functions waiting for the status job queue  functions in round robin, and a
