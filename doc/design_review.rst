@@ -294,7 +294,7 @@ shown with its failing case and fixed in the plan.
        to requests without the admin flag, which are answered as
        restricted, and the non-operational state is requested only when
        none of them is outstanding. Admin-flagged requests pass.
-     - ``hmb_hmnare_closure``
+     - ``hmb_hmnare_closure``, ``hmb_status_at_issue``
    * - HMB2
      - The back end writes A and then B to one offset before A's response.
        The two writes get different AWIDs, the host completes B before A,
@@ -335,7 +335,8 @@ for a request of length 0, and now gives one with keep zero. It promised a
 status per read beat where the DMA reports one per read, and now gives host
 error on every beat of a read that failed anywhere. The unit tests
 ``hmb_unit_statuses``, ``hmb_unit_reset``, ``hmb_unit_reset_pulse`` and
-``hmb_unit_window_order`` cover them.
+``hmb_unit_window_order`` cover them, and at the top level
+``hmb_zero_length`` sends requests of length 0.
 
 Protocol model
 --------------

@@ -820,7 +820,11 @@ are compared once every write accepted before it has been answered. Bytes of
 a write that did not report success are not compared until they are written
 again. Host memory buffer writes that landed are checked against the shadow
 through the model's translation at the end of each test, so a write that
-lands in another descriptor's region is found.
+lands in another descriptor's region is found. In one mode the port model
+offers a write's beats from the cycle the write is posted, ahead of its
+request, and offers them again after ``rst_ni`` for the writes still waiting
+on the port. It counts the cycles in which a beat was on the port before its
+request had been taken.
 
 ======================== ==============================================================
 check                    how
@@ -931,6 +935,45 @@ test                             stimulus and expected result                   
                                  or a disable of the buffer, then an enable with MR
                                  random, under random latencies and back-pressure, on
                                  seeds 1 and 2
+``hmb_zero_length``              requests of length 0, read and write, with and without  interface spec
+                                 the admin flag, at six offsets of a window and at the
+                                 end of the buffer, are disabled before an enable and
+                                 after a disable and out of range while enabled, each
+                                 with one beat of keep zero and no host access; 750
+                                 requests of which every third has length 0, with write
+                                 data after and ahead of its request, leave the data of
+                                 the others intact
+``hmb_drop_unit_scope``          with one tag for function 0, an enable of another list  interface spec
+                                 dropped by a controller reset and by an FLR while the
+                                 host holds its list read 3,000 cycles, and a disable
+                                 dropped by each while firmware holds the release; no
+                                 CQ entry and no ``EVT_HMB_ENABLED`` for a dropped set,
+                                 the reset ends after the list read's last beat, a late
+                                 release is ignored, and the next Set is served and
+                                 returns the kept record
+``hmb_set_ready_wait``           a second enable and a disable of function 0 get Command interface spec
+                                 Sequence Error while an enable waits 40,000 cycles for
+                                 its list read and while firmware holds a disable's
+                                 release, twice each; meanwhile Set and Get Features,
+                                 Identify, queue creation and deletion, a write and a
+                                 Set Features 0Dh on functions 1 and 2, and Get Features
+                                 0Dh, Get Features and a read on function 0 complete
+                                 before the waiting set
+``hmb_status_at_issue``          64-byte requests, each on its own host line, offered in HMB1
+                                 every cycle from about 100 cycles before the expected
+                                 start of a closure (PS4 with HMNARE) to 40 cycles after
+                                 ``pm_req_o``, and from the Set Features that wakes the
+                                 device to 40 cycles after the acknowledge, in four
+                                 rounds (reads, writes, both, both with admin-flagged
+                                 ones); every answer is checked against the closure
+                                 rule of the interface specification, and no restricted
+                                 request reaches its host line
+``hmb_wdata_early_seed1``,       six rounds of buffer traffic with 70% writes, whose     interface spec
+``hmb_wdata_early_seed2``,       data the port model offers ahead of the request, under
+``hmb_wdata_early_seed3``        random request gaps and back-pressure, each round
+                                 ending in nothing, a disable, a controller reset or an
+                                 FLR, then a write that waits on the port through
+                                 ``rst_ni``, on seeds 1, 2 and 3
 ================================ ======================================================= =================
 
 ============================================ ============================ ==============
@@ -947,7 +990,7 @@ and of writes alone, 100-cycle host read and                              target
 ============================================ ============================ ==============
 
 A read or write of length 0 is out of range, with one beat whose keep is
-zero, and only the buffer unit tests send one. The proof of the translation
+zero, and ``hmb_zero_length`` sends them at the top level. The proof of the translation
 at four descriptors is ``hmb_xlate`` of ``make formal``, and its simulation
 form runs as ``formal_hmb_xlate``.
 
