@@ -880,10 +880,12 @@
 
     // cc.en cleared, or flr; returns the cycle at which the end was seen
     task reset_fn0(bit flr, output longint unsigned ended);
+      longint unsigned start = cycle;
       if (flr) begin
         pcie_flr[0] = 1'b1;
         host.hmb_reset_begin();
-        while (!pcie_flr_done[0]) @(posedge clk);
+        while (!pcie_flr_done[0] && cycle < start + 200000) @(posedge clk);
+        tb_check(pcie_flr_done[0], "FLR of fn 0 never done");
         ended = cycle;
         @(posedge clk);
         pcie_flr[0] = 1'b0;
@@ -898,7 +900,8 @@
         do begin
           host.reg_read(0, REG_CSTS, value);
           ended = cycle;
-        end while (value[0]);
+        end while (value[0] && cycle < start + 200000);
+        tb_check(!value[0], "fn 0 still ready after CC.EN cleared");
         host.forget_function(0);
       end
     endtask
@@ -912,6 +915,7 @@
       hal_tb_hmb_list other = mixed_list(5, 2);
       hal_tb_cmd cmd;
       longint unsigned ended;
+      longint unsigned reset_cycle;
       int enabled = fw.count_events(EVT_HMB_ENABLED, 0);
       list_line = other.list_addr >> 6;
       list_ar_cycle = 0;
@@ -920,12 +924,15 @@
       host.hmb_set_submit(cmd, 0, 1, other);
       while (list_ar_cycle == 0 && !cmd.done) @(posedge clk);
       repeat (100) @(posedge clk);
+      reset_cycle = cycle;
       reset_fn0(flr, ended);
       tb_check(cmd.done_cycle == 0, $sformatf("enable with its list read on the host completed with %s before %s ended",
                                     status_text(cmd.cqe.status), kind(flr)));
       tb_check(list_done_cycle != 0 && list_done_cycle < ended,
                $sformatf("%s ended at cycle %0d, the list read's last beat came at cycle %0d", kind(flr),
                          ended, list_done_cycle));
+      $display("measure: %s began %0d cycles after the list read was issued and ended %0d cycles after its last beat",
+               kind(flr), reset_cycle - list_ar_cycle, ended - list_done_cycle);
       repeat (200) @(posedge clk);
       tb_check(fw.count_events(EVT_HMB_ENABLED, 0) == enabled,
                $sformatf("a dropped enable raised EVT_HMB_ENABLED after %s", kind(flr)));
