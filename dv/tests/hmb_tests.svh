@@ -907,7 +907,8 @@
     endtask
 
     function string kind(bit flr);
-      return flr ? "an FLR" : "a controller reset";
+      if (flr) return "an FLR";
+      return "a controller reset";
     endfunction
 
     // an enable of another list, dropped while its list read is on the host
@@ -1195,6 +1196,8 @@
       int switches = 0;
       longint unsigned last_served = 0;
       longint unsigned first_refused = 0;
+      longint unsigned last_refused = 0;
+      longint unsigned first_served = 0;
       hal_hmb_status_e previous = closing ? HMB_SUCCESS : HMB_RESTRICTED;
       foreach (stream_reqs[i]) begin
         hal_tb_hmb_req req = stream_reqs[i];
@@ -1214,10 +1217,12 @@
         if (req.status == HMB_RESTRICTED) begin
           refused++;
           if (first_refused == 0) first_refused = req.accept_cycle;
+          last_refused = req.accept_cycle;
           tb_check(!reached, $sformatf("%s: %s accepted at cycle %0d was restricted but reached the host",
                                        what, req.describe(), req.accept_cycle));
         end else begin
           served++;
+          if (first_served == 0) first_served = req.accept_cycle;
           last_served = req.accept_cycle;
           tb_check(reached, $sformatf("%s: %s was served without a host access", what, req.describe()));
         end
@@ -1234,9 +1239,12 @@
                                         what, switches));
       tb_check(served > 0 && refused > 0, $sformatf("%s: %0d served and %0d restricted, the stream missed the change",
                                                     what, served, refused));
-      $display("measure: %s: %0d served, %0d restricted; last served accepted at %0d, first restricted at %0d, %s at %0d",
-               what, served, refused, last_served, first_refused,
-               closing ? "pm_req_o for the state" : "acknowledge of the operational state", mark);
+      if (closing)
+        $display("measure: %s: %0d served, %0d restricted; last served accepted at %0d, first restricted at %0d, pm_req_o for the state at %0d",
+                 what, served, refused, last_served, first_refused, mark);
+      else
+        $display("measure: %s: %0d served, %0d restricted; last restricted accepted at %0d, first served at %0d, acknowledge of the operational state at %0d",
+                 what, served, refused, last_refused, first_served, mark);
     endtask
 
     // the submission of the set that asks for ps4 to pm_req_o, with no traffic
