@@ -1021,6 +1021,32 @@ bytes per cycle
 bytes per cycle
 ============================================ ============================ ===================
 
+The five tests added later (``hmb_zero_length``, ``hmb_drop_unit_scope``,
+``hmb_set_ready_wait``, ``hmb_status_at_issue`` and ``hmb_wdata_early`` on
+three seeds) were run with the rest of ``dv/tests/hmb.list`` by
+``dv/run_tests.py`` in both simulators, and all 60 runs passed. The other
+tests of ``make test`` were not run with them. The figures that they print
+are below, as the simulator and Verilator gave them.
+
+============================================ ============================ ===================
+measurement                                  simulator                    Verilator
+============================================ ============================ ===================
+``hmb_status_at_issue``, cycles from the     1 to 11                      1 to 3
+last served to the first restricted request
+around a closure, over four rounds
+``hmb_status_at_issue``, cycles from the     48 to 102                    50 to 73
+first restricted request to ``pm_req_o``
+``hmb_status_at_issue``, cycles from the     3                            3 to 4
+first served request after a stay to the
+acknowledge that ends it
+``hmb_drop_unit_scope``, cycles from the     29 and 26                    30 and 26
+list read's last beat to the end of the
+controller reset and of the FLR
+``hmb_wdata_early``, cycles with a write     6,112, 9,748 and 13,603      5,984, 7,319 and
+beat on the port before its request was                                   9,372
+taken, seeds 1 to 3
+============================================ ============================ ===================
+
 ``fdp_wait_order`` cannot see the dispatch queue, so it judges from the
 ports. Updates are taken in the order of their back-end commands, and since
 every row is taken, each dispatch uses the row of one completion. Status
