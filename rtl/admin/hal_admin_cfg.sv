@@ -50,7 +50,8 @@ module hal_admin_cfg
   localparam int unsigned ErrCplTag = 7;
   localparam int unsigned ErrFdp = CFG_ERROR_FDP;
   localparam int unsigned ErrHmb = CFG_ERROR_HMB;
-  localparam int unsigned ErrBits = ErrHmb + 1;
+  localparam int unsigned ErrNsFormat = CFG_ERROR_NS_FORMAT;
+  localparam int unsigned ErrBits = ErrNsFormat + 1;
 
   localparam int unsigned FnBlockEnd = 32'(FW_FN_BASE) + NUM_FN * FW_FN_STRIDE;
   localparam int unsigned NsBlockEnd = 32'(FW_NS_BASE) + NUM_NS * FW_NS_STRIDE;
@@ -121,6 +122,7 @@ module hal_admin_cfg
   logic vec_write;
   logic tag_write;
   logic seg_write;
+  logic format_write;
   range_t new_base;
   range_t new_count;
   range_t pool_size;
@@ -134,6 +136,7 @@ module hal_admin_cfg
   assign tag_write = fn_access && fn_reg == FW_FN_TAG_QUOTA;
   assign seg_write = fn_access && fn_reg == FW_FN_SEG_QUOTA;
   assign grant_write = sq_write || cq_write || vec_write;
+  assign format_write = ns_access && ns_reg == FW_NS_FORMAT;
   assign new_count = range_t'(wdata[24:16]);
   assign new_base = vec_write ? range_t'(wdata[VEC_W-1:0]) : range_t'(wdata[POOL_IDX_W-1:0]);
   assign pool_size = vec_write ? range_t'(NUM_VECTORS) : range_t'(NUM_POOL_QUEUES);
@@ -191,6 +194,10 @@ module hal_admin_cfg
         check_errors[ErrSegOrder] = new_seg_min > new_seg_max;
         check_errors[ErrPool] = 32'(new_seg_max) > NUM_SEG_SLOTS;
         check_errors[ErrSegSum] = 32'(seg_sum_after) > NUM_SEG_SLOTS;
+      end
+      // protection information needs the 8 metadata bytes of each block
+      if (format_write) begin
+        check_errors[ErrNsFormat] = wdata[NS_FORMAT_PI+:2] != 2'b00 && !wdata[NS_FORMAT_META];
       end
     end
   end
@@ -289,8 +296,10 @@ module hal_admin_cfg
           FW_NS_NSZE_LO: ns_q[ns].nsze[31:0] <= wdata;
           FW_NS_NSZE_HI: ns_q[ns].nsze[63:32] <= wdata;
           FW_NS_FORMAT: begin
-            ns_q[ns].valid <= wdata[31];
-            ns_q[ns].lbads <= wdata[3:0];
+            ns_q[ns].valid <= wdata[NS_FORMAT_VALID];
+            ns_q[ns].pi_type <= hal_pi_type_e'(wdata[NS_FORMAT_PI+:2]);
+            ns_q[ns].meta <= wdata[NS_FORMAT_META];
+            ns_q[ns].lbads <= wdata[NS_FORMAT_LBADS+:4];
           end
           default: ;
         endcase
@@ -366,7 +375,12 @@ module hal_admin_cfg
       unique case (ns_reg)
         FW_NS_NSZE_LO: read_value = ns_q[ns].nsze[31:0];
         FW_NS_NSZE_HI: read_value = ns_q[ns].nsze[63:32];
-        FW_NS_FORMAT: read_value = {ns_q[ns].valid, 27'b0, ns_q[ns].lbads};
+        FW_NS_FORMAT: begin
+          read_value[NS_FORMAT_VALID] = ns_q[ns].valid;
+          read_value[NS_FORMAT_PI+:2] = ns_q[ns].pi_type;
+          read_value[NS_FORMAT_META] = ns_q[ns].meta;
+          read_value[NS_FORMAT_LBADS+:4] = ns_q[ns].lbads;
+        end
         default: read_value = '0;
       endcase
     end else if (ps_access) begin
@@ -413,6 +427,14 @@ module hal_admin_cfg
   logic [TAG_CNT_W+4:0] tag_min_total;
   logic [SEG_SLOT_CNT_W+4:0] seg_min_total;
   logic grants_disjoint;
+  logic ns_pi_meta;
+
+  always_comb begin
+    ns_pi_meta = 1'b1;
+    for (int unsigned n = 0; n < NUM_NS; n++) begin
+      ns_pi_meta &= ns_q[n].pi_type == PI_NONE || ns_q[n].meta;
+    end
+  end
 
   always_comb begin
     tag_min_total   = '0;
@@ -456,6 +478,7 @@ module hal_admin_cfg
   `HAL_ASSERT(fdp_error_kept_a, fdp_cfg_error_i |=> error_q[ErrFdp])
   `HAL_ASSERT_KNOWN(hmb_cfg_error_known_a, hmb_cfg_error_i)
   `HAL_ASSERT(hmb_error_kept_a, hmb_cfg_error_i |=> error_q[ErrHmb])
+  `HAL_ASSERT(ns_pi_meta_a, ns_pi_meta)
   `HAL_COVER(rejected_c, state_q == StCommit && check_errors_q != '0)
 
 endmodule

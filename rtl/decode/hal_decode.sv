@@ -127,6 +127,10 @@ module hal_decode
   full_length_t s2_length_q;
   page_t s2_page_q;
   page_t s2_seg0_q;
+  hal_ctx_pi_t s2_pi_q;
+  logic s2_meta_walk_q;
+  logic s2_pi_fail_q;
+  hal_status_t s2_pi_status_q;
 
   logic s3_valid_q;
   logic s3_routing_q;
@@ -341,6 +345,27 @@ module hal_decode
   assign lba_low = {1'b0, lba_sum[LbaLowWidth-1:0]} + {1'b0, lba_carry[LbaLowWidth-1:0]} +
       (LbaLowWidth + 1)'(1);
 
+  // metadata and protection fields, checks 17 to 19
+  logic s1_io;
+  hal_ctx_pi_t s1_pi;
+  logic s1_meta_walk;
+  logic s1_pi_fail;
+  hal_status_t s1_pi_status;
+
+  assign s1_io = !s1_checks.admin;
+
+  hal_decode_pi u_pi (
+      .sqe_i         (s1_sqe),
+      .ns_i          (s1_ns),
+      .read_i        (s1_io && s1_read),
+      .write_i       (s1_io && s1_write),
+      .write_zeroes_i(s1_io && s1_write_zeroes),
+      .pi_o          (s1_pi),
+      .meta_walk_o   (s1_meta_walk),
+      .fail_o        (s1_pi_fail),
+      .status_o      (s1_pi_status)
+  );
+
   // placement lookup, configuration read once here for the whole command
   hal_fdp_copy_t s2_fdp_copy;
   hal_place_t s2_place_lookup;
@@ -373,6 +398,10 @@ module hal_decode
       s2_length_q <= s1_length;
       s2_page_q <= s1_page;
       s2_seg0_q <= s1_page - s1_prp1_offset;
+      s2_pi_q <= s1_pi;
+      s2_meta_walk_q <= s1_meta_walk;
+      s2_pi_fail_q <= s1_pi_fail;
+      s2_pi_status_q <= s1_pi_status;
     end
   end
 
@@ -390,6 +419,8 @@ module hal_decode
   logic [3:0] sgl_subtype;
   logic fits_prp1;
   logic fits_prp2_page;
+  hal_status_t s2_base_status;
+  hal_form_e s2_base_form;
   hal_status_t s2_status;
   hal_form_e s2_form;
   route_e s2_route;
@@ -408,67 +439,77 @@ module hal_decode
       (PageWidth + 1)'(s2_seg0_q) + (PageWidth + 1)'(s2_page_q);
 
   always_comb begin
-    s2_status = STATUS_SUCCESS;
-    s2_form   = FORM_NONE;
+    s2_base_status = STATUS_SUCCESS;
+    s2_base_form   = FORM_NONE;
     if (s2_checks_q.fuse_bad) begin
-      s2_status = status_generic(SC_INVALID_FIELD);
+      s2_base_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.admin) begin
       if (s2_checks_q.psdt != 2'b00) begin
-        s2_status = status_generic(SC_INVALID_FIELD);
+        s2_base_status = status_generic(SC_INVALID_FIELD);
       end else begin
-        s2_form = FORM_PRP1;
+        s2_base_form = FORM_PRP1;
       end
     end else if (!s2_checks_q.opcode_ok) begin
-      s2_status = status_generic(SC_INVALID_OPCODE);
+      s2_base_status = status_generic(SC_INVALID_OPCODE);
     end else if (!s2_checks_q.ns_ok && !s2_checks_q.flush_all) begin
-      s2_status = status_generic(SC_INVALID_NAMESPACE);
+      s2_base_status = status_generic(SC_INVALID_NAMESPACE);
     end else if (s2_checks_q.lba_checked && lba_out_of_range) begin
-      s2_status = status_generic(SC_LBA_OUT_OF_RANGE);
+      s2_base_status = status_generic(SC_LBA_OUT_OF_RANGE);
     end else if (too_long) begin
-      s2_status = status_generic(SC_INVALID_FIELD);
+      s2_base_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.placement_field_bad) begin
-      s2_status = status_generic(SC_INVALID_FIELD);
+      s2_base_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.placement_disabled) begin
-      s2_status = status_generic(SC_FDP_DISABLED);
+      s2_base_status = status_generic(SC_FDP_DISABLED);
     end else if (s2_checks_q.too_many_pids) begin
-      s2_status = status_generic(SC_INVALID_FIELD);
+      s2_base_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.psdt == 2'b11) begin
-      s2_status = status_generic(SC_INVALID_FIELD);
+      s2_base_status = status_generic(SC_INVALID_FIELD);
     end else if (s2_checks_q.has_data) begin
       if (s2_checks_q.psdt != 2'b00) begin
         if (sgl_type == SGL_TYPE_DATA_BLOCK && sgl_subtype == SGL_SUBTYPE_ADDRESS) begin
           if (sgl.length < s2_length_q) begin
-            s2_status = status_generic(SC_DATA_SGL_LENGTH_INVALID);
+            s2_base_status = status_generic(SC_DATA_SGL_LENGTH_INVALID);
           end else if (s2_checks_q.update_odd) begin
-            s2_status = status_generic(SC_INVALID_FIELD);
+            s2_base_status = status_generic(SC_INVALID_FIELD);
           end else begin
-            s2_form = FORM_SGL_BLOCK;
+            s2_base_form = FORM_SGL_BLOCK;
           end
         end else if ((sgl_type == SGL_TYPE_SEGMENT || sgl_type == SGL_TYPE_LAST_SEGMENT) &&
                      sgl_subtype == SGL_SUBTYPE_ADDRESS) begin
           if (s2_checks_q.update) begin
-            s2_status = status_generic(SC_INVALID_FIELD);
+            s2_base_status = status_generic(SC_INVALID_FIELD);
           end else begin
-            s2_form = FORM_SGL_WALK;
+            s2_base_form = FORM_SGL_WALK;
           end
         end else begin
-          s2_status = status_generic(SC_SGL_TYPE_INVALID);
+          s2_base_status = status_generic(SC_SGL_TYPE_INVALID);
         end
       end else if (s2_checks_q.prp1_unaligned) begin
-        s2_status = status_generic(SC_PRP_OFFSET_INVALID);
+        s2_base_status = status_generic(SC_PRP_OFFSET_INVALID);
       end else if (fits_prp1) begin
-        s2_form = FORM_PRP1;
+        s2_base_form = FORM_PRP1;
       end else if (fits_prp2_page) begin
         if (s2_checks_q.prp2_page_offset) begin
-          s2_status = status_generic(SC_PRP_OFFSET_INVALID);
+          s2_base_status = status_generic(SC_PRP_OFFSET_INVALID);
         end else begin
-          s2_form = FORM_PRP2_PAGE;
+          s2_base_form = FORM_PRP2_PAGE;
         end
       end else if (s2_checks_q.prp2_list_unaligned) begin
-        s2_status = status_generic(SC_PRP_OFFSET_INVALID);
+        s2_base_status = status_generic(SC_PRP_OFFSET_INVALID);
       end else begin
-        s2_form = FORM_PRP_LIST;
+        s2_base_form = FORM_PRP_LIST;
       end
+    end
+  end
+
+  // the metadata and protection checks come last
+  always_comb begin
+    s2_status = s2_base_status;
+    s2_form   = s2_base_form;
+    if (s2_base_status == STATUS_SUCCESS && s2_pi_fail_q) begin
+      s2_status = s2_pi_status_q;
+      s2_form   = FORM_NONE;
     end
   end
 
@@ -479,7 +520,7 @@ module hal_decode
       s2_route = ROUTE_ADMIN;
     end else if (s2_checks_q.mgmt_none) begin
       s2_route = ROUTE_CPL;
-    end else if (s2_form == FORM_PRP_LIST || s2_form == FORM_SGL_WALK) begin
+    end else if (s2_form == FORM_PRP_LIST || s2_form == FORM_SGL_WALK || s2_meta_walk_q) begin
       s2_route = ROUTE_WALK;
     end else begin
       s2_route = ROUTE_DISP;
@@ -515,10 +556,13 @@ module hal_decode
     s2_ctx.be.cdw11 = s2_sqe.cdw11;
     s2_ctx.be.cdw12 = s2_sqe.cdw12;
     s2_ctx.be.cdw13 = s2_sqe.cdw13;
+    s2_ctx.be.cdw14 = s2_sqe.cdw14;
+    s2_ctx.be.cdw15 = s2_sqe.cdw15;
     s2_ctx.be.dir = s2_transfer ? s2_checks_q.dir : DIR_NONE;
     s2_ctx.be.length = s2_transfer ? s2_length : '0;
     s2_ctx.be.place = s2_passed ? s2_place_lookup : '0;
     s2_ctx.be.fdp = s2_fdp_copy;
+    s2_ctx.be.pi = s2_passed ? s2_pi_q : '0;
 
     s2_ctx.data.fn = s2_msg_q.fn;
     s2_ctx.data.dir = s2_ctx.be.dir;
@@ -527,6 +571,9 @@ module hal_decode
     s2_ctx.data.length = s2_ctx.be.length;
     s2_ctx.data.dptr1 = s2_sqe.dptr1;
     s2_ctx.data.dptr2 = s2_sqe.dptr2;
+    s2_ctx.data.meta = s2_ctx.be.pi.meta_host;
+    s2_ctx.data.meta_walk = s2_passed && s2_meta_walk_q;
+    s2_ctx.data.lbads = s2_ctx.be.pi.lbads;
   end
 
   always_ff @(posedge clk_i) begin
@@ -594,7 +641,14 @@ module hal_decode
   `HAL_ASSERT(error_has_no_transfer_a,
               cpl_valid_o |-> s3_ctx_q.data.form == FORM_NONE && s3_ctx_q.data.length == '0)
   `HAL_ASSERT(walk_form_a,
-              walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK})
+              walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK} ||
+                               (s3_ctx_q.data.form == FORM_SGL_BLOCK && s3_ctx_q.data.meta_walk))
+  `HAL_ASSERT(meta_walk_sgl_a, ctx_wr_valid_o && s3_ctx_q.data.meta_walk |->
+                               s3_ctx_q.data.meta && s3_ctx_q.data.form inside
+                               {FORM_SGL_BLOCK, FORM_SGL_WALK})
+  `HAL_ASSERT(meta_mptr_aligned_a, ctx_wr_valid_o && s3_ctx_q.data.meta |->
+                                   s3_ctx_q.be.pi.mptr[1:0] == 2'b00 &&
+                                   (!s3_ctx_q.data.meta_walk || s3_ctx_q.be.pi.mptr[3:0] == 4'h0))
   `HAL_ASSERT(length_limit_a,
               disp_valid_o || walk_valid_o |-> 32'(s3_ctx_q.data.length) <= MDTS_BYTES)
 

@@ -653,6 +653,39 @@ module tb_hal_admin;
     qops.delete();
   endtask
 
+  // namespace format: fields, readback and the rule that protection needs metadata
+  task automatic test_ns_format();
+    int row;
+    row = int'(FW_NS_BASE) + 16 * 6 + int'(FW_NS_FORMAT);
+    fw_write(row, 32'h8000_0319);
+    check("format lbads", ns[6].lbads, 9);
+    check("format meta", ns[6].meta, 1);
+    check("format pi type", ns[6].pi_type, 3);
+    check("format valid", ns[6].valid, 1);
+    fw_expect("format readback", row, 32'h8000_0319);
+    fw_expect("no error after a good format", int'(FW_CFG_ERROR), 0);
+    fw_write(row, 32'h8000_001C);
+    check("metadata without protection", {ns[6].pi_type, ns[6].meta, ns[6].lbads}, {2'd0, 1'b1, 4'd12});
+    fw_expect("metadata readback", row, 32'h8000_001C);
+    fw_write(row, 32'h8000_0209);
+    fw_expect("protection without metadata rejected", int'(FW_CFG_ERROR), 32'h400);
+    fw_expect("rejected row unchanged", row, 32'h8000_001C);
+    check("rejected row port", {ns[6].valid, ns[6].pi_type, ns[6].meta, ns[6].lbads},
+          {1'b1, 2'd0, 1'b1, 4'd12});
+    fw_write(int'(FW_CFG_ERROR), 32'h400);
+    fw_expect("format error cleared", int'(FW_CFG_ERROR), 0);
+    fw_write(row, 32'h0000_010C);
+    fw_expect("invalid row with type 1 rejected", int'(FW_CFG_ERROR), 32'h400);
+    fw_write(int'(FW_CFG_ERROR), 32'h400);
+    fw_write(row, 32'h0000_0000);
+    fw_expect("row cleared", row, 0);
+    check("cleared row port", {ns[6].valid, ns[6].pi_type, ns[6].meta}, 0);
+    fw_write(int'(FW_NS_BASE) + 16 * 7 + int'(FW_NS_FORMAT), 32'h8000_0119);
+    fw_expect("neighbour row", int'(FW_NS_BASE) + 16 * 7 + int'(FW_NS_FORMAT), 32'h8000_0119);
+    fw_expect("row untouched by its neighbour", row, 0);
+    fw_expect("no error after type 1 with metadata", int'(FW_CFG_ERROR), 0);
+  endtask
+
   // register map after reset
   task automatic test_reset_values();
     logic [31:0] data;
@@ -1822,6 +1855,7 @@ module tb_hal_admin;
       "hmb_set": test_hmb_set();
       "hmb_get": test_hmb_get();
       "hmb_region": test_hmb_region();
+      "ns_format": test_ns_format();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

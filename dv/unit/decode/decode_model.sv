@@ -76,6 +76,10 @@ package decode_model_pkg;
     hal_form_e form;
     hal_dir_e dir;
     int unsigned nsid;
+    bit status_specific;
+    bit meta_host;
+    bit meta_walk;
+    hal_ctx_pi_t pi;
 
     sqe = message.sqe;
     opcode = sqe.cdw0.opc;
@@ -99,6 +103,10 @@ package decode_model_pkg;
     length = 0;
     form = FORM_NONE;
     dir = DIR_NONE;
+    status_specific = 0;
+    meta_host = 0;
+    meta_walk = 0;
+    pi = '0;
 
     if (sqe.cdw0.fuse != 0) begin
       failed = 1;
@@ -206,6 +214,35 @@ package decode_model_pkg;
         failed = 1;
         sc = 8'h02;
       end
+      // metadata pointer and protection information, checks 17 to 19
+      if (read || write || zeroes) begin
+        hal_ns_t row;
+        bit pract;
+        bit check_ref;
+        row = cfg.ns[nsid-1];
+        pract = sqe.cdw12[29];
+        check_ref = sqe.cdw12[26];
+        meta_host = (read || write) && row.meta && !(row.pi_type != PI_NONE && pract);
+        meta_walk = meta_host && sqe.cdw0.psdt == 2'b10;
+        pi.meta = row.meta;
+        pi.meta_host = meta_host;
+        pi.pi_type = row.pi_type;
+        pi.lbads = row.lbads;
+        pi.mptr = meta_host ? sqe.mptr : 64'd0;
+        if (!failed) begin
+          if (meta_host && sqe.cdw0.psdt != 2'b10 && sqe.mptr % 4 != 0) begin
+            failed = 1;
+            sc = 8'h02;
+          end else if (meta_host && sqe.cdw0.psdt == 2'b10 && sqe.mptr % 16 != 0) begin
+            failed = 1;
+            sc = 8'h02;
+          end else if (row.pi_type == PI_TYPE1 && check_ref && sqe.cdw14 != slba[31:0]) begin
+            failed = 1;
+            sc = 8'h81;
+            status_specific = 1;
+          end
+        end
+      end
       if (read || (recv && mo == 1)) begin
         dir = DIR_D2H;
       end else if (write || dsm || (send && mo == 1)) begin
@@ -217,6 +254,8 @@ package decode_model_pkg;
       form = FORM_NONE;
       dir = DIR_NONE;
       length = 0;
+      pi = '0;
+      meta_walk = 0;
       result.route = EXPECT_CPL;
     end else if (admin) begin
       dir = DIR_NONE;
@@ -224,12 +263,16 @@ package decode_model_pkg;
       result.route = EXPECT_ADMIN;
     end else if ((recv || send) && mo == 0) begin
       result.route = EXPECT_CPL;
-    end else if (form == FORM_PRP_LIST || form == FORM_SGL_WALK) begin
+    end else if (form == FORM_PRP_LIST || form == FORM_SGL_WALK || meta_walk) begin
       result.route = EXPECT_WALK;
     end else begin
       result.route = EXPECT_DISP;
     end
     result.status = failed ? generic(sc) : '0;
+    if (status_specific) begin
+      result.status.sct = SCT_CMD_SPECIFIC;
+      result.status.dnr = 1;
+    end
 
     result.ctx.cpl.fn = message.fn;
     result.ctx.cpl.sq = message.sq;
@@ -245,6 +288,9 @@ package decode_model_pkg;
     result.ctx.be.cdw11 = sqe.cdw11;
     result.ctx.be.cdw12 = sqe.cdw12;
     result.ctx.be.cdw13 = sqe.cdw13;
+    result.ctx.be.cdw14 = sqe.cdw14;
+    result.ctx.be.cdw15 = sqe.cdw15;
+    result.ctx.be.pi = pi;
     result.ctx.be.dir = dir;
     result.ctx.be.length = XFER_LEN_W'(length);
     result.ctx.data.fn = message.fn;
@@ -254,6 +300,9 @@ package decode_model_pkg;
     result.ctx.data.length = XFER_LEN_W'(length);
     result.ctx.data.dptr1 = sqe.dptr1;
     result.ctx.data.dptr2 = sqe.dptr2;
+    result.ctx.data.meta = pi.meta_host;
+    result.ctx.data.meta_walk = meta_walk;
+    result.ctx.data.lbads = pi.lbads;
 
     // placement of a write, the namespace row copied for i/o management
     result.ctx.be.place = '0;

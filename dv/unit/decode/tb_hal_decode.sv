@@ -122,6 +122,20 @@ module tb_hal_decode;
       cfg.ns[n].valid = n != 5 && n != 15;
       cfg.ns[n].lbads = (n % 3 == 0) ? 4'd12 : 4'd9;
       cfg.ns[n].nsze  = 64'd1000 + 64'(n) * 64'd4096;
+      cfg.ns[n].meta = 1'b0;
+      cfg.ns[n].pi_type = PI_NONE;
+    end
+    if (test inside {"pi_directed", "pi_random"}) begin
+      // nsid 2 type 1, nsid 3 type 3, nsid 4 metadata only, nsid 7 type 2, nsid 8 type 1
+      cfg.ns[1].meta = 1'b1;
+      cfg.ns[1].pi_type = PI_TYPE1;
+      cfg.ns[2].meta = 1'b1;
+      cfg.ns[2].pi_type = PI_TYPE3;
+      cfg.ns[3].meta = 1'b1;
+      cfg.ns[6].meta = 1'b1;
+      cfg.ns[6].pi_type = PI_TYPE2;
+      cfg.ns[7].meta = 1'b1;
+      cfg.ns[7].pi_type = PI_TYPE1;
     end
     cfg.ns[9].nsze  = 64'hFFFF_FFFF_FFFF_FFFF;
     cfg.ns[2].nsze  = 64'h0000_0001_0000_0000;
@@ -848,6 +862,122 @@ module tb_hal_decode;
     end
   endtask
 
+
+  // prinfo, ilbrt, lbat and lbatm of an i/o command
+  function automatic hal_sqe_msg_t with_pi(hal_sqe_msg_t m, logic [3:0] prinfo, logic [31:0] ilbrt,
+                                           logic [63:0] mptr);
+    hal_sqe_msg_t result;
+    result = m;
+    result.sqe.cdw12[29:26] = prinfo;
+    result.sqe.cdw14 = ilbrt;
+    result.sqe.mptr = mptr;
+    return result;
+  endfunction
+
+  function automatic hal_sqe_msg_t pi_entry(int fn, logic [7:0] opcode, logic [31:0] nsid,
+                                            logic [63:0] slba, logic [15:0] nlb, logic [1:0] psdt,
+                                            logic [63:0] dptr2, logic [3:0] prinfo,
+                                            logic [31:0] ilbrt, logic [63:0] mptr);
+    hal_sqe_msg_t m;
+    m = make_entry(fn, 0, opcode, nsid, slba, nlb, psdt, 64'h4_0000, dptr2);
+    return with_pi(m, prinfo, ilbrt, mptr);
+  endfunction
+
+  // checks 17 to 19, their order, the context fields and the walk route of sgl metadata
+  task automatic pi_cases();
+    logic [7:0] opcodes[3] = '{OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES};
+    logic [63:0] block;
+    logic [63:0] segment;
+    block   = sgl(8'h00, 32'd4096);
+    segment = sgl(8'h30, 32'd32);
+    foreach (opcodes[i]) begin
+      // check 17: contiguous metadata is dword aligned (nsid 4 has metadata, no protection)
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b00, 64'h8_0000, 4'h0, 0, 64'h9_0004));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b00, 64'h8_0000, 4'h0, 0, 64'h9_0002));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b00, 64'h8_0000, 4'h0, 0, 64'h9_0001));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b01, block, 4'h0, 0, 64'h9_0003));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b01, block, 4'h0, 0, 64'h9_0008));
+      // check 18: an sgl metadata descriptor is 16-byte aligned
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b10, block, 4'h0, 0, 64'h9_0008));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b10, block, 4'h0, 0, 64'h9_0010));
+      add(pi_entry(0, opcodes[i], 4, 0, 0, 2'b10, block, 4'h0, 0, 64'h9_0004));
+      add(pi_entry(0, opcodes[i], 4, 0, 1, 2'b10, segment, 4'h0, 0, 64'h9_0020));
+      add(pi_entry(0, opcodes[i], 4, 0, 1, 2'b10, segment, 4'h0, 0, 64'h9_0021));
+      // pract on a protected namespace moves no metadata, so mptr is not checked
+      add(pi_entry(0, opcodes[i], 2, 5, 0, 2'b00, 64'h8_0000, 4'h8, 5, 64'h9_0001));
+      add(pi_entry(0, opcodes[i], 2, 5, 0, 2'b10, block, 4'h8, 5, 64'h9_0004));
+      add(pi_entry(0, opcodes[i], 2, 5, 0, 2'b10, block, 4'h0, 5, 64'h9_0040));
+      add(pi_entry(0, opcodes[i], 7, 5, 0, 2'b10, block, 4'h7, 5, 64'h9_0040));
+      // pract is ignored without protection
+      add(pi_entry(0, opcodes[i], 4, 5, 0, 2'b00, 64'h8_0000, 4'hF, 9, 64'h9_0001));
+      add(pi_entry(0, opcodes[i], 1, 5, 0, 2'b10, block, 4'hF, 9, 64'h9_0001));
+      // check 19: type 1 with the reference tag check needs ilbrt equal to slba bits 31:0
+      add(pi_entry(0, opcodes[i], 2, 64'h123, 0, 2'b00, 64'h8_0000, 4'h1, 32'h123, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 2, 64'h123, 0, 2'b00, 64'h8_0000, 4'h1, 32'h124, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 2, 64'h123, 0, 2'b00, 64'h8_0000, 4'h9, 32'h124, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 2, 64'h123, 0, 2'b00, 64'h8_0000, 4'h6, 32'h124, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 8, 64'h1_0000_0123, 0, 2'b00, 64'h8_0000, 4'h1, 32'h123,
+                   64'h9_0000));
+      add(pi_entry(0, opcodes[i], 8, 64'h1_0000_0123, 0, 2'b00, 64'h8_0000, 4'h1, 32'h1_0123,
+                   64'h9_0000));
+      // types 2 and 3 and no protection do not compare ilbrt
+      add(pi_entry(0, opcodes[i], 7, 64'h40, 0, 2'b00, 64'h8_0000, 4'h7, 32'h99, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 3, 64'h40, 0, 2'b00, 64'h8_0000, 4'h7, 32'h99, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 4, 64'h40, 0, 2'b00, 64'h8_0000, 4'h7, 32'h99, 64'h9_0000));
+      add(pi_entry(0, opcodes[i], 1, 64'h40, 0, 2'b00, 64'h8_0000, 4'h7, 32'h99, 64'h9_0000));
+      // order: 17 before 19, and earlier checks before both
+      add(pi_entry(0, opcodes[i], 2, 64'h40, 0, 2'b00, 64'h8_0000, 4'h1, 32'h41, 64'h9_0002));
+      add(pi_entry(0, opcodes[i], 2, 64'h40, 0, 2'b10, block, 4'h1, 32'h41, 64'h9_0008));
+      add(pi_entry(0, opcodes[i], 2, 64'h40, 0, 2'b01, sgl(8'h00, 32'd16), 4'h1, 32'h41,
+                   64'h9_0002));
+      add(pi_entry(0, opcodes[i], 2, 64'h40, 0, 2'b10, sgl(8'h50, 32'd512), 4'h1, 32'h41,
+                   64'h9_0002));
+      add(pi_entry(0, opcodes[i], 2, 64'hFFFF_FFFF, 0, 2'b00, 64'h8_0000, 4'h1, 32'h41,
+                   64'h9_0002));
+      add(pi_entry(0, opcodes[i], 2, 64'h40, 0, 2'b11, 64'h8_0000, 4'h1, 32'h41, 64'h9_0002));
+      add(pi_entry(0, opcodes[i], 32'h20, 64'h40, 0, 2'b00, 64'h8_0000, 4'h1, 32'h41,
+                   64'h9_0002));
+    end
+    // the prp offset check (13) comes before the metadata pointer check (17)
+    begin
+      hal_sqe_msg_t m;
+      m = pi_entry(0, OPC_IO_READ, 4, 0, 0, 2'b00, 64'h8_0000, 4'h0, 0, 64'h9_0002);
+      m.sqe.dptr1 = 64'h4_0002;
+      add(m);
+    end
+    // fields reach the context for every i/o command, protection rows only for read, write
+    // and write zeroes
+    add(pi_entry(3, OPC_IO_FLUSH, 2, 0, 0, 2'b00, 0, 4'hF, 32'h1, 64'h9_0001));
+    add(pi_entry(3, OPC_IO_DSM, 2, 0, 0, 2'b00, 0, 4'hF, 32'h1, 64'h9_0001));
+    add(pi_entry(3, OPC_IO_DSM, 2, 0, 0, 2'b10, block, 4'hF, 32'h1, 64'h9_0001));
+    add(make_entry(3, 1, OPC_IO_READ, 2, 0, 0, 0, 64'h8_0000, 0));
+    add(make_entry(3, 1, OPC_IO_WRITE, 2, 0, 0, 0, 64'h8_0000, 0));
+  endtask
+
+  // random entries on namespaces with and without metadata and protection
+  task automatic pi_random_cases(int count);
+    int start;
+    start = stimulus.size();
+    random_cases(count);
+    for (int i = start; i < stimulus.size(); i++) begin
+      hal_sqe_msg_t m;
+      logic [31:0] ilbrt;
+      logic [63:0] mptr;
+      m = stimulus[i];
+      ilbrt = chance(60) ? m.sqe.cdw10 : $urandom;
+      mptr = {$urandom, $urandom};
+      case ($urandom % 4)
+        0: mptr[3:0] = '0;
+        1: mptr[1:0] = '0;
+        default: ;
+      endcase
+      if (chance(30) && m.sqe.cdw0.psdt != 2'b00) begin
+        m.sqe.cdw0.psdt = 2'b10;
+      end
+      stimulus[i] = with_pi(m, 4'($urandom), ilbrt, mptr);
+    end
+  endtask
+
   // drivers
   task automatic drive();
     while (stimulus.size() != 0) begin
@@ -1121,6 +1251,24 @@ module tb_hal_decode;
         schedule(random_placement(1));
         place_random_cases(6000, 2, 0);
       end
+      "pi_directed": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        pi_cases();
+      end
+      "pi_random": begin
+        sqe_percent   = 70;
+        tag_percent   = 85;
+        ready_percent = 60;
+        pi_random_cases(6000);
+      end
+      "pi_rate": begin
+        sqe_percent   = 100;
+        tag_percent   = 100;
+        ready_percent = 100;
+        pi_random_cases(1000);
+      end
       "place_rate": begin
         sqe_percent   = 100;
         tag_percent   = 100;
@@ -1145,7 +1293,7 @@ module tb_hal_decode;
     if (sqe_valid || accepted.size() != 0) begin
       fail("entries left in flight");
     end
-    if (test == "throughput" || test == "place_rate") begin
+    if (test == "throughput" || test == "place_rate" || test == "pi_rate") begin
       $display("throughput: %0d entries in %0d cycles, largest gap %0d", accepts,
                last_accept_cycle - first_accept_cycle + 1, max_accept_gap);
       if (max_accept_gap > 2) begin
@@ -1158,9 +1306,9 @@ module tb_hal_decode;
              form_count[FORM_NONE], form_count[FORM_PRP1], form_count[FORM_PRP2_PAGE],
              form_count[FORM_PRP_LIST], form_count[FORM_SGL_BLOCK], form_count[FORM_SGL_WALK]);
     $display(
-        "statuses: ok %0d, opcode %0d, field %0d, namespace %0d, lba %0d, prp %0d, sgl %0d/%0d",
+        "statuses: ok %0d, opcode %0d, field %0d, namespace %0d, lba %0d, prp %0d, sgl %0d/%0d, pi %0d",
         status_count[0], status_count[1], status_count[2], status_count['h0B], status_count['h80],
-        status_count['h13], status_count['h0F], status_count['h11]);
+        status_count['h13], status_count['h0F], status_count['h11], status_count['h81]);
     $display("placement: fdp disabled %0d, default handle %0d, host identifier %0d, events %0d",
              status_count['h29], place_count[0], place_count[1], place_count[2]);
     if (errors == 0 && checked == total) begin
