@@ -332,7 +332,7 @@ module hal_top
   hal_ctx_be_t be_ctx;
   logic walk_ctx_rd_valid;
   tag_t walk_ctx_rd_tag;
-  hal_ctx_data_t walk_ctx;
+  hal_ctx_walk_t walk_ctx;
   logic h2d_ctx_rd_valid;
   tag_t h2d_ctx_rd_tag;
   hal_ctx_data_t h2d_ctx;
@@ -379,7 +379,11 @@ module hal_top
   // walker and back-end port
   logic walk_disp_valid;
   logic walk_disp_ready;
-  hal_tag_msg_t walk_disp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the metadata address is not taken until the back-end port's walk port changes
+  hal_disp_t walk_disp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hal_tag_msg_t walk_disp_msg;
   logic h2d_start_valid;
   hal_tag_msg_t h2d_start;
   logic h2d_abort_valid;
@@ -1114,6 +1118,9 @@ module hal_top
     .free_tag_i          (free_tag)
   );
 
+  // the back-end port takes the walked tag only, the metadata address waits for its new port
+  assign walk_disp_msg = '{tag: walk_disp.tag, fn: walk_disp.fn};
+
   hal_be_port u_be_port (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
@@ -1122,7 +1129,7 @@ module hal_top
     .dec_disp_i        (dec_disp),
     .walk_disp_valid_i (walk_disp_valid),
     .walk_disp_ready_o (walk_disp_ready),
-    .walk_disp_i       (walk_disp),
+    .walk_disp_i       (walk_disp_msg),
     .ctx_rd_valid_o    (be_ctx_rd_valid),
     .ctx_rd_tag_o      (be_ctx_rd_tag),
     .ctx_i             (be_ctx),

@@ -34,7 +34,7 @@ module hal_tag_ctx
     output hal_ctx_be_t   be_ctx_o,
     input  logic          walk_ctx_rd_valid_i,
     input  tag_t          walk_ctx_rd_tag_i,
-    output hal_ctx_data_t walk_ctx_o,
+    output hal_ctx_walk_t walk_ctx_o,
     input  logic          h2d_ctx_rd_valid_i,
     input  tag_t          h2d_ctx_rd_tag_i,
     output hal_ctx_data_t h2d_ctx_o,
@@ -226,8 +226,13 @@ module hal_tag_ctx
       .write_data_i   (ctx_wr_i.be)
   );
 
+  // the walker reads the metadata descriptor at mptr
+  hal_ctx_walk_t walk_ctx_wr;
+
+  assign walk_ctx_wr = '{data: ctx_wr_i.data, mptr: ctx_wr_i.be.pi.mptr};
+
   hal_ram_1r1w #(
-      .WIDTH($bits(hal_ctx_data_t)),
+      .WIDTH($bits(hal_ctx_walk_t)),
       .DEPTH(NUM_TAGS)
   ) u_ctx_walk (
       .clk_i          (clk_i),
@@ -236,7 +241,7 @@ module hal_tag_ctx
       .read_data_o    (walk_ctx_o),
       .write_enable_i (ctx_wr_valid_i),
       .write_address_i(ctx_wr_tag_i),
-      .write_data_i   (ctx_wr_i.data)
+      .write_data_i   (walk_ctx_wr)
   );
 
   hal_ram_1r1w #(

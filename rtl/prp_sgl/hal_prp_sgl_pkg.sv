@@ -32,7 +32,10 @@ package hal_prp_sgl_pkg;
     seg_t seg;
   } seg_row_t;
 
-  // one list walk of the walker, from its setup to its retirement
+  // One list walk of the walker, from its setup to its retirement. With
+  // meta_read set the next list read is the metadata descriptor at meta_addr,
+  // and data_done and data_error hold the outcome of the data walk's setup
+  // until that descriptor has been checked.
   typedef enum logic [2:0] {
     WalkIdle,
     WalkInit,
@@ -61,6 +64,12 @@ package hal_prp_sgl_pkg;
     logic [31:0] segment_left;
     logic last_segment;
     logic [7:0] descriptors;
+    logic meta_read;
+    logic meta_valid;
+    haddr_t meta_addr;
+    seg_len_t meta_length;
+    logic data_done;
+    logic [7:0] data_error;
   } walk_t;
 
   function automatic logic [PAGE_W-1:0] page_bytes(logic [3:0] mps);

@@ -15,7 +15,7 @@ module hal_prp_walk
     input  logic          ctx_blocked_i,
     output logic          ctx_rd_valid_o,
     output tag_t          ctx_rd_tag_o,
-    input  hal_ctx_data_t ctx_i,
+    input  hal_ctx_walk_t ctx_i,
 
     // segment slots
     input  logic [        NUM_FN-1:0] alloc_allowed_i,
@@ -43,7 +43,7 @@ module hal_prp_walk
     // results
     output logic         disp_valid_o,
     input  logic         disp_ready_i,
-    output hal_tag_msg_t disp_o,
+    output hal_disp_t    disp_o,
     output logic         cpl_valid_o,
     input  logic         cpl_ready_i,
     output hal_cpl_req_t cpl_o
@@ -61,6 +61,8 @@ module hal_prp_walk
   } list_read_t;
 
   localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
+  localparam int unsigned DescriptorBytes = 16;
+  localparam int unsigned MetaShift = $clog2(PI_BYTES);
   localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
 
   walk_t walk_q[NUM_WALKS];
@@ -98,7 +100,7 @@ module hal_prp_walk
   walk_idx_t init_walk_q;
   logic setup_valid_q;
   walk_idx_t setup_walk_q;
-  hal_ctx_data_t ctx_q;
+  hal_ctx_walk_t ctx_q;
 
   assign walk_ready_o  = 1'b1;
   assign reuse_valid_o = walk_valid_i;
@@ -179,6 +181,7 @@ module hal_prp_walk
   logic pick;
   logic issue;
   logic stage_valid_q;
+  logic stage_meta_q;
   walk_idx_t stage_walk_q;
   fn_t stage_fn_q;
   haddr_t stage_addr_q;
@@ -233,9 +236,15 @@ module hal_prp_walk
   always_ff @(posedge clk_i) begin
     if (pick) begin
       stage_walk_q <= read_walk;
+      stage_meta_q <= walk_q[read_walk].meta_read;
       stage_fn_q   <= walk_q[read_walk].fn;
-      stage_addr_q <= walk_q[read_walk].read_addr;
-      stage_left_q <= walk_q[read_walk].read_left;
+      if (walk_q[read_walk].meta_read) begin
+        stage_addr_q <= walk_q[read_walk].meta_addr;
+        stage_left_q <= 32'(DescriptorBytes);
+      end else begin
+        stage_addr_q <= walk_q[read_walk].read_addr;
+        stage_left_q <= walk_q[read_walk].read_left;
+      end
     end
   end
 
@@ -336,7 +345,7 @@ module hal_prp_walk
   end
 
   assign sgl = current_q.form == FORM_SGL_WALK;
-  assign entry_bytes = sgl ? 5'd16 : 5'd8;
+  assign entry_bytes = (sgl || current_q.meta_read) ? 5'd16 : 5'd8;
   assign skip_beat = beat_error_q || current_q.error != '0 || current_q.finished ||
       quiesce_q[current_q.fn];
   assign beat_qwords = beat_data_q;
@@ -420,6 +429,14 @@ module hal_prp_walk
       closed.state = WalkDone;
     end else if (current_q.error != '0 || current_q.finished) begin
       closed.state = WalkDone;
+    end else if (current_q.meta_read) begin
+      closed.meta_read = 1'b0;
+      if (current_q.data_done) begin
+        closed.state = WalkDone;
+        closed.error = current_q.data_error;
+      end else begin
+        closed.state = WalkRead;
+      end
     end else if (current_q.read_left != '0) begin
       closed.state = WalkRead;
     end else begin
@@ -441,19 +458,19 @@ module hal_prp_walk
     logic [SEG_LEN_W:0] rounded;
     logic [SEG_LEN_W:0] entries;
 
-    first = {ctx_q.dptr2, ctx_q.dptr1};
-    page = page_bytes(ctx_q.mps);
-    rest = ctx_q.length - first_segment(ctx_q).length;
+    first = {ctx_q.data.dptr2, ctx_q.data.dptr1};
+    page = page_bytes(ctx_q.data.mps);
+    rest = ctx_q.data.length - first_segment(ctx_q.data).length;
     rounded = (SEG_LEN_W + 1)'(rest) + (SEG_LEN_W + 1)'(page) - (SEG_LEN_W + 1)'(1);
-    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
-    list_entries = (page - page_offset(ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps)) >> 3;
+    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_q.data.mps));
+    list_entries = (page - page_offset(ctx_q.data.dptr2[PAGE_W-1:0], ctx_q.data.mps)) >> 3;
 
     initial_walk = walk_q[setup_walk_q];
-    initial_walk.form = ctx_q.form;
-    initial_walk.mps = ctx_q.mps;
+    initial_walk.form = ctx_q.data.form;
+    initial_walk.mps = ctx_q.data.mps;
     initial_walk.error = '0;
     initial_walk.finished = 1'b0;
-    initial_walk.remaining = ctx_q.length;
+    initial_walk.remaining = ctx_q.data.length;
     initial_walk.stored = '0;
     initial_walk.descriptors = '0;
     initial_walk.read_addr = '0;
@@ -462,17 +479,24 @@ module hal_prp_walk
     initial_walk.page_entries_left = list_entries;
     initial_walk.segment_left = '0;
     initial_walk.last_segment = 1'b0;
+    initial_walk.has_slot = walk_q[setup_walk_q].has_slot && slot_form(ctx_q.data.form);
+    initial_walk.meta_read = 1'b0;
+    initial_walk.meta_valid = 1'b0;
+    initial_walk.meta_addr = '0;
+    initial_walk.meta_length = (ctx_q.data.length >> ctx_q.data.lbads) << MetaShift;
+    initial_walk.data_done = 1'b0;
+    initial_walk.data_error = '0;
     initial_walk.state = WalkRead;
 
     if (quiesce_q[initial_walk.fn]) begin
       initial_walk.error = SC_INTERNAL_ERROR;
       initial_walk.state = WalkDone;
-    end else if (ctx_q.form == FORM_PRP_LIST) begin
-      initial_walk.read_addr = ctx_q.dptr2;
+    end else if (ctx_q.data.form == FORM_PRP_LIST) begin
+      initial_walk.read_addr = ctx_q.data.dptr2;
       initial_walk.entries_left = (SEG_NUM_W + 1)'(entries);
       initial_walk.read_left = (32'(entries) < 32'(list_entries)) ? 32'(entries) << 3 :
           32'(list_entries) << 3;
-      if (ctx_q.dptr2[2:0] != '0) begin
+      if (ctx_q.data.dptr2[2:0] != '0) begin
         initial_walk.error = SC_PRP_OFFSET_INVALID;
         initial_walk.state = WalkDone;
       end else if (entries > (SEG_LEN_W + 1)'(SEGS_PER_SLOT)) begin
@@ -481,7 +505,7 @@ module hal_prp_walk
       end else if (entries == '0) begin
         initial_walk.state = WalkDone;
       end
-    end else if (ctx_q.form == FORM_SGL_WALK) begin
+    end else if (ctx_q.data.form == FORM_SGL_WALK) begin
       initial_walk.read_addr = first.address;
       initial_walk.read_left = first.length;
       initial_walk.segment_left = first.length;
@@ -493,11 +517,21 @@ module hal_prp_walk
       end else if (first.length == '0 || first.length[3:0] != '0 || first.address[3:0] != '0) begin
         initial_walk.error = SC_INVALID_SGL_SEGMENT;
         initial_walk.state = WalkDone;
-      end else if (ctx_q.length == '0) begin
+      end else if (ctx_q.data.length == '0) begin
         initial_walk.state = WalkDone;
       end
     end else begin
       initial_walk.state = WalkDone;
+    end
+
+    // the metadata descriptor is read and checked ahead of the data walk
+    if (ctx_q.data.meta_walk && !quiesce_q[initial_walk.fn]) begin
+      initial_walk.data_done = initial_walk.state == WalkDone;
+      initial_walk.data_error = initial_walk.error;
+      initial_walk.error = '0;
+      initial_walk.meta_read = 1'b1;
+      initial_walk.meta_addr = ctx_q.mptr;
+      initial_walk.state = WalkRead;
     end
   end
 
@@ -527,17 +561,25 @@ module hal_prp_walk
     end
   end
 
+  // A walk that needs no slot (an sgl data block with a metadata descriptor)
+  // took one at its start, before its context was read, and returns it at
+  // setup. A retirement waits a cycle for the free port.
+  logic setup_free;
+
+  assign setup_free = setup_valid_q && walk_q[setup_walk_q].has_slot && !slot_form(ctx_q.data.form);
+
   assign retiring = walk_q[retire_walk];
-  assign retire_any = done_walks != '0;
+  assign retire_any = done_walks != '0 && !setup_free;
   assign retire_code = (retiring.error == '0 && quiesce_q[retiring.fn]) ? SC_INTERNAL_ERROR :
       retiring.error;
   assign retire_error = retire_code != '0;
   assign retire = retire_any && (retire_error ? cpl_ready : disp_ready);
-  assign free_valid_o = retire && retiring.has_slot && (retire_error || !slot_form(retiring.form));
-  assign free_slot_o = retiring.slot;
+  assign free_valid_o = setup_free ||
+      (retire && retiring.has_slot && (retire_error || !slot_form(retiring.form)));
+  assign free_slot_o = setup_free ? walk_q[setup_walk_q].slot : retiring.slot;
 
   hal_fifo #(
-      .data_t(hal_tag_msg_t),
+      .data_t(hal_disp_t),
       .DEPTH (2)
   ) u_disp (
       .clk_i      (clk_i),
@@ -545,7 +587,12 @@ module hal_prp_walk
       .flush_i    (1'b0),
       .in_valid_i (retire && !retire_error),
       .in_ready_o (disp_ready),
-      .in_data_i  ('{tag: retiring.tag, fn: retiring.fn}),
+      .in_data_i  ('{
+          tag: retiring.tag,
+          fn: retiring.fn,
+          meta_valid: retiring.meta_valid,
+          meta_addr: retiring.meta_addr
+      }),
       .out_valid_o(disp_valid_o),
       .out_ready_i(disp_ready_i),
       .out_data_o (disp_o),
@@ -592,8 +639,10 @@ module hal_prp_walk
 
     if (issue) begin
       walk_d[stage_walk_q].state = WalkWait;
-      walk_d[stage_walk_q].read_addr = next_read_addr;
-      walk_d[stage_walk_q].read_left = next_read_left;
+      if (!stage_meta_q) begin
+        walk_d[stage_walk_q].read_addr = next_read_addr;
+        walk_d[stage_walk_q].read_left = next_read_left;
+      end
     end
 
     // a quiesced walk that waits for no data ends at once
@@ -644,6 +693,11 @@ module hal_prp_walk
   `HAL_ASSERT(setup_walk_a, setup_valid_q |-> walk_q[setup_walk_q].state == WalkInit)
   `HAL_ASSERT(reads_bound_a, 32'(reads_count) <= NUM_WALKS)
   `HAL_ASSERT(results_bound_a, disp_count <= 2'd2 && cpl_count <= 2'd2)
+  `HAL_ASSERT(meta_read_whole_a, issue && stage_meta_q |-> issue_length == CHUNK_LEN_W'(DescriptorBytes))
+  `HAL_ASSERT(meta_dispatch_a, disp_valid_o && !disp_o.meta_valid |-> disp_o.meta_addr == '0)
+  `HAL_ASSERT(setup_free_slot_a, setup_free |-> !slot_form(ctx_q.data.form) && ctx_q.data.meta_walk)
   `HAL_COVER(all_walks_busy_c, idle_walks == '0)
+  `HAL_COVER(meta_block_walk_c, retire && !retire_error && retiring.meta_valid &&
+                                retiring.form == FORM_SGL_BLOCK)
 
 endmodule

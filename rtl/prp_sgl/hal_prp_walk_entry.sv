@@ -53,6 +53,16 @@ module hal_prp_walk_entry
       end
     end else if (skip_i) begin
       store_o = 1'b0;
+    end else if (walk_i.meta_read) begin
+      // the metadata buffer is one data block of 8 bytes per logical block
+      if (descriptor_i.sgl_id != {SGL_TYPE_DATA_BLOCK, SGL_SUBTYPE_ADDRESS}) begin
+        walk_o.error = SC_SGL_TYPE_INVALID;
+      end else if (descriptor_i.length < 32'(walk_i.meta_length)) begin
+        walk_o.error = SC_METADATA_SGL_LENGTH_INVALID;
+      end else begin
+        walk_o.meta_valid = 1'b1;
+        walk_o.meta_addr  = descriptor_i.address;
+      end
     end else if (!sgl) begin
       if (walk_i.entries_left > (SEG_NUM_W + 1)'(1) && walk_i.page_entries_left == PAGE_W'(1)) begin
         // chain to the next list page

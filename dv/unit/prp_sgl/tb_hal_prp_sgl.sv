@@ -26,7 +26,7 @@ module tb_hal_prp_sgl;
   hal_tag_msg_t walk;
   logic walk_ctx_rd_valid;
   tag_t walk_ctx_rd_tag;
-  hal_ctx_data_t walk_ctx;
+  hal_ctx_walk_t walk_ctx;
   logic h2d_ctx_rd_valid;
   tag_t h2d_ctx_rd_tag;
   hal_ctx_data_t h2d_ctx;
@@ -36,7 +36,7 @@ module tb_hal_prp_sgl;
   hal_quota_t [NUM_FN-1:0] quota;
   logic disp_valid;
   logic disp_ready;
-  hal_tag_msg_t disp;
+  hal_disp_t disp;
   logic walk_cpl_valid;
   logic walk_cpl_ready;
   hal_cpl_req_t walk_cpl;
@@ -231,9 +231,10 @@ module tb_hal_prp_sgl;
 
   // command context, three read ports with one cycle of latency
   hal_ctx_data_t ctx_mem[NUM_TAGS];
+  haddr_t mptr_mem[NUM_TAGS];
 
   always @(posedge clk) begin
-    if (walk_ctx_rd_valid) walk_ctx <= #1 ctx_mem[walk_ctx_rd_tag];
+    if (walk_ctx_rd_valid) walk_ctx <= #1 '{data: ctx_mem[walk_ctx_rd_tag], mptr: mptr_mem[walk_ctx_rd_tag]};
     if (h2d_ctx_rd_valid) h2d_ctx <= #1 ctx_mem[h2d_ctx_rd_tag];
     if (d2h_ctx_rd_valid) d2h_ctx <= #1 ctx_mem[d2h_ctx_rd_tag];
   end
@@ -252,6 +253,8 @@ module tb_hal_prp_sgl;
   int next_chunk[NUM_TAGS];
   int packet_bytes[NUM_TAGS];
   int disp_seen[NUM_TAGS];
+  hal_disp_t disp_last[NUM_TAGS];
+  longint unsigned meta_expected[NUM_TAGS];
   int cpl_seen[NUM_TAGS];
   hal_status_t cpl_status[NUM_TAGS];
   int done_seen[NUM_TAGS];
@@ -282,7 +285,10 @@ module tb_hal_prp_sgl;
     disp_ready <= #1 $urandom_range(99) < 80;
     walk_cpl_ready <= #1 $urandom_range(99) < 80;
     if (rst_n) begin
-      if (disp_valid && disp_ready) disp_seen[disp.tag]++;
+      if (disp_valid && disp_ready) begin
+        disp_seen[disp.tag]++;
+        disp_last[disp.tag] = disp;
+      end
       if (walk_cpl_valid && walk_cpl_ready) begin
         cpl_seen[walk_cpl.tag]++;
         cpl_status[walk_cpl.tag] = walk_cpl.status;
@@ -631,7 +637,24 @@ module tb_hal_prp_sgl;
   endfunction
 
   function automatic bit is_walk(hal_ctx_data_t c);
-    return c.form == FORM_PRP_LIST || c.form == FORM_SGL_WALK;
+    return c.form == FORM_PRP_LIST || c.form == FORM_SGL_WALK || c.meta_walk;
+  endfunction
+
+  // the metadata descriptor at mptr: one data block of 8 bytes per logical block
+  function automatic int expected_meta(int tag);
+    longint unsigned mptr;
+    longint unsigned word;
+    longint unsigned needed;
+    mptr = mptr_mem[tag];
+    meta_expected[tag] = 0;
+    if (!ctx_mem[tag].meta_walk) return 0;
+    if (block_hit(read_error_block, mptr, 16)) return SC_DATA_TRANSFER_ERROR;
+    word = mem_qword(mptr + 8);
+    needed = (longint'(ctx_mem[tag].length) >> ctx_mem[tag].lbads) * 8;
+    if (word[63:56] != 8'h00) return SC_SGL_TYPE_INVALID;
+    if (longint'(word[31:0]) < needed) return SC_METADATA_SGL_LENGTH_INVALID;
+    meta_expected[tag] = mem_qword(mptr);
+    return 0;
   endfunction
 
   // expected walk result from the reference rules
@@ -642,11 +665,21 @@ module tb_hal_prp_sgl;
     list_error = 0;
     if (ctx_mem[tag].form == FORM_SGL_WALK) begin
       status = build_sgl(ctx_mem[tag], found);
+    end else if (ctx_mem[tag].form == FORM_SGL_BLOCK) begin
+      found.delete();
+      found.push_back('{ctx_mem[tag].dptr1, int'(ctx_mem[tag].length)});
+      status = 0;
     end else begin
       status = build_prp(ctx_mem[tag], found, list_error);
     end
     if (list_error) status = SC_DATA_TRANSFER_ERROR;
     segs[tag] = found;
+    // a metadata descriptor error comes before any error of the data walk
+    begin
+      int meta_status;
+      meta_status = expected_meta(tag);
+      if (meta_status != 0) status = meta_status;
+    end
     return status;
   endfunction
 
@@ -710,6 +743,7 @@ module tb_hal_prp_sgl;
   // reliable in every simulator
   typedef struct {
     hal_ctx_data_t ctx;
+    longint unsigned mptr;
     int packet_max;
     int abort_after;
     int stop_after;
@@ -722,11 +756,13 @@ module tb_hal_prp_sgl;
   int running;
 
   for (genvar w = 0; w < Workers; w++) begin : g_worker
-    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after, int stop_after);
+    task run_command(int tag, hal_ctx_data_t c, longint unsigned mptr, int packet_max,
+                     int abort_after, int stop_after);
       int status;
       bit write;
       write = c.dir == DIR_H2D;
       ctx_mem[tag] = c;
+      mptr_mem[tag] = mptr;
       tag_busy[tag] = 1;
       status = expected_status(tag);
       build_chunks(segs[tag], chunks[tag]);
@@ -768,6 +804,11 @@ module tb_hal_prp_sgl;
             fail($sformatf("tag %0d walk should dispatch, got status %h", tag, cpl_status[tag].sc));
           else bme_walk_errors++;
           status = -1;
+        end else if (disp_last[tag].meta_valid != c.meta_walk ||
+                     disp_last[tag].meta_addr != haddr_t'(meta_expected[tag])) begin
+          fail($sformatf("tag %0d dispatch metadata %0d %h, expected %0d %h", tag,
+                         disp_last[tag].meta_valid, disp_last[tag].meta_addr, c.meta_walk,
+                         meta_expected[tag]));
         end
       end
 
@@ -832,7 +873,7 @@ module tb_hal_prp_sgl;
         wait (jobs.size() != 0 && free_tags.size() != 0);
         job = jobs.pop_front();
         tag = free_tags.pop_front();
-        run_command(tag, job.ctx, job.packet_max, job.abort_after, job.stop_after);
+        run_command(tag, job.ctx, job.mptr, job.packet_max, job.abort_after, job.stop_after);
         free_tags.push_back(tag);
         running--;
       end
@@ -840,10 +881,10 @@ module tb_hal_prp_sgl;
   end
 
   task automatic launch(hal_ctx_data_t c, int packet_max = 8, int abort_after = -1,
-                        int stop_after = -1);
+                        int stop_after = -1, longint unsigned mptr = 0);
     wait (running < Workers);
     running++;
-    jobs.push_back('{ctx: c, packet_max: packet_max, abort_after: abort_after,
+    jobs.push_back('{ctx: c, mptr: mptr, packet_max: packet_max, abort_after: abort_after,
                    stop_after: stop_after});
   endtask
 
@@ -970,6 +1011,111 @@ module tb_hal_prp_sgl;
     c.dptr2[59:56] = 4'h1;
     launch(c);
     drain();
+  endtask
+
+  // a metadata descriptor at a 16-byte aligned mptr, the metadata buffer at any byte
+  function automatic longint unsigned meta_descriptor(longint unsigned length, logic [7:0] id);
+    longint unsigned mptr;
+    mptr = alloc_pages(1, 0) + 16 * $urandom_range(255);
+    put_descriptor(mptr, alloc_pages(1, 0) + $urandom_range(4095), length, id);
+    mark_list(mptr, 16);
+    return mptr;
+  endfunction
+
+  function automatic hal_ctx_data_t with_meta(hal_ctx_data_t c, int lbads);
+    hal_ctx_data_t result;
+    result = c;
+    result.meta = 1'b1;
+    result.meta_walk = 1'b1;
+    result.lbads = 4'(lbads);
+    return result;
+  endfunction
+
+  // one sgl data block at any byte address
+  function automatic hal_ctx_data_t sgl_block(int fn, bit write, int length);
+    hal_ctx_data_t c;
+    c = '0;
+    c.fn = fn_t'(fn);
+    c.dir = write ? DIR_H2D : DIR_D2H;
+    c.length = XFER_LEN_W'(length);
+    c.form = FORM_SGL_BLOCK;
+    c.dptr1 = alloc_pages((length + 8191) / 4096, 0) + $urandom_range(4095);
+    c.dptr2 = {8'h00, 24'd0, 32'(length)};
+    return c;
+  endfunction
+
+  function automatic longint unsigned meta_bytes(hal_ctx_data_t c);
+    return (longint'(c.length) >> c.lbads) * 8;
+  endfunction
+
+  task automatic meta_test();
+    hal_ctx_data_t c;
+    longint unsigned mptr;
+    // good descriptors ahead of a single data block and of a walked sgl
+    for (int i = 0; i < 16; i++) begin
+      int lbads;
+      lbads = (i % 3 == 0) ? 12 : 9;
+      c = with_meta(sgl_block(i % NUM_FN, i % 2, (1 + $urandom_range(31)) << lbads), lbads);
+      launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c) + 8 * $urandom_range(1), 8'h00));
+      c = with_meta(sgl_buffer((i + 5) % NUM_FN, i % 2, (1 + $urandom_range(31)) << lbads,
+                               1 + $urandom_range(12), 2 + $urandom_range(6)), lbads);
+      launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h00));
+    end
+    // segment and last segment types, subtype 1 and a bit bucket
+    c = with_meta(sgl_block(1, 0, 8192), 9);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h20));
+    c = with_meta(sgl_block(2, 1, 8192), 9);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h30));
+    c = with_meta(sgl_buffer(3, 0, 8192, 4, 3), 9);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h01));
+    c = with_meta(sgl_buffer(4, 1, 16384, 4, 8), 12);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h10));
+    // one byte short
+    c = with_meta(sgl_block(5, 0, 4096), 9);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c) - 1, 8'h00));
+    c = with_meta(sgl_buffer(6, 1, 65536, 8, 4), 12);
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c) - 1, 8'h00));
+    // read error on the descriptor
+    c = with_meta(sgl_block(7, 1, 4096), 12);
+    mptr = meta_descriptor(meta_bytes(c), 8'h00);
+    read_error_block[mptr>>9] = 1;
+    launch(c, 8, -1, -1, mptr);
+    c = with_meta(sgl_buffer(8, 0, 8192, 3, 8), 9);
+    mptr = meta_descriptor(meta_bytes(c), 8'h00);
+    read_error_block[mptr>>9] = 1;
+    launch(c, 8, -1, -1, mptr);
+    // the metadata error comes before the data walk's own errors
+    c = with_meta(sgl_buffer(9, 0, 8192, 3, 8), 9);
+    c.dptr2[63:56] = 8'h70;
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h20));
+    c = with_meta(sgl_buffer(10, 1, 8192, 3, 8), 9);
+    c.length = 9216;
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c) - 8, 8'h00));
+    // a good descriptor, then the data walk's error
+    c = with_meta(sgl_buffer(11, 0, 8192, 3, 8), 9);
+    c.dptr2[63:56] = 8'h70;
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h00));
+    c = with_meta(sgl_buffer(12, 1, 8192, 3, 8), 9);
+    c.length = 9216;
+    launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h00));
+    // metadata on the namespace but not walked: the walk and its dispatch are unchanged
+    for (int i = 0; i < 6; i++) begin
+      c = sgl_buffer(i, i % 2, 4096 * (1 + i), 2 + i, 3);
+      c.meta = 1'b1;
+      c.lbads = 4'd9;
+      launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h70));
+    end
+    drain();
+    // slots: one slot for function 13, which single blocks with metadata never hold
+    quota[13].seg_max = 1;
+    for (int i = 0; i < 6; i++) begin
+      c = with_meta(sgl_block(13, i % 2, 4096), 9);
+      launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h00));
+      c = with_meta(sgl_buffer(13, i % 2, 8192, 3, 4), 9);
+      launch(c, 8, -1, -1, meta_descriptor(meta_bytes(c), 8'h00));
+    end
+    drain();
+    quota[13].seg_max = 7'(NUM_SEG_SLOTS);
   endtask
 
   task automatic admin_move(int tag, bit to_host, int total, int cmd_offset, int length,
@@ -1263,6 +1409,7 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "poison") poison_test();
     if (test_name == "all" || test_name == "walk_errors") walk_error_test();
     if (test_name == "all" || test_name == "sgl") sgl_test();
+    if (test_name == "all" || test_name == "meta") meta_test();
     if (test_name == "all" || test_name == "admin") admin_test();
     if (test_name == "all" || test_name == "quota") quota_test();
     if (test_name == "all" || test_name == "slot_release") slot_release_test();
