@@ -60,8 +60,6 @@ module hal_prp_walk
     logic [CHUNK_LEN_W-1:0] length;
   } list_read_t;
 
-  localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
-  localparam int unsigned DescriptorBytes = 16;
   localparam int unsigned MetaShift = $clog2(PI_BYTES);
   localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
 
@@ -88,9 +86,8 @@ module hal_prp_walk
   fn_t start_fn;
   logic [NUM_FN-1:0] start_request;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the arbiters' index outputs are used instead of their one-hot grants
+  // the arbiter's index output is used instead of its one-hot grant
   logic [NUM_FN-1:0] start_grant;
-  walk_mask_t read_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic start_any;
   logic cooldown_q;
@@ -174,125 +171,47 @@ module hal_prp_walk
     end
   end
 
-  // list read issue, a pick stage then an issue stage
+  // list read issue
   walk_mask_t read_request;
-  walk_idx_t read_walk;
-  logic read_any;
+  walk_t [NUM_WALKS-1:0] walk_table;
   logic pick;
+  walk_idx_t read_walk;
   logic issue;
-  logic stage_valid_q;
-  logic stage_meta_q;
-  walk_idx_t stage_walk_q;
-  fn_t stage_fn_q;
-  haddr_t stage_addr_q;
-  logic [31:0] stage_left_q;
-  logic [CHUNK_LEN_W:0] to_boundary;
-  logic reaches_boundary;
-  logic [CHUNK_LEN_W-1:0] issue_length;
-  logic [HOST_ADDR_W-ChunkShift-1:0] next_block;
-  haddr_t next_read_addr;
-  logic [31:0] next_read_left;
-  logic req_valid_q;
-  hal_dma_rd_req_t req_q;
-  logic reads_ready;
-  list_read_t reads_head;
+  walk_idx_t issue_walk;
+  logic issue_meta;
+  haddr_t issue_next_addr;
+  logic [31:0] issue_next_left;
   logic reads_valid;
   logic reads_pop;
-  logic [$clog2(NUM_WALKS+1)-1:0] reads_count;
+  list_read_t reads_head;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WALKS; w++) begin
       read_request[w] = walk_q[w].state == WalkRead && !quiesce_q[walk_q[w].fn];
+      walk_table[w] = walk_q[w];
     end
   end
 
-  hal_rr_arb #(
-      .N(NUM_WALKS)
-  ) u_read_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (read_request),
-      .advance_i    (pick),
-      .grant_o      (read_grant),
-      .grant_index_o(read_walk),
-      .grant_valid_o(read_any)
-  );
-
-  // The picked walk moves to WalkIssue and its address is copied, so that
-  // the read length and the next address are worked out from registers.
-  assign issue = stage_valid_q && (!req_valid_q || rd_req_ready_i) && reads_ready;
-  assign pick  = read_any && (!stage_valid_q || issue);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-    end else if (pick) begin
-      stage_valid_q <= 1'b1;
-    end else if (issue) begin
-      stage_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick) begin
-      stage_walk_q <= read_walk;
-      stage_meta_q <= walk_q[read_walk].meta_read;
-      stage_fn_q   <= walk_q[read_walk].fn;
-      if (walk_q[read_walk].meta_read) begin
-        stage_addr_q <= walk_q[read_walk].meta_addr;
-        stage_left_q <= 32'(DescriptorBytes);
-      end else begin
-        stage_addr_q <= walk_q[read_walk].read_addr;
-        stage_left_q <= walk_q[read_walk].read_left;
-      end
-    end
-  end
-
-  // a read that reaches the boundary leaves the address on it
-  assign to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
-      (CHUNK_LEN_W + 1)'(stage_addr_q[ChunkShift-1:0]);
-  assign reaches_boundary = stage_left_q >= 32'(to_boundary);
-  assign issue_length = reaches_boundary ? CHUNK_LEN_W'(to_boundary) : CHUNK_LEN_W'(stage_left_q);
-  assign next_block = stage_addr_q[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1);
-  assign next_read_addr = reaches_boundary ? {next_block, ChunkShift'(0)} :
-      {stage_addr_q[HOST_ADDR_W-1:ChunkShift], stage_addr_q[ChunkShift-1:0] + stage_left_q[ChunkShift-1:0]};
-  assign next_read_left = reaches_boundary ? stage_left_q - 32'(to_boundary) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (issue) begin
-      req_valid_q <= 1'b1;
-    end else if (rd_req_ready_i) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      req_q.addr <= stage_addr_q;
-      req_q.length <= issue_length;
-      req_q.fn <= stage_fn_q;
-    end
-  end
-
-  assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o = req_q;
-
-  hal_fifo #(
-      .data_t(list_read_t),
-      .DEPTH (NUM_WALKS)
-  ) u_reads (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(issue),
-      .in_ready_o(reads_ready),
-      .in_data_i('{walk: stage_walk_q, lane: stage_addr_q[LANE_W-1:0], length: issue_length}),
-      .out_valid_o(reads_valid),
-      .out_ready_i(reads_pop),
-      .out_data_o(reads_head),
-      .count_o(reads_count)
+  hal_prp_walk_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (read_request),
+      .walks_i       (walk_table),
+      .pick_o        (pick),
+      .pick_walk_o   (read_walk),
+      .issue_o       (issue),
+      .issue_walk_o  (issue_walk),
+      .issue_meta_o  (issue_meta),
+      .next_addr_o   (issue_next_addr),
+      .next_left_o   (issue_next_left),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .read_valid_o  (reads_valid),
+      .read_pop_i    (reads_pop),
+      .read_walk_o   (reads_head.walk),
+      .read_lane_o   (reads_head.lane),
+      .read_length_o (reads_head.length)
   );
 
   // list data, one entry or descriptor per cycle
@@ -309,12 +228,18 @@ module hal_prp_walk
   logic [CHUNK_LEN_W-1:0] consumed;
   logic [LANE_W:0] lane_end;
   logic beat_error;
+  logic beat_ready;
+  logic port_valid;
+  hal_dma_rd_beat_t port_beat;
+  logic [1:0] port_count;
   logic beat_valid_q;
   logic beat_error_q;
   logic beat_last_q;
   beat_data_t beat_data_q;
-  logic [HOST_DATA_W/64-1:0][63:0] beat_qwords;
-  logic [HOST_DATA_W/128-1:0][127:0] beat_descriptors;
+  logic beat_take;
+  beat_data_t beat_data_d;
+  logic [LANE_W-1:0] entry_lane_d;
+  logic [127:0] window_q;
   logic [63:0] prp_entry;
   hal_sgl_desc_t descriptor;
   logic store;
@@ -324,34 +249,65 @@ module hal_prp_walk
   logic read_end;
   logic beat_end;
 
-  // list beats are registered at the port, so that the entry rules start from flops
-  assign beat_error = rd_beat_i.resp != DMA_OK;
-  assign rd_beat_ready_o = !beat_valid_q || beat_end;
+  // Two beats are buffered at the port, so that its ready comes from a
+  // register and not from the entry rules.
+  hal_fifo #(
+      .data_t(hal_dma_rd_beat_t),
+      .DEPTH (2)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_beat_valid_i),
+      .in_ready_o (rd_beat_ready_o),
+      .in_data_i  (rd_beat_i),
+      .out_valid_o(port_valid),
+      .out_ready_i(beat_ready),
+      .out_data_o (port_beat),
+      .count_o    (port_count)
+  );
 
+  assign beat_error = port_beat.resp != DMA_OK;
+  assign beat_ready = !beat_valid_q || beat_end;
+
+  // the beat in use, behind the port buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-    end else if (rd_beat_ready_o) begin
-      beat_valid_q <= rd_beat_valid_i;
+    end else if (beat_ready) begin
+      beat_valid_q <= port_valid;
     end
   end
 
+  assign beat_take = port_valid && beat_ready;
+  assign beat_data_d = beat_take ? port_beat.data : beat_data_q;
+
   always_ff @(posedge clk_i) begin
-    if (rd_beat_valid_i && rd_beat_ready_o) begin
-      beat_data_q  <= rd_beat_i.data;
-      beat_last_q  <= rd_beat_i.last;
+    if (beat_take) begin
+      beat_data_q  <= port_beat.data;
+      beat_last_q  <= port_beat.last;
       beat_error_q <= beat_error;
     end
+  end
+
+  // The 16 bytes at the entry's lane are selected from the next beat and
+  // lane and registered, so that the entry rules start from flops and the
+  // lane select is off the path through the rules. The window always holds
+  // the bytes at entry_lane_q of beat_data_q.
+  always_ff @(posedge clk_i) begin
+    logic [HOST_DATA_W/64-1:0][63:0] qwords;
+    logic [LANE_W-4:0] index;
+    qwords = beat_data_d;
+    index = entry_lane_d[LANE_W-1:3];
+    window_q <= {qwords[index+(LANE_W-3)'(1)], qwords[index]};
   end
 
   assign sgl = current_q.form == FORM_SGL_WALK;
   assign entry_bytes = (sgl || current_q.meta_read) ? 5'd16 : 5'd8;
   assign skip_beat = beat_error_q || current_q.error != '0 || current_q.finished ||
       quiesce_q[current_q.fn];
-  assign beat_qwords = beat_data_q;
-  assign beat_descriptors = beat_data_q;
-  assign prp_entry = beat_qwords[entry_lane_q[LANE_W-1:3]];
-  assign descriptor = beat_descriptors[entry_lane_q[LANE_W-1:4]];
+  assign prp_entry = window_q[63:0];
+  assign descriptor = window_q;
   assign lane_end = (LANE_W + 1)'(HOST_STRB_W);
 
   always_comb begin
@@ -386,21 +342,31 @@ module hal_prp_walk
       (read_end || (LANE_W + 1)'(entry_lane_q) + (LANE_W + 1)'(consumed) == lane_end);
   assign reads_pop = !entry_valid_q && reads_valid;
 
+  always_comb begin
+    entry_lane_d = entry_lane_q;
+    if (reads_pop) begin
+      entry_lane_d = reads_head.lane;
+    end else if (advance) begin
+      entry_lane_d = entry_lane_q + LANE_W'(consumed);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
       entry_walk_q  <= '0;
       entry_lane_q  <= '0;
       entry_left_q  <= '0;
-    end else if (reads_pop) begin
-      entry_valid_q <= 1'b1;
-      entry_walk_q  <= reads_head.walk;
-      entry_lane_q  <= reads_head.lane;
-      entry_left_q  <= reads_head.length;
-    end else if (advance) begin
-      entry_valid_q <= !read_end;
-      entry_lane_q  <= entry_lane_q + LANE_W'(consumed);
-      entry_left_q  <= entry_left_q - consumed;
+    end else begin
+      entry_lane_q <= entry_lane_d;
+      if (reads_pop) begin
+        entry_valid_q <= 1'b1;
+        entry_walk_q  <= reads_head.walk;
+        entry_left_q  <= reads_head.length;
+      end else if (advance) begin
+        entry_valid_q <= !read_end;
+        entry_left_q  <= entry_left_q - consumed;
+      end
     end
   end
 
@@ -638,10 +604,10 @@ module hal_prp_walk
     end
 
     if (issue) begin
-      walk_d[stage_walk_q].state = WalkWait;
-      if (!stage_meta_q) begin
-        walk_d[stage_walk_q].read_addr = next_read_addr;
-        walk_d[stage_walk_q].read_left = next_read_left;
+      walk_d[issue_walk].state = WalkWait;
+      if (!issue_meta) begin
+        walk_d[issue_walk].read_addr = issue_next_addr;
+        walk_d[issue_walk].read_left = issue_next_left;
       end
     end
 
@@ -681,19 +647,19 @@ module hal_prp_walk
   `HAL_ASSERT(
       req_boundary_a,
       rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
-  `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(beat_expected_a, rd_beat_valid_i || port_valid |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(port_count_a, port_count <= 2'd2)
   `HAL_ASSERT(beat_held_a, beat_valid_q |-> entry_valid_q || reads_valid)
   `HAL_ASSERT(beat_last_a, beat_end |-> beat_last_q == read_end)
   `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current_q.stored < MaxEntries)
   `HAL_ASSERT(start_slot_a, alloc_valid_o |-> alloc_allowed_i[alloc_fn_o])
-  `HAL_ASSERT(stage_walk_a, stage_valid_q |-> walk_q[stage_walk_q].state == WalkIssue)
   `HAL_ASSERT(current_walk_a,
               entry_valid_q || wb_valid_q |-> walk_q[entry_walk_q].state == WalkWait)
   `HAL_ASSERT(pop_other_walk_a, reads_pop && wb_valid_q |-> reads_head.walk != entry_walk_q)
   `HAL_ASSERT(setup_walk_a, setup_valid_q |-> walk_q[setup_walk_q].state == WalkInit)
-  `HAL_ASSERT(reads_bound_a, 32'(reads_count) <= NUM_WALKS)
   `HAL_ASSERT(results_bound_a, disp_count <= 2'd2 && cpl_count <= 2'd2)
-  `HAL_ASSERT(meta_read_whole_a, issue && stage_meta_q |-> issue_length == CHUNK_LEN_W'(DescriptorBytes))
+  `HAL_ASSERT(window_a, entry_valid_q && beat_valid_q |->
+                       window_q[63:0] == beat_data_q[64*entry_lane_q[LANE_W-1:3]+:64])
   `HAL_ASSERT(meta_dispatch_a, disp_valid_o && !disp_o.meta_valid |-> disp_o.meta_addr == '0)
   `HAL_ASSERT(setup_free_slot_a, setup_free |-> !slot_form(ctx_q.data.form) && ctx_q.data.meta_walk)
   `HAL_COVER(all_walks_busy_c, idle_walks == '0)
