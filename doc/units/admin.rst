@@ -49,6 +49,10 @@ are given here.
 offset    name                   access fields
 ========= ====================== ====== =======================================
 000Ch     FW_CFG_ERROR           RW1C   see the table below
+0608h     FW_NS_FORMAT, ns n + 1 RW     LBADS [3:0] (9 or 12), META [4] (8
+                                        bytes of metadata per block), PI
+                                        type [9:8] (0 none, 1, 2, 3), valid
+                                        [31], at 0608h + 10h x n
 0800h+38h VWC current, per fn    RO     bit 0 WCE of the function
 2100h     FW_EVT_STATUS          RW     count [5:0], overflow [31], writing
                                         bit 31 clears the overflow flag
@@ -60,8 +64,8 @@ FW_ID reads 4841_4C01h. After reset every grant is empty, ``tag_max`` is
 1,024, ``seg_max`` is 64, the minimums are 0, every weight is 1, the
 namespaces are invalid, FW_US_PRESCALE is 359 and all other registers are 0.
 
-A grant or quota write is checked in the cycle after it arrives and is
-applied in the next one. A rejected write changes nothing and sets every bit
+A grant, quota or namespace format write is checked in the cycle after it
+arrives and is applied in the next one. A rejected write changes nothing and sets every bit
 that applies.
 
 === ===========================================================================
@@ -78,7 +82,12 @@ bit rejected write
 7   mailbox completion of a tag that firmware does not hold (no CQ entry)
 8   placement region write rejected by ``hal_fdp`` (``fdp_cfg_error_i``)
 9   buffer region write rejected by ``hal_hmb`` (``hmb_cfg_error_i``)
+10  FW_NS_FORMAT write with a PI type other than 0 and META clear
 === ===========================================================================
+
+A rejected FW_NS_FORMAT write leaves the whole row unchanged, and a read
+returns the row as written. Firmware changes a row only while no command of
+that namespace is in flight, which the block does not check.
 
 Admin commands
 --------------

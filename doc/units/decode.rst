@@ -23,7 +23,8 @@ stage work
       SLBA + NLB - NSZE and the low 33 bits of its sum, DTYPE, MO and
       MAXPIDS checks, read of the placement configuration and the
       namespace row, split of the placement identifier and its group
-      compare
+      compare, metadata and PI fields, MPTR alignment and the ILBRT
+      compare of checks 17 to 19
 2     high half of the range sum, MDTS and SGL length compares, PRP form,
       first failing check, handle compare and RUHID select, context and
       route
@@ -37,8 +38,9 @@ any route. No port is ready in the first cycle after reset.
 Checks
 ------
 
-The first failing check gives the status. Every status is generic and has
-DNR set. A failed command routes to ``cpl_o`` with DW0 zero.
+The first failing check gives the status. Every status has DNR set and is
+generic, except Invalid Protection Information, which is command specific
+(SCT 1h). A failed command routes to ``cpl_o`` with DW0 zero.
 
 ===== ======================================================= ==========================
 order condition                                               status
@@ -70,6 +72,11 @@ order condition                                               status
 16    I/O Management Send with MO 1h and PSDT 01b or 10b,     Invalid Field (02h)
       with SGL1 a segment or last segment, or a data block
       at an odd address
+17    metadata moves, PSDT 00b or 01b and MPTR bits 1:0 set   Invalid Field (02h)
+18    metadata moves, PSDT 10b and MPTR bits 3:0 set          Invalid Field (02h)
+19    Read, Write or Write Zeroes on a namespace of PI type 1 Invalid Protection
+      with CDW12 bit 26 set and ILBRT (CDW14) other than      Information (81h)
+      SLBA bits 31:0
 ===== ======================================================= ==========================
 
 Admin commands that pass checks 1 and 2 go to ``admin_o`` with their whole
@@ -82,6 +89,14 @@ Zeroes and I/O Management with any other MO move no data, so checks 11 to
 16 do not apply to them. The page size is 4096 << CC.MPS of the entry's
 function. MO is CDW10 bits 7:0, NPID CDW10 bits 31:16 and DTYPE CDW12 bits
 23:20.
+
+Metadata moves between the host and the block for a Read or Write on a
+namespace with metadata, unless the namespace has PI and PRACT (CDW12 bit
+29) is set. Write Zeroes never moves metadata, so checks 17 and 18 apply to
+Read and Write only. On a namespace of PI type 0, PRINFO (CDW12 bits 29:26)
+is ignored, and check 19 does not apply to PI types 2 and 3.
+``hal_decode_pi`` forms the metadata fields and the result of checks 17 to 19
+in stage 1, and stage 2 applies that result after check 16.
 
 Check 16 keeps every placement identifier of an update whole in one write
 packet. The host-to-device mover cuts its packets at 512-byte host address
@@ -103,14 +118,23 @@ FORM_PRP1        length <= page - (PRP1 mod page)                 dispatch
 FORM_PRP2_PAGE   the rest fits in one page at PRP2                dispatch
 FORM_PRP_LIST    the rest needs a list at PRP2                    walk
 FORM_SGL_BLOCK   SGL1 is a data block at least as long as the     dispatch
-                 transfer
+                 transfer, and no metadata descriptor is read
 FORM_SGL_WALK    SGL1 is a segment or last segment                walk
+FORM_SGL_BLOCK   SGL1 is a data block, PSDT 10b and metadata      walk
+                 moves
 ================ ================================================ ==========
+
+A command with PSDT 10b whose metadata moves always goes to the walker,
+which reads and checks the metadata descriptor at MPTR before it dispatches
+the command. With a single data block in SGL1 the walker reads only that
+descriptor.
 
 The context holds the completion part (function, SQ, host SQ ID, CQ index,
 CID, admin, aer), the back-end part (opcode, NSID, CDW10 to CDW13, direction,
 length, placement and the copy of the namespace row) and the data part
-(direction, form, MPS, length, DPTR1, DPTR2). Write, Dataset Management and
+(direction, form, MPS, length, DPTR1, DPTR2). The back-end part also holds
+CDW14, CDW15 and ``pi``, the data part ``meta``, ``meta_walk`` and
+``lbads``, as listed below. Write, Dataset Management and
 I/O Management Send with MO 1h are host to device. Read and I/O Management
 Receive with MO 1h are device to host and take the same forms and routes as
 a Read.
@@ -118,6 +142,25 @@ A failed command and an admin command carry direction none and length zero.
 An admin command carries FORM_PRP1 with both data pointers and MPS so that
 firmware data moves can use them. The aer bit is set for an Asynchronous
 Event Request on an admin SQ, whether or not it passed its checks.
+
+===================== ========================================================
+field                 value
+===================== ========================================================
+``be.cdw14``          CDW14 (ILBRT), every command
+``be.cdw15``          CDW15 (LBAT in bits 15:0, LBATM in bits 31:16), every command
+``be.pi.meta``        the namespace has metadata
+``be.pi.pi_type``     PI type of the namespace
+``be.pi.lbads``       LBADS of the namespace
+``be.pi.meta_host``   metadata moves between the host and the block
+``be.pi.mptr``        MPTR when metadata moves, else zero
+``data.meta``         equal to ``be.pi.meta_host``
+``data.meta_walk``    metadata moves and PSDT is 10b
+``data.lbads``        equal to ``be.pi.lbads``
+===================== ========================================================
+
+The ``pi`` fields and the data part's ``meta``, ``meta_walk`` and ``lbads``
+are zero for a failed command, an admin command and every opcode other than
+Read, Write and Write Zeroes.
 
 Placement
 ---------
@@ -188,9 +231,11 @@ Context copies
 
 One context write updates five RAM copies, one per read port, each holding
 only its reader's fields: ``hal_ctx_cpl_t`` for the completion engine,
-``hal_ctx_be_t`` for the back-end port and ``hal_ctx_data_t`` for the walker,
-the host-to-device mover and the device-to-host chunker. A read returns its
-data exactly one cycle later. A read in the cycle of the write to the same
+``hal_ctx_be_t`` for the back-end port, ``hal_ctx_walk_t`` for the walker
+(the data part and ``be.pi.mptr``, the address of the metadata descriptor)
+and ``hal_ctx_data_t`` for the host-to-device mover and the device-to-host
+chunker. The admin mover shares the walker's port and reads its data part.
+A read returns its data exactly one cycle later. A read in the cycle of the write to the same
 tag returns the old data. The data comes from the macro outputs late in that
 cycle, so the walker and the admin mover register it before their own logic.
 
@@ -231,8 +276,9 @@ memory               size          ports
 free list            1,024 x 10 b  free or load write, pop read
 tag record           1,024 x 13 b  context write, free read
 completion context   1,024 x 49 b  context write, completion engine read
-back-end context     1,024 x 243 b context write, back-end port read
-data context (3)     1,024 x 159 b context write, one reader each
+back-end context     1,024 x 379 b context write, back-end port read
+walk context         1,024 x 229 b context write, walker read
+data context (2)     1,024 x 165 b context write, one reader each
 back-end result      1,024 x 47 b  ``be_cpl`` write, join read
 ==================== ============= ======================================
 
@@ -248,8 +294,10 @@ entry, the context write one cycle before its route and one tag per entry.
 It also checks that a placement event comes with a context write, at most
 once per command and only for a passed write with the default handle, that
 ``place`` is zero for every other command, that a completion with success
-from the decoder is an I/O Management command with MO 0h, and that no row
-read for a command has NPH above 8.
+from the decoder is an I/O Management command with MO 0h, that no row
+read for a command has NPH above 8, that only a walk form or a single data
+block with ``meta_walk`` is walked, and that the MPTR of a context with
+metadata passed checks 17 and 18.
 The tag manager checks double allocation and double free, events and
 completions for tags that are not held or already completed, double
 completion, counter underflow and overflow in the join and the quota

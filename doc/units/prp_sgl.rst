@@ -89,11 +89,18 @@ stage          operation
 setup          the context is registered before the setup rules. Starts
                are at most one every two cycles, so one register suffices.
 pick           a walk that needs a list read is picked round robin and
-               its address and remaining bytes are copied. The read is
-               issued from the copy in the next cycle, while the next walk
-               is picked, so one read can be issued per cycle.
-list beat      a beat is registered at the port and refilled in the cycle
-               its last entry is used, so a beat can be taken every cycle.
+               its address and remaining bytes are copied.
+length         the read length, the next address and the bytes left are
+               worked out from the copy and registered. The read is issued
+               from that register in the next cycle, while the next two
+               walks are picked and worked out, so one read can be issued
+               per cycle.
+list beat      beats wait in a 2-entry buffer at the port, whose ready is
+               registered. The beat in use is registered behind it and
+               refilled in the cycle its last entry is used, so a beat can
+               be taken every cycle. The 16 bytes at the next entry's lane
+               are selected from the next beat and registered with it, so
+               the entry rules start from a register.
 list data      the walk whose read returns is copied into a working
                register when its read leaves the FIFO, and entries are
                applied to that register. The walk's next state is worked
@@ -101,6 +108,21 @@ list data      the walk whose read returns is copied into a working
                the cycle after the read ends, which is the cycle in which
                the next read is taken from the FIFO.
 ============== ============================================================
+
+A walk whose context has ``meta_walk`` set first reads the 16-byte metadata
+descriptor at ``mptr``, which the decoder has checked to be 16-byte aligned,
+as a list read of its own. The result of the data walk's setup is kept until
+that descriptor has been checked. The descriptor must be a data block (byte 15 is 00h) of at least
+(NLB + 1) x 8 bytes, where NLB + 1 is the transfer length shifted right by
+``lbads``. Its address, at any byte alignment, is the metadata address that
+goes out on ``disp_o`` with ``meta_valid`` set. A descriptor error is
+reported before any error of the data walk. A ``FORM_SGL_BLOCK`` command
+reaches the walker only for its metadata descriptor and needs no data walk.
+The walker takes a slot when a walk starts, before the context tells the
+form, so such a command returns its slot at setup, two cycles after the
+start. It still waits at the start for its function to be allowed a slot.
+A free at setup holds a retirement back for one cycle. Every other walk
+dispatches with ``meta_valid`` clear and ``meta_addr`` zero.
 
 A PRP list read covers the entries still needed, up to the end of the list
 page and the next 512-byte boundary. The last entry of a list page is a chain
@@ -110,6 +132,9 @@ pointer when more than one entry remains. A walk ends as follows.
 case                                                        status (generic)
 =========================================================== ==========================
 every entry stored, or SGL blocks cover the transfer        dispatched on ``disp_o``
+metadata descriptor of another type or subtype              SGL Descriptor Type Invalid (11h)
+metadata descriptor shorter than (NLB + 1) x 8 bytes        Metadata SGL Length Invalid (10h)
+metadata descriptor read answered with an error             Data Transfer Error (04h)
 PRP2 or a chain pointer not 8-byte aligned                  Invalid PRP Offset (13h)
 data entry with a nonzero page offset                       Invalid PRP Offset (13h)
 list entries needed exceed 32                               Invalid Field (02h)
@@ -311,6 +336,12 @@ poison          read errors (poison, ``data_err``) and write errors
 walk_errors     PRP offset, chain alignment, list read error, PRP2 alignment
 sgl             24 random multi-segment SGLs, five SGL error cases, and segment,
                 last segment and first descriptors of subtypes 1h and 2h
+meta            metadata descriptors ahead of single data blocks and walked
+                SGLs (512-byte and 4 KiB blocks), segment, last segment, bit
+                bucket and subtype 1h descriptors, blocks one byte short, read
+                errors, descriptor errors ahead of data walk errors and the
+                reverse, SGLs with metadata but without ``meta_walk``, and one
+                slot for a function whose single blocks must not hold it
 admin           moves to and from the host across PRP1, PRP2 pages and lists
 quota           one slot for one function and a minimum for another
 slot_release    walked reads that the back end ends after some packets or whose
