@@ -10,7 +10,7 @@ module hal_be_dispatch
     input  hal_tag_msg_t dec_disp_i,
     input  logic         walk_disp_valid_i,
     output logic         walk_disp_ready_o,
-    input  hal_tag_msg_t walk_disp_i,
+    input  hal_disp_t    walk_disp_i,
 
     // context read
     output logic        ctx_rd_valid_o,
@@ -22,8 +22,12 @@ module hal_be_dispatch
     input  logic        be_cmd_ready_i,
     output hal_be_cmd_t be_cmd_o,
 
-    output logic         h2d_start_valid_o,
-    output hal_tag_msg_t h2d_start_o,
+    output logic           h2d_start_valid_o,
+    output hal_h2d_start_t h2d_start_o,
+
+    // command fields of the protection checks, at every send
+    output logic        pi_cmd_valid_o,
+    output hal_pi_cmd_t pi_cmd_o,
 
     // ruh status jobs for the placement unit
     output logic         fdp_job_valid_o,
@@ -82,7 +86,14 @@ module hal_be_dispatch
   typedef struct packed {
     hal_be_cmd_t cmd;
     logic        h2d;
+    haddr_t      meta_addr;
   } cmd_entry_t;
+
+  // metadata address that the walker read from the descriptor at mptr
+  typedef struct packed {
+    logic   valid;
+    haddr_t addr;
+  } walk_meta_t;
 
   logic running_q;
 
@@ -102,7 +113,7 @@ module hal_be_dispatch
 
   assign take_walk = walk_disp_valid_i && (!dec_disp_valid_i || walk_first_q);
   assign append_fire = running_q && (dec_disp_valid_i || walk_disp_valid_i);
-  assign append = take_walk ? walk_disp_i : dec_disp_i;
+  assign append = take_walk ? '{tag: walk_disp_i.tag, fn: walk_disp_i.fn} : dec_disp_i;
   assign dec_disp_ready_o = running_q && !take_walk;
   assign walk_disp_ready_o = running_q && take_walk;
 
@@ -165,6 +176,29 @@ module hal_be_dispatch
       .write_enable_i (append_fire && count_q[append.fn] != '0),
       .write_address_i(tail_q[append.fn]),
       .write_data_i   (append.tag)
+  );
+
+  // Written at every append, so a decoder dispatch clears what an earlier
+  // command of the tag left, and read with the context.
+  walk_meta_t append_meta;
+  walk_meta_t s1_meta;
+
+  assign append_meta = '{
+          valid: take_walk && walk_disp_i.meta_valid,
+          addr: take_walk ? walk_disp_i.meta_addr : '0
+      };
+
+  hal_ram_1r1w #(
+      .WIDTH($bits(walk_meta_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_walk_meta (
+      .clk_i          (clk_i),
+      .read_enable_i  (pick_fire),
+      .read_address_i (pick_tag),
+      .read_data_o    (s1_meta),
+      .write_enable_i (append_fire),
+      .write_address_i(append.tag),
+      .write_data_i   (append_meta)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +339,7 @@ module hal_be_dispatch
   logic drop_start_ready;
   logic drop_start_valid;
   logic drop_start_pop;
-  hal_tag_msg_t drop_start;
+  hal_h2d_start_t drop_start;
   logic [$clog2(DropStartDepth+1)-1:0] drop_start_count;
   logic drop_space;
 
@@ -479,6 +513,7 @@ module hal_be_dispatch
   // read units and its kind before the limit check and the count update use
   // it. A status job counts against the read limit like a Read.
   hal_ctx_be_t s2_ctx_q;
+  walk_meta_t s2_meta_q;
   logic s2_h2d;
 
   assign s1_units = units_t'(ctx_i.length >> $clog2(
@@ -493,6 +528,7 @@ module hal_be_dispatch
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_ctx_q  <= ctx_i;
+      s2_meta_q <= s1_meta;
       s2_need_q <= s1_need;
     end
   end
@@ -533,8 +569,36 @@ module hal_be_dispatch
     s2_cmd.cdw11 = s2_ctx_q.cdw11;
     s2_cmd.cdw12 = s2_ctx_q.cdw12;
     s2_cmd.cdw13 = s2_ctx_q.cdw13;
+    s2_cmd.cdw14 = s2_ctx_q.cdw14;
+    s2_cmd.cdw15 = s2_ctx_q.cdw15;
     s2_cmd.place = s2_ctx_q.place;
   end
+
+  // protection fields, for the back end and the placement unit alike
+  haddr_t s2_meta_addr;
+
+  assign s2_meta_addr = s2_meta_q.valid ? s2_meta_q.addr : s2_ctx_q.pi.mptr;
+
+  always_comb begin
+    pi_cmd_o = '0;
+    pi_cmd_o.tag = s2_tag_q;
+    pi_cmd_o.fn = s2_fn_q;
+    if (s2_lba) begin
+      pi_cmd_o.meta = s2_ctx_q.pi.meta;
+      pi_cmd_o.meta_host = s2_ctx_q.pi.meta_host;
+      pi_cmd_o.pi_type = s2_ctx_q.pi.pi_type;
+    end else begin
+      pi_cmd_o.pi_type = PI_NONE;
+    end
+    pi_cmd_o.prinfo = hal_prinfo_t'(s2_ctx_q.cdw12[29:26]);
+    pi_cmd_o.lbads = s2_ctx_q.pi.lbads;
+    pi_cmd_o.ilbrt = s2_ctx_q.cdw14;
+    pi_cmd_o.lbat = s2_ctx_q.cdw15[15:0];
+    pi_cmd_o.lbatm = s2_ctx_q.cdw15[31:16];
+    pi_cmd_o.meta_addr = s2_meta_addr;
+  end
+
+  assign pi_cmd_valid_o = s2_send;
 
   assign record_valid_o = s2_send;
   assign record_tag_o = s2_tag_q;
@@ -609,6 +673,7 @@ module hal_be_dispatch
     if (s2_be_send) begin
       cmd_push_entry.cmd = s2_cmd;
       cmd_push_entry.h2d = record_h2d_o;
+      cmd_push_entry.meta_addr = s2_meta_addr;
     end else begin
       cmd_push_entry.cmd.kind = BE_CMD_ABORT_FN;
       cmd_push_entry.cmd.fn   = abort_fn;
@@ -642,7 +707,7 @@ module hal_be_dispatch
   assign drop_start_pop = drop_start_valid && !normal_start;
 
   hal_fifo #(
-      .data_t(hal_tag_msg_t),
+      .data_t(hal_h2d_start_t),
       .DEPTH (DropStartDepth)
   ) u_drop_start (
       .clk_i      (clk_i),
@@ -650,7 +715,7 @@ module hal_be_dispatch
       .flush_i    (1'b0),
       .in_valid_i (drop_start_push),
       .in_ready_o (drop_start_ready),
-      .in_data_i  ('{tag: s2_tag_q, fn: s2_fn_q}),
+      .in_data_i  ('{tag: s2_tag_q, fn: s2_fn_q, meta_addr: s2_meta_addr}),
       .out_valid_o(drop_start_valid),
       .out_ready_i(drop_start_pop),
       .out_data_o (drop_start),
@@ -667,7 +732,11 @@ module hal_be_dispatch
 
   always_ff @(posedge clk_i) begin
     if (normal_start) begin
-      h2d_start_o <= '{tag: cmd_entry.cmd.tag, fn: cmd_entry.cmd.fn};
+      h2d_start_o <= '{
+          tag: cmd_entry.cmd.tag,
+          fn: cmd_entry.cmd.fn,
+          meta_addr: cmd_entry.meta_addr
+      };
     end else if (drop_start_pop) begin
       h2d_start_o <= drop_start;
     end
@@ -720,6 +789,8 @@ module hal_be_dispatch
   `HAL_ASSERT_KNOWN(cmd_valid_known_a, be_cmd_valid_o)
   `HAL_ASSERT_KNOWN(ctx_rd_valid_known_a, ctx_rd_valid_o)
   `HAL_ASSERT_KNOWN(h2d_start_known_a, h2d_start_valid_o)
+  `HAL_ASSERT_KNOWN(pi_cmd_known_a, pi_cmd_valid_o)
+  `HAL_ASSERT(pi_cmd_send_a, pi_cmd_valid_o |-> record_valid_o && pi_cmd_o.tag == record_tag_o)
   for (genvar f = 0; f < NUM_FN; f++) begin : g_checks
     `HAL_ASSERT(count_range_a, 32'(count_q[f]) <= NUM_TAGS)
   end

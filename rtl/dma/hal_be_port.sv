@@ -10,7 +10,7 @@ module hal_be_port
     input  hal_tag_msg_t dec_disp_i,
     input  logic         walk_disp_valid_i,
     output logic         walk_disp_ready_o,
-    input  hal_tag_msg_t walk_disp_i,
+    input  hal_disp_t    walk_disp_i,
 
     // context read
     output logic        ctx_rd_valid_o,
@@ -63,8 +63,8 @@ module hal_be_port
     output tag_t        data_err_tag_o,
 
     // host-to-device mover
-    output logic         h2d_start_valid_o,
-    output hal_tag_msg_t h2d_start_o,
+    output logic           h2d_start_valid_o,
+    output hal_h2d_start_t h2d_start_o,
     output logic         h2d_abort_valid_o,
     output tag_t         h2d_abort_tag_o,
     input  logic         h2d_done_valid_i,
@@ -77,6 +77,12 @@ module hal_be_port
     output logic         rd_beat_valid_o,
     input  logic         rd_beat_ready_i,
     output hal_be_beat_t rd_beat_o,
+
+    // protection checks: command fields and failed reads
+    output logic        pi_cmd_valid_o,
+    output hal_pi_cmd_t pi_cmd_o,
+    input  logic        rd_err_valid_i,
+    input  tag_t        rd_err_tag_i,
 
     // function state
     input  logic                                 abort_valid_i,
@@ -152,6 +158,8 @@ module hal_be_port
       .be_cmd_o         (be_cmd_o),
       .h2d_start_valid_o(h2d_start_valid_o),
       .h2d_start_o      (h2d_start_o),
+      .pi_cmd_valid_o   (pi_cmd_valid_o),
+      .pi_cmd_o         (pi_cmd_o),
       .fdp_job_valid_o  (fdp_job_valid_o),
       .fdp_job_ready_i  (fdp_job_ready_i),
       .fdp_job_o        (fdp_job_o),
@@ -185,6 +193,7 @@ module hal_be_port
   record_t record_read;
   fn_t stream_fn;
   logic [NUM_TAGS-1:0] errored_q;
+  logic [NUM_TAGS-1:0] check_failed_q;
 
   assign record_write = '{fn: record_fn, h2d: record_h2d, read_units: record_units};
 
@@ -285,6 +294,22 @@ module hal_be_port
     end
   end
 
+  // A tag that failed a protection check drops its later packets like an
+  // errored tag, but without a data error, so that it completes with the
+  // check's status rather than Data Transfer Error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_failed_q <= '0;
+    end else begin
+      if (record_valid) begin
+        check_failed_q[record_tag] <= 1'b0;
+      end
+      if (rd_err_valid_i) begin
+        check_failed_q[rd_err_tag_i] <= 1'b1;
+      end
+    end
+  end
+
   // read stream: back-end and status packets merged whole, round robin
   logic rd_accept;
   logic rd_first;
@@ -295,6 +320,8 @@ module hal_be_port
   logic rd_first_q;
   logic rd_drop_q;
   logic rd_drop;
+  logic rd_lost_q;
+  logic rd_lost;
   hal_be_beat_t rd_beat_q;
   read_count_t rd_count;
   logic rd_push_ready;
@@ -350,6 +377,7 @@ module hal_be_port
       rd_valid_q <= 1'b0;
       rd_first_q <= 1'b0;
       rd_drop_q  <= 1'b0;
+      rd_lost_q  <= 1'b0;
     end else begin
       if (rd_accept) begin
         rd_first_q <= rd_first;
@@ -357,6 +385,7 @@ module hal_be_port
       rd_valid_q <= rd_accept;
       if (rd_valid_q) begin
         rd_drop_q <= rd_drop;
+        rd_lost_q <= rd_lost;
       end
     end
   end
@@ -368,8 +397,9 @@ module hal_be_port
   end
 
   // the drop decision is taken at the first beat and holds for the packet
-  assign rd_drop = rd_first_q ?
-      (errored_q[rd_beat_q.tag] || !pcie_bme_i[stream_fn] || fn_quiesce_i[stream_fn]) : rd_drop_q;
+  assign rd_lost = rd_first_q ?
+      (errored_q[rd_beat_q.tag] || !pcie_bme_i[stream_fn] || fn_quiesce_i[stream_fn]) : rd_lost_q;
+  assign rd_drop = rd_lost || (rd_first_q ? check_failed_q[rd_beat_q.tag] : rd_drop_q);
 
   hal_fifo #(
       .data_t(hal_be_beat_t),
@@ -389,7 +419,7 @@ module hal_be_port
 
   assign data_inc_valid_o = rd_valid_q && rd_first_q && !rd_drop;
   assign data_inc_tag_o   = rd_beat_q.tag;
-  assign data_err_valid_o = rd_valid_q && rd_first_q && rd_drop;
+  assign data_err_valid_o = rd_valid_q && rd_first_q && rd_lost;
   assign data_err_tag_o   = rd_beat_q.tag;
 
   // write stream: translation stage, then the buffer to the back end
@@ -525,7 +555,7 @@ module hal_be_port
   `HAL_ASSERT(record_free_tag_a, record_valid |-> !at_back_end_q[record_tag])
   `HAL_ASSERT(
       rd_known_tag_a,
-      rd_accept && rd_first && !rd_from_fdp |-> (at_back_end_q[rd_merged.tag] && !job_q[rd_merged.tag]) || errored_q[rd_merged.tag])
+      rd_accept && rd_first && !rd_from_fdp |-> (at_back_end_q[rd_merged.tag] && !job_q[rd_merged.tag]) || errored_q[rd_merged.tag] || check_failed_q[rd_merged.tag])
   `HAL_ASSERT(rd_fdp_tag_a, rd_accept && rd_first && rd_from_fdp |-> handed_out_q[rd_merged.tag])
   `HAL_ASSERT(
       rd_packet_whole_a,
@@ -557,6 +587,8 @@ module hal_be_port
                                       fdp_rd_ready_o, fdp_cpl_ready_o})
   `HAL_ASSERT_KNOWN(job_valid_known_a, fdp_job_valid_o)
   `HAL_COVER(rd_drop_c, data_err_valid_o)
+  `HAL_COVER(rd_check_drop_c, rd_valid_q && rd_first_q && rd_drop && !rd_lost)
+  `HAL_ASSERT_KNOWN(rd_err_known_a, rd_err_valid_i)
   `HAL_COVER(h2d_abort_c, h2d_abort_valid_o)
   `HAL_COVER(fdp_rd_drop_c, data_err_valid_o && rd_packet_fdp_q)
 

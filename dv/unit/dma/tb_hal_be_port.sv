@@ -51,7 +51,7 @@ module tb_hal_be_port;
   hal_tag_msg_t dec_disp;
   logic walk_disp_valid;
   logic walk_disp_ready;
-  hal_tag_msg_t walk_disp;
+  hal_disp_t walk_disp;
   logic ctx_rd_valid;
   tag_t ctx_rd_tag;
   hal_ctx_be_t ctx;
@@ -91,7 +91,11 @@ module tb_hal_be_port;
   logic data_err_valid;
   tag_t data_err_tag;
   logic h2d_start_valid;
-  hal_tag_msg_t h2d_start;
+  hal_h2d_start_t h2d_start;
+  logic pi_cmd_valid;
+  hal_pi_cmd_t pi_cmd;
+  logic rd_err_valid;
+  tag_t rd_err_tag;
   logic h2d_abort_valid;
   tag_t h2d_abort_tag;
   logic h2d_done_valid;
@@ -169,6 +173,10 @@ module tb_hal_be_port;
       .rd_beat_valid_o  (rd_beat_valid),
       .rd_beat_ready_i  (rd_beat_ready),
       .rd_beat_o        (rd_beat),
+      .pi_cmd_valid_o   (pi_cmd_valid),
+      .pi_cmd_o         (pi_cmd),
+      .rd_err_valid_i   (rd_err_valid),
+      .rd_err_tag_i     (rd_err_tag),
       .abort_valid_i    (abort_valid),
       .abort_ready_o    (abort_ready),
       .abort_fn_i       (abort_fn),
@@ -483,7 +491,7 @@ module tb_hal_be_port;
         hal_tag_msg_t message;
         valid   = source == 0 ? dec_disp_valid : walk_disp_valid;
         ready   = source == 0 ? dec_disp_ready : walk_disp_ready;
-        message = source == 0 ? dec_disp : walk_disp;
+        message = source == 0 ? dec_disp : '{tag: walk_disp.tag, fn: walk_disp.fn};
         if (valid && ready) begin
           int t;
           t = int'(message.tag);
@@ -542,7 +550,7 @@ module tb_hal_be_port;
               dec_disp <= '{tag: tag_t'(t), fn: fn_t'(f)};
             end else begin
               walk_disp_valid <= 1'b1;
-              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f)};
+              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f), meta_valid: 1'b0, meta_addr: '0};
             end
           end else if (source == 0) begin
             dec_disp_valid <= 1'b0;
@@ -786,7 +794,11 @@ module tb_hal_be_port;
             tag: be_rd_tid,
             offset: be_rd_tuser.offset,
             poison: 1'b0,
-            last: be_rd_tlast
+            last: be_rd_tlast,
+            meta_valid: be_rd_tuser.meta_valid,
+            meta: be_rd_tuser.meta,
+            meta_chunk: 1'b0,
+            no_write: 1'b0
         };
         take_read_beat(b, packet_beat == 0);
         packet_beat++;
@@ -826,7 +838,15 @@ module tb_hal_be_port;
           for (int i = 0; i < 16; i++) be_rd_tdata[i*32+:32] <= $urandom();
           be_rd_tkeep <= packet_beat == packet.beats - 1 ? {$urandom(), $urandom()} | 64'h1 : '1;
           be_rd_tid   <= TAG_W'(packet.tag);
-          be_rd_tuser <= '{offset: XFER_OFF_W'(packet.offset)};
+          be_rd_tuser.offset <= XFER_OFF_W'(packet.offset);
+          // metadata in TUSER goes through unchanged
+          if (chance(30)) begin
+            be_rd_tuser.meta_valid <= 1'b1;
+            be_rd_tuser.meta <= {$urandom(), $urandom()};
+          end else begin
+            be_rd_tuser.meta_valid <= 1'b0;
+            be_rd_tuser.meta <= '0;
+          end
           be_rd_tlast <= packet_beat == packet.beats - 1;
         end else begin
           be_rd_tvalid <= 1'b0;
@@ -1186,6 +1206,7 @@ module tb_hal_be_port;
         end
         if (be_wr_tdata != want.data || be_wr_tkeep != want.keep || be_wr_tid != want.tag ||
             be_wr_tuser.poison != want.poison || be_wr_tuser.offset != want.offset ||
+            be_wr_tuser.meta_valid != want.meta_valid || be_wr_tuser.meta != want.meta ||
             be_wr_tlast != want.last) begin
           $error("write stream beat of tag %0d differs", want.tag);
           errors++;
@@ -1260,6 +1281,8 @@ module tb_hal_be_port;
           wr_beat.offset <= XFER_OFF_W'($urandom());
           wr_beat.poison <= chance(10);
           wr_beat.last <= wr_left == 1;
+          wr_beat.meta_valid <= chance(30);
+          wr_beat.meta <= {$urandom(), $urandom()};
           wr_beat_update <= 1'b0;
           wr_beat_final <= 1'b0;
         end else begin
@@ -1649,6 +1672,8 @@ module tb_hal_be_port;
     probe_latency_max = 0;
     probe_count = 0;
     rd_limit = '0;
+    rd_err_valid = 1'b0;
+    rd_err_tag = '0;
     job_percent = 0;
     update_percent = 0;
     update_fn = -1;
