@@ -8,7 +8,7 @@ module hal_h2d_mover
 
     // commands from the back-end port
     input logic                           start_valid_i,
-    input hal_tag_msg_t                   start_i,
+    input hal_h2d_start_t                 start_i,
     input logic                           abort_valid_i,
     input tag_t                           abort_tag_i,
     input logic                           credit_valid_i,
@@ -60,6 +60,20 @@ module hal_h2d_mover
     CursorReady
   } cursor_state_e;
 
+  localparam int unsigned MetaW = XFER_LEN_W - LBADS_512 + $clog2(PI_BYTES);
+  localparam int unsigned GroupShift = $clog2(META_GROUP_BYTES);
+
+  typedef logic [MetaW-1:0] meta_len_t;
+
+  // meta_due: transfer offset of the first block of the next metadata group
+  typedef struct packed {
+    haddr_t addr;
+    meta_len_t offset;
+    meta_len_t left;
+    seg_len_t due;
+    logic big_blocks;
+  } meta_cursor_t;
+
   typedef struct packed {
     cursor_state_e state;
     tag_t tag;
@@ -71,6 +85,7 @@ module hal_h2d_mover
     seg_len_t segment_left;
     logic [XFER_OFF_W-1:0] offset;
     seg_len_t left;
+    meta_cursor_t meta;
   } cursor_t;
 
   typedef struct packed {
@@ -81,6 +96,7 @@ module hal_h2d_mover
     logic [CHUNK_LEN_W-1:0] length;
     logic [LANE_W-1:0] host_lane;
     logic done;
+    logic meta;
     logic has_slot;
     logic [SEG_SLOT_W-1:0] slot;
   } chunk_t;
@@ -129,6 +145,22 @@ module hal_h2d_mover
       .pop_fn_i      (pop_fn),
       .head_valid_o  (list_valid),
       .head_tag_o    (list_tag)
+  );
+
+  // metadata address of each started tag, read with the context
+  haddr_t meta_addr;
+
+  hal_ram_1r1w #(
+      .WIDTH(HOST_ADDR_W),
+      .DEPTH(NUM_TAGS)
+  ) u_meta_addr (
+      .clk_i          (clk_i),
+      .read_enable_i  (ctx_rd_valid_o),
+      .read_address_i (ctx_rd_tag_o),
+      .read_data_o    (meta_addr),
+      .write_enable_i (start_valid_i),
+      .write_address_i(start_i.tag),
+      .write_data_i   (start_i.meta_addr)
   );
 
   always_comb begin
@@ -181,6 +213,17 @@ module hal_h2d_mover
       loaded.left = (ctx_i.dir == DIR_H2D && ctx_i.form != FORM_NONE) ? ctx_i.length : '0;
       if (slot_form(ctx_i.form) && !lookup_hit_i) begin
         loaded.left = '0;
+      end
+      loaded.meta.addr = meta_addr;
+      loaded.meta.offset = '0;
+      loaded.meta.due = '0;
+      loaded.meta.big_blocks = ctx_i.lbads == 4'(LBADS_4K);
+      if (!ctx_i.meta || loaded.left == '0) begin
+        loaded.meta.left = '0;
+      end else if (loaded.meta.big_blocks) begin
+        loaded.meta.left = meta_len_t'(ctx_i.length >> (LBADS_4K - $clog2(PI_BYTES)));
+      end else begin
+        loaded.meta.left = meta_len_t'(ctx_i.length >> (LBADS_512 - $clog2(PI_BYTES)));
       end
     end
     // The second context segment is what is left of the transfer after the
@@ -352,6 +395,56 @@ module hal_h2d_mover
     end
   end
 
+  // The metadata group of block 8j is read ahead of the first data chunk that
+  // holds a byte of block 8j. That chunk's length is not known yet, so the
+  // distance to the group is held against each of the three limits instead.
+  seg_len_t meta_gap;
+  logic meta_now;
+  logic [GroupShift:0] group_room;
+  logic [CHUNK_LEN_W:0] host_room;
+  meta_len_t meta_length;
+  meta_cursor_t meta_step;
+  logic meta_q;
+  meta_len_t meta_length_q;
+  meta_cursor_t meta_step_q;
+
+  assign meta_gap = stage_q.meta.due - seg_len_t'(stage_q.offset);
+  assign meta_now = stage_q.meta.left != '0 && meta_gap < seg_len_t'(to_boundary) &&
+      meta_gap < stage_q.segment_left && meta_gap < stage_q.left;
+
+  // group, transfer and 512-byte host boundary, whichever comes first
+  assign group_room = (GroupShift + 1)'(META_GROUP_BYTES) -
+      (GroupShift + 1)'(stage_q.meta.offset[GroupShift-1:0]);
+  assign host_room = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
+      (CHUNK_LEN_W + 1)'(stage_q.meta.addr[ChunkShift-1:0]);
+
+  always_comb begin
+    meta_length = meta_len_t'(group_room);
+    if (stage_q.meta.left < meta_length) begin
+      meta_length = stage_q.meta.left;
+    end
+    if (meta_len_t'(host_room) < meta_length) begin
+      meta_length = meta_len_t'(host_room);
+    end
+  end
+
+  always_comb begin
+    logic [ChunkShift:0] low;
+    meta_step = stage_q.meta;
+    low = (ChunkShift + 1)'(stage_q.meta.addr[ChunkShift-1:0]) + (ChunkShift + 1)'(meta_length);
+    if (low[ChunkShift]) begin
+      meta_step.addr = {next_block(stage_q.meta.addr[HOST_ADDR_W-1:ChunkShift]), ChunkShift'(0)};
+    end else begin
+      meta_step.addr = {stage_q.meta.addr[HOST_ADDR_W-1:ChunkShift], low[ChunkShift-1:0]};
+    end
+    meta_step.offset = stage_q.meta.offset + meta_length;
+    meta_step.left = stage_q.meta.left - meta_length;
+    if (meta_len_t'(group_room) == meta_length) begin
+      meta_step.due = stage_q.meta.due + (stage_q.meta.big_blocks ?
+          seg_len_t'(META_GROUP_BLOCKS << LBADS_4K) : seg_len_t'(META_GROUP_BLOCKS << LBADS_512));
+    end
+  end
+
   // An abort in this cycle is not yet in aborted_q, so it is matched against
   // the copy's tag to give the issue stage the aborts a direct read would see.
   assign stage_aborted = aborted_q[stage_q.tag] || (abort_valid_i && abort_tag_i == stage_q.tag);
@@ -381,11 +474,13 @@ module hal_h2d_mover
       discard_q <= 1'b0;
       chunk_last_q <= 1'b0;
       segment_end_q <= 1'b0;
+      meta_q <= 1'b0;
     end else if (stage_valid_q) begin
       issue_valid_q <= 1'b1;
       discard_q <= stage_aborted || stage_q.left == '0;
       chunk_last_q <= chunk_last;
       segment_end_q <= segment_end;
+      meta_q <= meta_now;
     end else if (stage_done) begin
       issue_valid_q <= 1'b0;
     end
@@ -394,11 +489,14 @@ module hal_h2d_mover
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
       step_q <= step;
+      meta_length_q <= meta_length;
+      meta_step_q <= meta_step;
     end
   end
 
   assign stage_discard = discard_q || fn_quiesce_i[stage_fn_q];
-  assign issue = issue_valid_q && !stage_discard && credit_q != '0 &&
+  // a metadata chunk takes a read slot but no credit, it never becomes a packet
+  assign issue = issue_valid_q && !stage_discard && (meta_q || credit_q != '0) &&
       (!req_valid_q || rd_req_ready_i);
   assign stage_done = issue_valid_q && (stage_discard || issue);
 
@@ -414,8 +512,8 @@ module hal_h2d_mover
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      req_q.addr <= stage_q.addr;
-      req_q.length <= step_q.length;
+      req_q.addr <= meta_q ? stage_q.meta.addr : stage_q.addr;
+      req_q.length <= meta_q ? CHUNK_LEN_W'(meta_length_q) : step_q.length;
       req_q.fn <= stage_fn_q;
     end
   end
@@ -423,14 +521,17 @@ module hal_h2d_mover
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o = req_q;
 
+  // a metadata chunk carries its metadata offset, so that the realignment
+  // puts metadata byte 64j + i on lane i
   assign pushed = '{
           marker: stage_discard,
           tag: stage_q.tag,
           fn: stage_fn_q,
-          offset: stage_q.offset,
-          length: step_q.length,
-          host_lane: stage_q.addr[LANE_W-1:0],
-          done: stage_discard || chunk_last_q,
+          offset: meta_q ? XFER_OFF_W'(stage_q.meta.offset) : stage_q.offset,
+          length: meta_q ? CHUNK_LEN_W'(meta_length_q) : step_q.length,
+          host_lane: meta_q ? stage_q.meta.addr[LANE_W-1:0] : stage_q.addr[LANE_W-1:0],
+          done: stage_discard || (chunk_last_q && !meta_q),
+          meta: meta_q && !stage_discard,
           has_slot: stage_q.has_slot,
           slot: stage_q.slot
       };
@@ -472,8 +573,10 @@ module hal_h2d_mover
     end
 
     if (stage_done) begin
-      if (stage_discard || chunk_last_q) begin
+      if (stage_discard || (chunk_last_q && !meta_q)) begin
         cursor_d[stage_fn_q].state = CursorIdle;
+      end else if (meta_q) begin
+        cursor_d[stage_fn_q].meta = meta_step_q;
       end else begin
         cursor_d[stage_fn_q].addr = step_q.addr;
         cursor_d[stage_fn_q].offset = step_q.offset;
@@ -503,7 +606,7 @@ module hal_h2d_mover
       credit_q <= '0;
     end else begin
       credit_q <= credit_q + (credit_valid_i ? CREDIT_CNT_W'(credit_count_i) : '0) -
-          CREDIT_CNT_W'(issue);
+          CREDIT_CNT_W'(issue && !meta_q);
     end
   end
 
@@ -621,6 +724,10 @@ module hal_h2d_mover
         out_q.offset <= chunks_head.offset;
         out_q.poison <= poison_q || (consume && beat_poison);
         out_q.last <= last_out;
+        out_q.meta_valid <= 1'b0;
+        out_q.meta <= '0;
+        out_q.meta_chunk <= chunks_head.meta;
+        out_q.no_write <= 1'b0;
       end
     end
   end
@@ -681,7 +788,14 @@ module hal_h2d_mover
   `HAL_ASSERT(
       req_boundary_a,
       rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
-  `HAL_ASSERT(credit_underflow_a, issue |-> credit_q != '0)
+  `HAL_ASSERT(credit_underflow_a, issue && !meta_q |-> credit_q != '0)
+  `HAL_ASSERT(meta_ahead_a,
+              stage_valid_q && stage_q.meta.left != '0 |-> stage_q.meta.due >= seg_len_t'(stage_q.offset))
+  `HAL_ASSERT(meta_one_beat_a, chunks_valid && chunks_head.meta |-> out_beats == (ROW_W + 1)'(1))
+  `HAL_ASSERT(meta_not_done_a, chunks_valid && chunks_head.meta |-> !chunks_head.done)
+  `HAL_COVER(meta_chunk_c, issue && meta_q)
+  `HAL_COVER(meta_split_c, issue && meta_q && meta_length_q < meta_len_t'(group_room) &&
+                           meta_length_q < stage_q.meta.left)
   `HAL_ASSERT(credit_overflow_a,
               credit_valid_i |-> 32'(credit_q) + 32'(credit_count_i) < (1 << CREDIT_CNT_W))
   `HAL_ASSERT(chunks_room_a, stage_done |-> chunks_ready)

@@ -66,7 +66,7 @@ module hal_prp_sgl
 
     // back-end port
     input  logic                           h2d_start_valid_i,
-    input  hal_tag_msg_t                   h2d_start_i,
+    input  hal_h2d_start_t                 h2d_start_i,
     input  logic                           h2d_abort_valid_i,
     input  tag_t                           h2d_abort_tag_i,
     input  logic                           credit_valid_i,

@@ -55,7 +55,7 @@ module tb_hal_prp_sgl;
   logic [1:0] wr_rsp_valid;
   hal_dma_wr_rsp_t wr_rsp[2];
   logic h2d_start_valid;
-  hal_tag_msg_t h2d_start;
+  hal_h2d_start_t h2d_start;
   logic h2d_abort_valid;
   tag_t h2d_abort_tag;
   logic credit_valid;
@@ -369,7 +369,7 @@ module tb_hal_prp_sgl;
 
   // request queues toward the dut
   hal_tag_msg_t walk_queue[$];
-  hal_tag_msg_t start_queue[$];
+  hal_h2d_start_t start_queue[$];
   tag_t abort_queue[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -773,7 +773,7 @@ module tb_hal_prp_sgl;
 
       if (status == 0) begin
         if (write) begin
-          start_queue.push_back('{tag: tag_t'(tag), fn: c.fn});
+          start_queue.push_back('{tag: tag_t'(tag), fn: c.fn, meta_addr: '0});
           if (abort_after >= 0) begin
             wait (next_chunk[tag] >= abort_after);
             abort_queue.push_back(tag_t'(tag));
