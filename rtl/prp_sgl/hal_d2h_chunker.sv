@@ -10,9 +10,14 @@ module hal_d2h_chunker
     input  logic         rd_beat_valid_i,
     output logic         rd_beat_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // read packets carry no poison
+    // read packets carry no poison, and their metadata was taken before
     input  hal_be_beat_t rd_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // gathered metadata writes
+    input  logic            meta_wr_valid_i,
+    output logic            meta_wr_ready_o,
+    input  hal_pi_meta_wr_t meta_wr_i,
 
     // context and segments
     output logic                               ctx_rd_valid_o,
@@ -90,7 +95,8 @@ module hal_d2h_chunker
           offset: rd_beat_i.offset,
           first: expect_first_q,
           follow: probe_follow,
-          last: rd_beat_i.last
+          last: rd_beat_i.last,
+          no_write: rd_beat_i.no_write
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,6 +188,8 @@ module hal_d2h_chunker
   logic partial_q;
   logic ahead_pending_q;
   logic [CHUNK_BUFFERS-1:0] buffer_busy_q;
+  logic chunk_empty_q;
+  seg_len_t written_end_q;
 
   // values of this cycle, from the setup at a packet's first beat
   logic fresh;
@@ -222,6 +230,61 @@ module hal_d2h_chunker
   assign misplaced = fresh && beat.follow &&
       (seg_len_t'(beat.offset) < chunk_start_q || seg_len_t'(beat.offset) >= chunk_end_q);
   assign drop = (load ? setup.drop : drop_q) || misplaced;
+
+  // Metadata writes move to the staged queue while a beat of their tag waits
+  // at the stream stage, which gives them the function and puts them ahead of
+  // that packet's last chunk. The stream stage stands still for that cycle.
+  typedef logic [1:0][HOST_DATA_W-1:0] meta_data_t;
+
+  localparam int unsigned MetaDepth = 2;
+
+  logic meta_valid;
+  hal_pi_meta_wr_t meta_head;
+  logic meta_move;
+  logic meta_data_ready;
+  logic meta_data_valid;
+  meta_data_t meta_data;
+  logic meta_data_pop;
+  logic meta_late;
+  logic [$clog2(MetaDepth+1)-1:0] meta_count;
+  logic [$clog2(MetaDepth+1)-1:0] meta_data_count;
+
+  hal_fifo #(
+      .data_t(hal_pi_meta_wr_t),
+      .DEPTH (MetaDepth)
+  ) u_meta_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (meta_wr_valid_i),
+      .in_ready_o (meta_wr_ready_o),
+      .in_data_i  (meta_wr_i),
+      .out_valid_o(meta_valid),
+      .out_ready_i(meta_move),
+      .out_data_o (meta_head),
+      .count_o    (meta_count)
+  );
+
+  hal_fifo #(
+      .data_t(meta_data_t),
+      .DEPTH (MetaDepth)
+  ) u_meta_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (meta_move),
+      .in_ready_o (meta_data_ready),
+      .in_data_i  (meta_head.data),
+      .out_valid_o(meta_data_valid),
+      .out_ready_i(meta_data_pop),
+      .out_data_o (meta_data),
+      .count_o    (meta_data_count)
+  );
+
+  assign meta_move = meta_valid && beat_valid && setup_ok && beat.tag == meta_head.tag &&
+      staged_ready && meta_data_ready;
+  // a packet's last beat waits for a metadata write of its tag still outside
+  assign meta_late = beat.last && meta_wr_valid_i && !meta_wr_ready_o && meta_wr_i.tag == beat.tag;
 
   // pieces: the part of the beat inside the open chunk, one per cycle
   seg_len_t beat_end;
@@ -272,12 +335,23 @@ module hal_d2h_chunker
   assign write_buffer = chunk_open_q ? buffer_q : free_buffer;
 
   assign setup_ok = !load || setup_valid;
-  assign write = beat_valid && setup_ok && !drop_beat && (chunk_open_q || buffer_free != '0) &&
-      (!close || staged_ready) && (!segment_switch || next_valid);
-  assign skip = beat_valid && setup_ok && drop_beat && (!beat.last || staged_ready);
+  assign write = beat_valid && setup_ok && !drop_beat && !meta_move && !meta_late &&
+      (chunk_open_q || beat.no_write || buffer_free != '0) && (!close || staged_ready) &&
+      (!segment_switch || next_valid);
+  assign skip = beat_valid && setup_ok && drop_beat && !meta_move && !meta_late &&
+      (!beat.last || staged_ready);
   assign beat_pop = skip || (write && beat_done);
   assign packet_end = beat_pop && beat.last;
   assign push_marker = skip && beat.last;
+
+  // Beats that must not be written still move the chunk positions. A chunk
+  // with no byte to write closes as a marker and never takes a buffer, and a
+  // chunk that does is cut after its last written byte.
+  logic chunk_empty;
+  seg_len_t chunk_written_end;
+
+  assign chunk_empty = chunk_open_q ? chunk_empty_q && beat.no_write : beat.no_write;
+  assign chunk_written_end = beat.no_write ? written_end_q : piece_end;
   assign setup_pop = (write || skip) && load;
 
   // read-ahead of the next segment
@@ -311,6 +385,8 @@ module hal_d2h_chunker
       position_q <= '0;
       partial_q <= 1'b0;
       ahead_pending_q <= 1'b0;
+      chunk_empty_q <= 1'b0;
+      written_end_q <= '0;
     end else begin
       ahead_pending_q <= ahead_grant && !setup_pop;
       if (setup_pop) begin
@@ -347,6 +423,8 @@ module hal_d2h_chunker
         partial_q <= !beat_done;
         chunk_open_q <= !close;
         buffer_q <= write_buffer;
+        chunk_empty_q <= chunk_empty;
+        written_end_q <= chunk_written_end;
         if (close) begin
           chunk_start_q <= piece_end;
         end
@@ -413,7 +491,7 @@ module hal_d2h_chunker
     if (!rst_ni) begin
       write_q <= 1'b0;
     end else begin
-      write_q <= write;
+      write_q <= write && !beat.no_write;
     end
   end
 
@@ -429,6 +507,7 @@ module hal_d2h_chunker
 
   logic [CHUNK_BUF_W-1:0] drain_buffer;
   logic [ROW_W-1:0] drain_row;
+  logic drain_meta;
   beat_data_t drain_data[CHUNK_BUFFERS];
 
   for (genvar b = 0; b < CHUNK_BUFFERS; b++) begin : g_buffers
@@ -453,17 +532,35 @@ module hal_d2h_chunker
   logic release_valid;
   logic [CHUNK_BUF_W-1:0] release_buffer;
 
-  assign staged_in = '{
-          marker: push_marker,
+  always_comb begin
+    if (meta_move) begin
+      staged_in = '{
+          meta: 1'b1,
+          marker: 1'b0,
+          buffer: '0,
+          addr: meta_head.addr,
+          length: CHUNK_LEN_W'(meta_head.length),
+          tag: meta_head.tag,
+          fn: fn,
+          decrement: 1'b0,
+          release_slot: 1'b0,
+          slot: '0
+      };
+    end else begin
+      staged_in = '{
+          meta: 1'b0,
+          marker: push_marker || chunk_empty,
           buffer: write_buffer,
           addr: host_address(current.delta, chunk_start),
-          length: CHUNK_LEN_W'(piece_end - chunk_start),
+          length: CHUNK_LEN_W'(chunk_written_end - chunk_start),
           tag: beat.tag,
           fn: fn,
           decrement: packet_end,
           release_slot: !push_marker && has_slot && chunk_done && transfer_end,
           slot: slot
       };
+    end
+  end
 
   hal_fifo #(
       .data_t(d2h_staged_t),
@@ -472,7 +569,7 @@ module hal_d2h_chunker
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i ((write && close) || push_marker),
+      .in_valid_i ((write && close) || push_marker || meta_move),
       .in_ready_o (staged_ready),
       .in_data_i  (staged_in),
       .out_valid_o(staged_valid),
@@ -486,7 +583,7 @@ module hal_d2h_chunker
       buffer_busy_q <= '0;
     end else begin
       for (int unsigned b = 0; b < CHUNK_BUFFERS; b++) begin
-        if (write && !chunk_open_q && free_buffer == CHUNK_BUF_W'(b)) begin
+        if (write && !chunk_open_q && !beat.no_write && free_buffer == CHUNK_BUF_W'(b)) begin
           buffer_busy_q[b] <= 1'b1;
         end else if (release_valid && release_buffer == CHUNK_BUF_W'(b)) begin
           buffer_busy_q[b] <= 1'b0;
@@ -501,6 +598,9 @@ module hal_d2h_chunker
       .staged_valid_i  (staged_valid),
       .staged_pop_o    (staged_pop),
       .staged_i        (staged_head),
+      .meta_data_i     (meta_data),
+      .meta_pop_o      (meta_data_pop),
+      .read_meta_o     (drain_meta),
       .read_buffer_o   (drain_buffer),
       .read_row_o      (drain_row),
       .read_data_i     (drain_data[drain_buffer]),
@@ -550,7 +650,20 @@ module hal_d2h_chunker
   `HAL_ASSERT(first_end_a, write && segment_switch |-> next_first_end == switch_end)
   `HAL_ASSERT(staged_bound_a, 32'(staged_count) <= StagedDepth)
   `HAL_ASSERT(beat_bound_a, 32'(beat_fill) <= D2H_BEATS)
-  `HAL_ASSERT(written_before_read_a, write_q && wr_beat_valid_o |-> write_buffer_q != drain_buffer)
+  `HAL_ASSERT(written_before_read_a,
+              write_q && wr_beat_valid_o && !drain_meta |-> write_buffer_q != drain_buffer)
+  `HAL_ASSERT(meta_data_order_a, meta_data_pop |-> meta_data_valid)
+  `HAL_ASSERT(meta_bound_a, 32'(meta_count) <= MetaDepth && 32'(meta_data_count) <= MetaDepth)
+  `HAL_ASSERT(meta_length_a, meta_wr_valid_i |-> meta_wr_i.length != '0 &&
+                             32'(meta_wr_i.addr[8:0]) + 32'(meta_wr_i.length) <= CHUNK_BYTES)
+  `HAL_ASSERT(meta_stable_a, meta_wr_valid_i && !meta_wr_ready_o |=> meta_wr_valid_i && $stable
+                             (meta_wr_i))
+  // once a beat of a chunk goes unwritten, the rest of its packet does too
+  `HAL_ASSERT(no_write_suffix_a, write && chunk_open_q && chunk_empty_q |-> beat.no_write)
+  `HAL_COVER(meta_move_c, meta_move)
+  `HAL_COVER(meta_late_c, beat_valid && meta_late)
+  `HAL_COVER(empty_chunk_c, write && close && chunk_empty)
+  `HAL_COVER(cut_chunk_c, write && close && !chunk_empty && beat.no_write)
   `HAL_COVER(all_buffers_busy_c, buffer_busy_q == '1)
   `HAL_COVER(two_chunks_in_beat_c, write && close && !beat_done)
   `HAL_COVER(switch_in_packet_c, write && segment_switch && !beat.last)

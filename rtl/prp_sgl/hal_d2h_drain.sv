@@ -11,6 +11,11 @@ module hal_d2h_drain
     output logic        staged_pop_o,
     input  d2h_staged_t staged_i,
 
+    // metadata writes
+    input  logic [1:0][HOST_DATA_W-1:0] meta_data_i,
+    output logic                        meta_pop_o,
+    output logic                        read_meta_o,
+
     // chunk buffers
     output logic       [CHUNK_BUF_W-1:0] read_buffer_o,
     output logic       [      ROW_W-1:0] read_row_o,
@@ -45,6 +50,7 @@ module hal_d2h_drain
 
   // requested chunks waiting for their beats
   typedef struct packed {
+    logic meta;
     logic [CHUNK_BUF_W-1:0] buffer;
     logic [ROW_W-1:0] row;
     logic [LANE_W:0] first;
@@ -76,6 +82,7 @@ module hal_d2h_drain
   assign staged_pop_o = request_accept || marker_pop;
 
   assign burst_in = '{
+          meta: staged_i.meta,
           buffer: staged_i.buffer,
           row: staged_i.addr[8:6],
           first: (LANE_W + 1)'(staged_i.addr[LANE_W-1:0]),
@@ -118,9 +125,13 @@ module hal_d2h_drain
   assign beat_accept = wr_beat_valid_o && wr_beat_ready_i;
   assign burst_pop = beat_accept && beat_last;
 
+  beat_data_t beat_data;
+
+  assign beat_data = burst.meta ? meta_data_i[beat_q[0]] : read_data_i;
+
   always_comb begin
     for (int unsigned l = 0; l < HOST_STRB_W; l++) begin
-      wr_beat_o.data[l*8+:8] = beat_mask[l] ? read_data_i[l*8+:8] : 8'h00;
+      wr_beat_o.data[l*8+:8] = beat_mask[l] ? beat_data[l*8+:8] : 8'h00;
     end
     wr_beat_o.last = beat_last;
   end
@@ -135,15 +146,17 @@ module hal_d2h_drain
     end
   end
 
-  assign release_valid_o = burst_pop;
+  assign release_valid_o = burst_pop && !burst.meta;
   assign release_buffer_o = burst.buffer;
+  assign meta_pop_o = burst_pop && burst.meta;
+  assign read_meta_o = burst.meta;
 
   // events
-  assign data_dec_valid_o = (request_accept && staged_i.decrement) || marker_pop;
+  assign data_dec_valid_o = (request_accept || marker_pop) && staged_i.decrement;
   assign data_dec_tag_o = staged_i.tag;
   assign wr_issue_valid_o = request_accept;
   assign wr_issue_tag_o = staged_i.tag;
-  assign free_valid_o = request_accept && staged_i.release_slot;
+  assign free_valid_o = (request_accept || marker_pop) && staged_i.release_slot;
   assign free_slot_o = staged_i.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,6 +184,10 @@ module hal_d2h_drain
       req_boundary_a,
       wr_req_valid_o |-> 32'(wr_req_o.addr[8:0]) + 32'(wr_req_o.length) <= CHUNK_BYTES && wr_req_o.length != '0)
   `HAL_ASSERT(burst_bound_a, 32'(burst_count) <= Bursts)
+  `HAL_ASSERT(meta_burst_a, wr_beat_valid_o && burst.meta |-> burst.beats <= (ROW_W + 1)'(2))
+  `HAL_ASSERT(meta_no_dec_a, staged_valid_i && staged_i.meta |-> !staged_i.decrement && !staged_i.marker)
+  `HAL_COVER(meta_write_c, request_accept && staged_i.meta)
+  `HAL_COVER(meta_two_beats_c, burst_pop && burst.meta && beat_q == (ROW_W + 1)'(1))
   `HAL_COVER(request_during_beats_c, request_accept && wr_beat_valid_o)
 
 endmodule

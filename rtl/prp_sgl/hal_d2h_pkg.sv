@@ -46,10 +46,13 @@ package hal_d2h_pkg;
     logic first;
     logic follow;
     logic last;
+    logic no_write;
   } d2h_beat_t;
 
-  // a closed chunk or a packet end without data
+  // a closed chunk, a packet end without data, or a metadata write whose
+  // beats wait in the metadata queue
   typedef struct packed {
+    logic meta;
     logic marker;
     logic [CHUNK_BUF_W-1:0] buffer;
     haddr_t addr;

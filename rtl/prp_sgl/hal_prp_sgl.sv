@@ -77,6 +77,9 @@ module hal_prp_sgl
     input  logic                           rd_beat_valid_i,
     output logic                           rd_beat_ready_o,
     input  hal_be_beat_t                   rd_beat_i,
+    input  logic                           meta_wr_valid_i,
+    output logic                           meta_wr_ready_o,
+    input  hal_pi_meta_wr_t                meta_wr_i,
     output logic         [     NUM_FN-1:0] fn_h2d_busy_o,
 
     // join events
@@ -314,6 +317,9 @@ module hal_prp_sgl
       .rd_beat_valid_i      (rd_beat_valid_i),
       .rd_beat_ready_o      (rd_beat_ready_o),
       .rd_beat_i            (rd_beat_i),
+      .meta_wr_valid_i      (meta_wr_valid_i),
+      .meta_wr_ready_o      (meta_wr_ready_o),
+      .meta_wr_i            (meta_wr_i),
       .ctx_rd_valid_o       (d2h_ctx_rd_valid_o),
       .ctx_rd_tag_o         (d2h_ctx_rd_tag_o),
       .ctx_i                (d2h_ctx_i),

@@ -66,6 +66,9 @@ module tb_hal_prp_sgl;
   logic be_rd_valid;
   logic be_rd_ready;
   hal_be_beat_t be_rd;
+  logic meta_wr_valid;
+  logic meta_wr_ready;
+  hal_pi_meta_wr_t meta_wr;
   logic [NUM_FN-1:0] fn_h2d_busy;
   logic data_dec_valid;
   tag_t data_dec_tag;
@@ -161,6 +164,9 @@ module tb_hal_prp_sgl;
       .rd_beat_valid_i     (be_rd_valid),
       .rd_beat_ready_o     (be_rd_ready),
       .rd_beat_i           (be_rd),
+      .meta_wr_valid_i     (meta_wr_valid),
+      .meta_wr_ready_o     (meta_wr_ready),
+      .meta_wr_i           (meta_wr),
       .fn_h2d_busy_o       (fn_h2d_busy),
       .data_dec_valid_o    (data_dec_valid),
       .data_dec_tag_o      (data_dec_tag),
@@ -1242,6 +1248,8 @@ module tb_hal_prp_sgl;
     fn_quiesce = '0;
     pcie_bme = '1;
     d2h_hold = 1'b0;
+    meta_wr_valid = 1'b0;
+    meta_wr = '0;
     move_req_valid = 1'b0;
     move_req = '0;
     for (int t = 0; t < 512; t++) free_tags.push_back(t * 2 + 1);
