@@ -167,6 +167,8 @@ module hal_top
   logic [NUM_FN-1:0] fn_dma_busy;
   logic [NUM_FN-1:0] fn_msix_busy;
   logic [NUM_FN-1:0] fn_h2d_busy;
+  logic [NUM_FN-1:0] fn_mover_busy;
+  logic [NUM_FN-1:0] fn_pi_busy;
   logic [NUM_FN-1:0] fn_has_ready;
   logic [NUM_FN-1:0] fn_has_ioq;
 
@@ -363,6 +365,8 @@ module hal_top
   tag_t wr_done_tag;
   logic h2d_done_valid;
   tag_t h2d_done_tag;
+  logic mover_done_valid;
+  tag_t mover_done_tag;
   logic cpl_valid;
   logic cpl_ready;
   hal_cpl_req_t cpl;
@@ -380,8 +384,9 @@ module hal_top
   logic walk_disp_valid;
   logic walk_disp_ready;
   hal_tag_msg_t walk_disp;
+  hal_disp_t be_walk_disp;
   logic h2d_start_valid;
-  hal_tag_msg_t h2d_start;
+  hal_h2d_start_t h2d_start;
   logic h2d_abort_valid;
   tag_t h2d_abort_tag;
   logic be_wr_beat_valid;
@@ -390,6 +395,25 @@ module hal_top
   logic be_rd_beat_valid;
   logic be_rd_beat_ready;
   hal_be_beat_t be_rd_beat;
+
+  // protection information
+  logic mover_beat_valid;
+  logic mover_beat_ready;
+  hal_be_beat_t mover_beat;
+  logic chunker_beat_valid;
+  logic chunker_beat_ready;
+  hal_be_beat_t chunker_beat;
+  logic meta_wr_valid;
+  logic meta_wr_ready;
+  hal_pi_meta_wr_t meta_wr;
+  logic pi_cmd_valid;
+  hal_pi_cmd_t pi_cmd;
+  logic rd_err_valid;
+  tag_t rd_err_tag;
+
+  // protection information errors
+  logic pi_err_valid;
+  hal_pi_err_t pi_err;
   logic be_abort_valid;
   logic be_abort_ready;
   fn_t be_abort_fn;
@@ -1080,13 +1104,16 @@ module hal_top
     .h2d_abort_tag_i     (h2d_abort_tag),
     .credit_valid_i      (be_credit_valid_i),
     .credit_count_i      (be_credit_count_i),
-    .wr_beat_valid_o     (be_wr_beat_valid),
-    .wr_beat_ready_i     (be_wr_beat_ready),
-    .wr_beat_o           (be_wr_beat),
-    .rd_beat_valid_i     (be_rd_beat_valid),
-    .rd_beat_ready_o     (be_rd_beat_ready),
-    .rd_beat_i           (be_rd_beat),
-    .fn_h2d_busy_o       (fn_h2d_busy),
+    .wr_beat_valid_o     (mover_beat_valid),
+    .wr_beat_ready_i     (mover_beat_ready),
+    .wr_beat_o           (mover_beat),
+    .rd_beat_valid_i     (chunker_beat_valid),
+    .rd_beat_ready_o     (chunker_beat_ready),
+    .rd_beat_i           (chunker_beat),
+    .meta_wr_valid_i     (meta_wr_valid),
+    .meta_wr_ready_o     (meta_wr_ready),
+    .meta_wr_i           (meta_wr),
+    .fn_h2d_busy_o       (fn_mover_busy),
     .data_dec_valid_o    (data_dec_valid),
     .data_dec_tag_o      (data_dec_tag),
     .data_err_valid_o    (dma_data_err_valid),
@@ -1095,8 +1122,8 @@ module hal_top
     .wr_issue_tag_o      (wr_issue_tag),
     .wr_done_valid_o     (wr_done_valid),
     .wr_done_tag_o       (wr_done_tag),
-    .h2d_done_valid_o    (h2d_done_valid),
-    .h2d_done_tag_o      (h2d_done_tag),
+    .h2d_done_valid_o    (mover_done_valid),
+    .h2d_done_tag_o      (mover_done_tag),
     .move_req_valid_i    (move_req_valid),
     .move_req_ready_o    (move_req_ready),
     .move_req_i          (move_req),
@@ -1114,6 +1141,44 @@ module hal_top
     .free_tag_i          (free_tag)
   );
 
+  // the walker's metadata address comes with its new dispatch port
+  assign be_walk_disp = '{tag: walk_disp.tag, fn: walk_disp.fn, meta_valid: 1'b0, meta_addr: '0};
+
+  hal_pi u_pi (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cmd_valid_i     (pi_cmd_valid),
+    .cmd_i           (pi_cmd),
+    .h2d_valid_i     (mover_beat_valid),
+    .h2d_ready_o     (mover_beat_ready),
+    .h2d_i           (mover_beat),
+    .h2d_done_valid_i(mover_done_valid),
+    .h2d_done_tag_i  (mover_done_tag),
+    .h2d_valid_o     (be_wr_beat_valid),
+    .h2d_ready_i     (be_wr_beat_ready),
+    .h2d_o           (be_wr_beat),
+    .h2d_done_valid_o(h2d_done_valid),
+    .h2d_done_tag_o  (h2d_done_tag),
+    .fn_h2d_busy_o   (fn_pi_busy),
+    .d2h_valid_i     (be_rd_beat_valid),
+    .d2h_ready_o     (be_rd_beat_ready),
+    .d2h_i           (be_rd_beat),
+    .d2h_valid_o     (chunker_beat_valid),
+    .d2h_ready_i     (chunker_beat_ready),
+    .d2h_o           (chunker_beat),
+    .meta_wr_valid_o (meta_wr_valid),
+    .meta_wr_ready_i (meta_wr_ready),
+    .meta_wr_o       (meta_wr),
+    .rd_err_valid_o  (rd_err_valid),
+    .rd_err_tag_o    (rd_err_tag),
+    .err_valid_o     (pi_err_valid),
+    .err_o           (pi_err),
+    .fn_clear_i      (fn_clear)
+  );
+
+  // a function's writes are busy from the mover until they leave hal_pi
+  assign fn_h2d_busy = fn_mover_busy | fn_pi_busy;
+
   hal_be_port u_be_port (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
@@ -1122,7 +1187,7 @@ module hal_top
     .dec_disp_i        (dec_disp),
     .walk_disp_valid_i (walk_disp_valid),
     .walk_disp_ready_o (walk_disp_ready),
-    .walk_disp_i       (walk_disp),
+    .walk_disp_i       (be_walk_disp),
     .ctx_rd_valid_o    (be_ctx_rd_valid),
     .ctx_rd_tag_o      (be_ctx_rd_tag),
     .ctx_i             (be_ctx),
@@ -1164,6 +1229,10 @@ module hal_top
     .rd_beat_valid_o   (be_rd_beat_valid),
     .rd_beat_ready_i   (be_rd_beat_ready),
     .rd_beat_o         (be_rd_beat),
+    .pi_cmd_valid_o    (pi_cmd_valid),
+    .pi_cmd_o          (pi_cmd),
+    .rd_err_valid_i    (rd_err_valid),
+    .rd_err_tag_i      (rd_err_tag),
     .abort_valid_i     (be_abort_valid),
     .abort_ready_o     (be_abort_ready),
     .abort_fn_i        (be_abort_fn),
