@@ -168,6 +168,7 @@ module hal_d2h_chunker
 
   // packet state of the stream stage
   logic state_valid_q;
+  tag_t tag_q;
   fn_t fn_q;
   hal_form_e form_q;
   seg_len_t length_q;
@@ -231,10 +232,15 @@ module hal_d2h_chunker
       (seg_len_t'(beat.offset) < chunk_start_q || seg_len_t'(beat.offset) >= chunk_end_q);
   assign drop = (load ? setup.drop : drop_q) || misplaced;
 
-  // Metadata writes move to the staged queue while a beat of their tag waits
-  // at the stream stage, which gives them the function and puts them ahead of
-  // that packet's last chunk. The stream stage stands still for that cycle.
+  // A metadata write moves to the staged queue when its tag is that of the
+  // beat at the stream stage or of the packet the stage is in, which gives
+  // it the function. The stage stands still in that cycle, and a packet's
+  // last beat waits while a write of its tag has not moved, so the write is
+  // staged ahead of the packet's last chunk.
   typedef logic [1:0][HOST_DATA_W-1:0] meta_data_t;
+
+  logic setup_ok;
+  logic staged_ready;
 
   localparam int unsigned MetaDepth = 2;
 
@@ -246,6 +252,9 @@ module hal_d2h_chunker
   meta_data_t meta_data;
   logic meta_data_pop;
   logic meta_late;
+  logic meta_head_match;
+  logic meta_state_match;
+  fn_t meta_fn;
   logic [$clog2(MetaDepth+1)-1:0] meta_count;
   logic [$clog2(MetaDepth+1)-1:0] meta_data_count;
 
@@ -281,10 +290,13 @@ module hal_d2h_chunker
       .count_o    (meta_data_count)
   );
 
-  assign meta_move = meta_valid && beat_valid && setup_ok && beat.tag == meta_head.tag &&
-      staged_ready && meta_data_ready;
-  // a packet's last beat waits for a metadata write of its tag still outside
-  assign meta_late = beat.last && meta_wr_valid_i && !meta_wr_ready_o && meta_wr_i.tag == beat.tag;
+  assign meta_head_match = beat_valid && setup_ok && beat.tag == meta_head.tag;
+  assign meta_state_match = state_valid_q && tag_q == meta_head.tag;
+  assign meta_move = meta_valid && (meta_head_match || meta_state_match) && staged_ready &&
+      meta_data_ready;
+  assign meta_fn = meta_head_match ? fn : fn_q;
+  assign meta_late = beat.last && ((meta_valid && meta_head.tag == beat.tag) ||
+      (meta_wr_valid_i && !meta_wr_ready_o && meta_wr_i.tag == beat.tag));
 
   // pieces: the part of the beat inside the open chunk, one per cycle
   seg_len_t beat_end;
@@ -301,8 +313,6 @@ module hal_d2h_chunker
   logic [CHUNK_BUFFERS-1:0] buffer_free;
   logic [CHUNK_BUF_W-1:0] free_buffer;
   logic [CHUNK_BUF_W-1:0] write_buffer;
-  logic staged_ready;
-  logic setup_ok;
   logic write;
   logic skip;
   logic packet_end;
@@ -366,6 +376,7 @@ module hal_d2h_chunker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_valid_q <= 1'b0;
+      tag_q <= '0;
       fn_q <= '0;
       form_q <= FORM_NONE;
       length_q <= '0;
@@ -394,6 +405,7 @@ module hal_d2h_chunker
         form_q <= setup.form;
       end
       if (write || skip) begin
+        tag_q <= beat.tag;
         fn_q <= fn;
         length_q <= length;
         has_slot_q <= has_slot;
@@ -541,7 +553,7 @@ module hal_d2h_chunker
           addr: meta_head.addr,
           length: CHUNK_LEN_W'(meta_head.length),
           tag: meta_head.tag,
-          fn: fn,
+          fn: meta_fn,
           decrement: 1'b0,
           release_slot: 1'b0,
           slot: '0
@@ -662,6 +674,7 @@ module hal_d2h_chunker
   `HAL_ASSERT(no_write_suffix_a, write && chunk_open_q && chunk_empty_q |-> beat.no_write)
   `HAL_COVER(meta_move_c, meta_move)
   `HAL_COVER(meta_late_c, beat_valid && meta_late)
+  `HAL_COVER(meta_state_move_c, meta_move && !meta_head_match)
   `HAL_COVER(empty_chunk_c, write && close && chunk_empty)
   `HAL_COVER(cut_chunk_c, write && close && !chunk_empty && beat.no_write)
   `HAL_COVER(all_buffers_busy_c, buffer_busy_q == '1)
