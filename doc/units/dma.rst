@@ -219,12 +219,37 @@ opcode, nsid     from the context
 slba             cdw11:cdw10 for Read, Write and Write Zeroes, otherwise 0
 nlb              cdw12[15:0] for Read, Write and Write Zeroes, otherwise 0
 length           transfer length from the context
-cdw10 to cdw13   as in the context
+cdw10 to cdw15   as in the context
 place            from the context
 ================ ===========================================================
 
-``h2d_start`` (tag, fn) is sent one cycle after the back end accepts a
-command whose direction is host to device and whose length is not zero.
+``h2d_start`` (``hal_h2d_start_t``: tag, fn and metadata address) is sent
+one cycle after the back end accepts a command whose direction is host to
+device and whose length is not zero.
+
+The walker's dispatch message (``hal_disp_t``) may carry a metadata address
+read from the SGL descriptor at MPTR. Every append writes the message's
+address and valid bit into a 1,024 x 65-bit RAM, so a decoder dispatch
+clears what an earlier command of the tag left. It is read with the context.
+The metadata address of a command is the walker's address when it is valid,
+and ``pi.mptr`` of the context otherwise.
+
+In the cycle a command is sent, to the back end or to the placement unit,
+``pi_cmd_valid_o`` writes ``hal_pi``'s table with ``pi_cmd_o``:
+
+================ ===========================================================
+pi_cmd_o field   value
+================ ===========================================================
+tag, fn          from the dispatch message
+meta, meta_host  ``pi.meta``, ``pi.meta_host`` for Read, Write and Write
+                 Zeroes, otherwise 0
+pi_type          ``pi.pi_type`` for Read, Write and Write Zeroes, otherwise 0
+prinfo           cdw12[29:26]
+lbads            ``pi.lbads``
+ilbrt            cdw14
+lbat, lbatm      cdw15[15:0], cdw15[31:16]
+meta_addr        the metadata address above
+================ ===========================================================
 
 Function abort
 ~~~~~~~~~~~~~~
@@ -281,12 +306,24 @@ A forwarded packet gives ``data_inc`` and a dropped one ``be_data_err``,
 once, in that cycle. A dropped packet also marks
 its tag as errored, so the rest of the tag's data is dropped after bus master
 enable is set again. The chunker keeps a tag's position only from packets that
-reach it, and a later packet would start from a position never written. Since the back end
+reach it, and a later packet would start from a position never written.
+
+``rd_err_valid_i`` from ``hal_pi`` reports a Read that failed a protection
+check. It marks the tag in a second vector, cleared when the tag is sent
+again. Later packets of a marked tag are dropped at the same decision, but
+give neither ``data_inc`` nor ``be_data_err``, so the command completes with
+the check's status after the back end's completion instead of Data Transfer
+Error. Packets already past the decision reach ``hal_pi``, which passes
+them on with every beat unwritten. Since the back end
 completes a tag only after its last beat, ``cpl_o`` of a tag always comes
 after the data events of its packets.
 
 The write stream runs from ``wr_beat_i`` through the translation stage and
-a 2-beat buffer to ``be_wr_*`` with TUSER = {poison, offset}. The stage takes
+a 2-beat buffer to ``be_wr_*`` with TUSER = {meta_valid, meta, poison,
+offset}. The beats come from ``hal_pi``, and ``h2d_done_valid_i`` and
+``fn_h2d_busy_i`` are taken at its output (the top ORs the mover's busy
+flags with ``hal_pi``'s). Both streams pass the metadata fields of TUSER
+unchanged. The stage takes
 a beat whenever it is empty or its beat moves on, so the stream keeps one
 beat per cycle.
 
@@ -329,6 +366,16 @@ discarded. Every identifier on the stream is compared with the translation
 from its own command's row, and the testbench counts an update's row as held
 until both its completion and the end of its data, so an update sent beyond
 16 held rows is reported.
+
+In every back-end port scenario the contexts carry random CDW14, CDW15 and
+protection fields, and half of the walker's dispatches carry a metadata
+address. The testbench checks ``pi_cmd_o`` against its own expectation at
+every send (exactly once per command sent, status jobs included), CDW14 and
+CDW15 in ``be_cmd_o``, the metadata address in ``h2d_start_o`` and the
+TUSER metadata fields of both streams. ``be_port_rd_err`` reports failed
+checks for Reads at the back end while no packet of the tag is in flight,
+and requires that the later packets of those tags are dropped with no data
+event.
 
 In ``tb_hal_dma`` the fifth client of each path behaves as the buffer unit
 does: it uses function 0 and keeps at most 32 reads and 16 writes open. The

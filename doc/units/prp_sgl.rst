@@ -162,6 +162,48 @@ last packet. An abort of a tag that is no longer active is ignored.
 ``fn_h2d_busy_o[f]`` is high from a chunk's read request to the end of its
 packet.
 
+Metadata read-ahead
+~~~~~~~~~~~~~~~~~~~
+
+``h2d_start`` (``hal_h2d_start_t``) carries the metadata address, which the
+mover keeps in a 1,024 x 64-bit ``hal_ram_1r1w`` and reads with the context.
+When the context has ``meta`` set, the cursor also holds the metadata
+address, the metadata offset, the metadata bytes left (8 per block) and the
+transfer offset of block 8j, the first block of the next metadata group j.
+Group j must reach the back-end side before any data beat of block 8j, so
+it is read before the first data chunk that holds a byte of block 8j. With
+512-byte blocks and PRP1 offset 100h the chunk at offsets 3,840 to 4,351
+holds the end of block 7 and the start of block 8, so group 1 is read ahead
+of it.
+
+The chunk length is not known when the decision is taken, so the length
+stage compares the distance from the cursor offset to block 8j with each of
+the three limits of the chunk (512-byte boundary, segment left, transfer
+left). If block 8j falls inside the chunk, the stage issues a metadata chunk
+instead and leaves the data cursor unchanged, so the data chunk is picked
+again. A metadata chunk is at most 64 bytes, the group's bytes from the
+metadata offset, cut at the end of the metadata and at a 512-byte host
+boundary, so a group takes one or two reads. It uses the pick, length and
+issue slots of a data chunk, so the rate of one chunk per three cycles
+includes metadata.
+
+============================ ==============================================
+item                         metadata chunk
+============================ ==============================================
+read address                 metadata address + 64j + bytes already read
+credit                       none, it never becomes a packet
+read slot                    one of the 64, like a data chunk
+output                       one beat, ``meta_chunk`` = 1, ``last`` = 1
+lane i of the beat           metadata byte 64j + i
+``offset``                   metadata offset of its first byte
+``keep``                     the metadata bytes of the chunk
+read error                   ``poison`` on the beat, ``data_err``
+``fn_h2d_busy_o``            from the read request until the beat leaves
+============================ ==============================================
+
+``h2d_done`` is always reported on a data chunk, because a group is read
+only ahead of a data chunk that needs it.
+
 Device-to-host chunker
 ----------------------
 
@@ -244,6 +286,32 @@ being sent, so requests cost no cycle of the write channel. ``wr_issue`` and,
 for the last chunk of a packet, ``data_dec`` are reported when the request
 is accepted, and ``wr_done`` one cycle after the response. The cookie is the
 tag. A buffer is free again after the last beat of its chunk.
+
+Unwritten beats and metadata writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input beats come from ``hal_pi``. A beat with ``no_write`` set moves the
+chunk positions and ends its packet like any beat, but none of its bytes is
+written. Such beats are always the tail of a packet. A chunk that opens on
+an unwritten beat takes no buffer and closes as a marker, which reports
+``data_dec`` at the packet end and frees the segment slot at the transfer
+end without a write. A chunk that holds written bytes before the first
+unwritten beat is written up to its last written byte.
+
+Gathered metadata writes (``meta_wr``, ``hal_pi_meta_wr_t``) enter a
+two-entry queue. A write moves from the queue to the staged chunks when its
+tag is that of the beat at the head of the input FIFO or of the packet the
+stream stage is in, and takes that packet's function. The stream stage
+stands still in that cycle. A packet's last beat waits while a metadata
+write of its tag is at the head of the queue, or is offered while the queue
+is full. ``hal_pi`` presents a packet's last metadata write no later than
+the packet's last beat, so the write is staged ahead of the packet's last
+chunk and is issued before the packet's ``data_dec``. The one or two host
+beats of the write wait in a second two-entry queue until the drain sends
+them.
+The drain issues the write as one request of ``length`` bytes with cookie
+equal to the tag and reports ``wr_issue`` and ``wr_done`` as for a chunk,
+so the completion waits for it.
 
 Admin mover
 -----------
@@ -329,4 +397,20 @@ flight_full     one-beat reads of twelve tags while the device-to-host host
                 writes are held, so that the chunk buffers fill, the stream
                 stage stops and four packets wait in the packet list, then the
                 writes are released and every tag's host data is checked
+meta_h2d        writes with metadata, 512-byte and 4 KiB blocks, PRP1 offset
+                100h, a 36 KiB write with 4 KiB blocks across the 32 KiB
+                group edge, metadata buffers just short of a 512-byte host
+                boundary, SGLs, and writes without metadata beside them; the
+                expected order of metadata and data chunks comes from the
+                reference rule in the testbench package, and a metadata chunk
+                must return no credit
+meta_read_error metadata reads that fail: poisoned metadata beat and
+                ``data_err``
+no_write        reads whose beats are unwritten from an offset on, at a packet
+                start, inside a chunk, in a later packet and from offset 0;
+                bytes before the offset are written once, none after, and every
+                packet reports ``data_dec``
+meta_d2h        reads with metadata writes gathered as ``hal_pi`` does, in
+                packets of up to 8 KiB; each write must be issued before its
+                packet's ``data_dec``, and every metadata byte is written once
 =============== =================================================================

@@ -231,6 +231,15 @@ module tb_hal_be_port;
   int tag_packets_at_cpl[NUM_TAGS];
   int tag_strays[NUM_TAGS];
   bit tag_h2d_started[NUM_TAGS];
+  // protection fields: metadata address, command fields sent, failed reads
+  haddr_t tag_meta_addr[NUM_TAGS];
+  bit pi_cmd_seen[NUM_TAGS];
+  bit check_failed[NUM_TAGS];
+  longint unsigned last_beat_at[NUM_TAGS];
+  int rd_err_percent;
+  int rd_errs_sent;
+  int silent_drops;
+  int pi_cmds_seen;
   longint unsigned tag_dispatched_at[NUM_TAGS];
   int tag_free[$];
   int issued;
@@ -250,6 +259,13 @@ module tb_hal_be_port;
     c.cdw10 = $urandom();
     c.cdw11 = $urandom();
     c.cdw13 = $urandom();
+    c.cdw14 = $urandom();
+    c.cdw15 = $urandom();
+    c.pi.meta = chance(50);
+    c.pi.meta_host = c.pi.meta && chance(70);
+    c.pi.pi_type = hal_pi_type_e'($urandom_range(3));
+    c.pi.lbads = chance(50) ? 4'(LBADS_512) : 4'(LBADS_4K);
+    c.pi.mptr = {$urandom(), $urandom()};
     nlb = $urandom_range(max_nlb);
     c.cdw12 = {$urandom_range(65535) & 32'hffff_0000} | 32'(nlb);
     kind = $urandom_range(99);
@@ -479,6 +495,41 @@ module tb_hal_be_port;
     sends_of_kind[kind].push_back('{at: cycle, fn: f});
   endtask
 
+  // protection fields of every send, from the context and the walker
+  function automatic hal_pi_cmd_t expect_pi_cmd(int t);
+    hal_pi_cmd_t want;
+    hal_ctx_be_t c;
+    c = ctx_memory[t];
+    want = '0;
+    want.tag = tag_t'(t);
+    want.fn = fn_t'(tag_fn[t]);
+    if (c.opcode == OPC_IO_READ || c.opcode == OPC_IO_WRITE || c.opcode == OPC_IO_WRITE_ZEROES) begin
+      want.meta = c.pi.meta;
+      want.meta_host = c.pi.meta_host;
+      want.pi_type = c.pi.pi_type;
+    end
+    want.prinfo = hal_prinfo_t'(c.cdw12[29:26]);
+    want.lbads = c.pi.lbads;
+    want.ilbrt = c.cdw14;
+    want.lbat = c.cdw15[15:0];
+    want.lbatm = c.cdw15[31:16];
+    want.meta_addr = tag_meta_addr[t];
+    return want;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && pi_cmd_valid) begin
+      int t;
+      t = int'(pi_cmd.tag);
+      pi_cmds_seen++;
+      if (tag_state[t] != Queued || pi_cmd_seen[t] || pi_cmd != expect_pi_cmd(t)) begin
+        $error("protection fields of tag %0d state %0d differ from its context", t, tag_state[t]);
+        errors++;
+      end
+      pi_cmd_seen[t] = 1'b1;
+    end
+  end
+
   // dispatch sources
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -544,13 +595,22 @@ module tb_hal_be_port;
             tag_data_events[t] = 0;
             tag_strays[t] = 0;
             tag_h2d_started[t] = 1'b0;
+            pi_cmd_seen[t] = 1'b0;
+            check_failed[t] = 1'b0;
+            tag_meta_addr[t] = ctx_memory[t].pi.mptr;
             issued++;
             if (source == 0) begin
               dec_disp_valid <= 1'b1;
               dec_disp <= '{tag: tag_t'(t), fn: fn_t'(f)};
             end else begin
+              bit meta_valid;
+              haddr_t meta_addr;
+              // the walker's address wins over MPTR when it read one
+              meta_valid = chance(50);
+              meta_addr = {$urandom(), $urandom()};
+              if (meta_valid) tag_meta_addr[t] = meta_addr;
               walk_disp_valid <= 1'b1;
-              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f), meta_valid: 1'b0, meta_addr: '0};
+              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f), meta_valid: meta_valid, meta_addr: meta_addr};
             end
           end else if (source == 0) begin
             dec_disp_valid <= 1'b0;
@@ -630,6 +690,7 @@ module tb_hal_be_port;
 
   // bookkeeping of one beat taken from the merged read stream
   task automatic take_read_beat(hal_be_beat_t b, bit first);
+    last_beat_at[b.tag] = cycle;
     if (first) begin
       tag_packets[b.tag]++;
       first_beat_tag = int'(b.tag);
@@ -664,7 +725,15 @@ module tb_hal_be_port;
           if (current_drop) fdp_drops++;
           else fdp_forwards++;
         end
-        if (current_drop) begin
+        if (!current_drop && check_failed[t]) begin
+          // dropped after a failed check, with no data event of its own
+          silent_drops++;
+          tag_data_events[t]++;
+          first_beat_pending = 1'b0;
+          pending_beats.delete();
+          pending_open = 1'b1;
+          current_drop = 1;
+        end else if (current_drop) begin
           expected_drops++;
           // the rest of a tag's data goes after one of its packets is dropped
           tag_error[t]   = 1'b1;
@@ -728,7 +797,8 @@ module tb_hal_be_port;
           if (tag_state[t] != Queued || f != tag_fn[t] || be_cmd.opcode != c.opcode ||
               be_cmd.nsid != c.nsid || be_cmd.length != c.length || be_cmd.cdw10 != c.cdw10 ||
               be_cmd.cdw11 != c.cdw11 || be_cmd.cdw12 != c.cdw12 || be_cmd.cdw13 != c.cdw13 ||
-              be_cmd.place != c.place || tag_job[t] ||
+              be_cmd.place != c.place || tag_job[t] || be_cmd.cdw14 != c.cdw14 ||
+              be_cmd.cdw15 != c.cdw15 || !pi_cmd_seen[t] ||
               be_cmd.slba != (lba ? {c.cdw11, c.cdw10} : 64'd0) ||
               be_cmd.nlb != (lba ? c.cdw12[15:0] : 16'd0)) begin
             $error("command of tag %0d state %0d differs from its context", t, tag_state[t]);
@@ -817,7 +887,8 @@ module tb_hal_be_port;
             packet_beat = 0;
           end else begin
             foreach (backend_tags[i]) begin
-              if (data_left[backend_tags[i]] != 0) candidates.push_back(backend_tags[i]);
+              if (data_left[backend_tags[i]] != 0 && cycle > last_beat_at[backend_tags[i]] + 6)
+                candidates.push_back(backend_tags[i]);
             end
             if (candidates.size() != 0) begin
               int t;
@@ -989,7 +1060,7 @@ module tb_hal_be_port;
         t = int'(h2d_start.tag);
         if (tag_drop_start_due[t]) begin
           // a host-to-device command dropped by a reset gets its start too
-          if (int'(h2d_start.fn) != tag_fn[t]) begin
+          if (int'(h2d_start.fn) != tag_fn[t] || h2d_start.meta_addr != tag_meta_addr[t]) begin
             $error("h2d start of dropped tag %0d with the wrong function", t);
             errors++;
           end
@@ -998,7 +1069,7 @@ module tb_hal_be_port;
           discards.push_back(t);
         end else begin
           if (!tag_h2d[t] || tag_h2d_started[t] || int'(h2d_start.fn) != tag_fn[t] ||
-              tag_state[t] < AtBackEnd) begin
+              tag_state[t] < AtBackEnd || h2d_start.meta_addr != tag_meta_addr[t]) begin
             $error("unexpected h2d start for tag %0d", t);
             errors++;
           end
@@ -1049,6 +1120,28 @@ module tb_hal_be_port;
         end
         tag_state[t] = Completed;
         completed++;
+      end
+    end
+  end
+
+  // failed read checks, for reads at the back end with no packet near
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_err_valid <= 1'b0;
+    end else begin
+      rd_err_valid <= 1'b0;
+      if (backend_tags.size() != 0 && chance(rd_err_percent)) begin
+        int t;
+        t = backend_tags[$urandom_range(backend_tags.size() - 1)];
+        if (tag_read[t] && tag_state[t] == AtBackEnd && !check_failed[t] &&
+            !(packet_active && packet.tag == t) && !first_beat_pending &&
+            cycle > last_beat_at[t] + 6 && !stray_waiting(t)) begin
+          check_failed[t] = 1'b1;
+          last_beat_at[t] = cycle;
+          rd_errs_sent++;
+          rd_err_valid <= 1'b1;
+          rd_err_tag <= tag_t'(t);
+        end
       end
     end
   end
@@ -1337,7 +1430,7 @@ module tb_hal_be_port;
     t = int'(fdp_job.tag);
     f = tag_fn[t];
     c = ctx_memory[t];
-    if (tag_state[t] != Queued || !tag_job[t] || int'(fdp_job.fn) != f ||
+    if (tag_state[t] != Queued || !tag_job[t] || int'(fdp_job.fn) != f || !pi_cmd_seen[t] ||
         fdp_job.length != c.length || fdp_job.copy != c.fdp) begin
       $error("status job of tag %0d state %0d differs from its context", t, tag_state[t]);
       errors++;
@@ -1672,8 +1765,12 @@ module tb_hal_be_port;
     probe_latency_max = 0;
     probe_count = 0;
     rd_limit = '0;
-    rd_err_valid = 1'b0;
     rd_err_tag = '0;
+    rd_err_percent = 0;
+    rd_errs_sent = 0;
+    silent_drops = 0;
+    pi_cmds_seen = 0;
+    for (int t = 0; t < NUM_TAGS; t++) last_beat_at[t] = 0;
     job_percent = 0;
     update_percent = 0;
     update_fn = -1;
@@ -1734,6 +1831,14 @@ module tb_hal_be_port;
       "reset": begin
         toggle_bme = 1'b1;
         reset_at   = 4000;
+      end
+      "rd_err": begin
+        // failed read checks from hal_pi drop later packets without a data error
+        commands_total = 800;
+        read_percent = 100;
+        max_nlb = 63;
+        error_percent = 5;
+        rd_err_percent = 1;
       end
       "bme_resume": begin
         // long reads of two functions whose bus master enable toggles mid-stream
@@ -1885,6 +1990,16 @@ module tb_hal_be_port;
     end
     $display("read packets: %0d forwarded, %0d dropped, %0d after a lost packet", inc_events,
              err_events, resumed_after_loss);
+    $display("protection: %0d command fields, %0d failed reads, %0d packets dropped after them",
+             pi_cmds_seen, rd_errs_sent, silent_drops);
+    if (pi_cmds_seen == 0) begin
+      $error("no protection fields sent");
+      errors++;
+    end
+    if (scenario == "rd_err" && silent_drops == 0) begin
+      $error("no packet dropped after a failed read check");
+      errors++;
+    end
     if (scenario == "bme_resume" && resumed_after_loss == 0) begin
       $error("no packet arrived after its tag lost one with bus master enable set again");
       errors++;

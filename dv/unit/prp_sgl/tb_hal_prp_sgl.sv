@@ -278,6 +278,18 @@ module tb_hal_prp_sgl;
   int bme_fn = -1;
   int bme_walk_errors;
   int bme_poisoned;
+  // metadata buffer of a command and the first transfer offset of its beats
+  // that hal_pi marks not to be written
+  longint unsigned meta_base[NUM_TAGS];
+  int no_write_from[NUM_TAGS];
+  int meta_writes_due[NUM_TAGS];
+  int meta_writes_issued[NUM_TAGS];
+  int meta_write_packet[NUM_TAGS][$];
+  int dec_packets[NUM_TAGS];
+  int meta_beats_seen;
+  int meta_poisoned_seen;
+  int meta_writes_seen;
+  int no_write_beats_seen;
   int read_active[$];
   int commands_done;
   int credits_returned;
@@ -316,6 +328,12 @@ module tb_hal_prp_sgl;
         fail($sformatf("unexpected packet beat of tag %0d", t));
       end else begin
         c = chunks[t][next_chunk[t]];
+        if (be_wr.meta_chunk) meta_beats_seen++;
+        if (be_wr.meta_chunk && be_wr.poison) meta_poisoned_seen++;
+        if (be_wr.meta_chunk != c.meta || (c.meta && !be_wr.last)) begin
+          fail($sformatf("tag %0d beat at offset %0d: metadata flag %0d last %0d, expected %0d",
+                         t, c.offset, be_wr.meta_chunk, be_wr.last, c.meta));
+        end
         if (be_wr.offset != XFER_OFF_W'(c.offset)) begin
           fail($sformatf("tag %0d packet offset %0d, expected %0d", t, be_wr.offset, c.offset));
         end
@@ -349,7 +367,8 @@ module tb_hal_prp_sgl;
           if (be_wr.poison && bme_tag[t]) bme_poisoned++;
           packet_bytes[t] = 0;
           next_chunk[t]++;
-          credit_due.push_back(int'(cycle) + 1 + $urandom_range(20));
+          // a metadata chunk never becomes a packet, so it returns no credit
+          if (!c.meta) credit_due.push_back(int'(cycle) + 1 + $urandom_range(20));
         end
       end
     end
@@ -430,24 +449,83 @@ module tb_hal_prp_sgl;
 
   // read packets, interleaved between tags
   hal_be_beat_t read_beats[$];
+  int read_beat_metas[$];
+  hal_pi_meta_wr_t meta_pending[$];
+  hal_pi_meta_wr_t meta_ready[$];
   int beats_left[NUM_TAGS];
 
+  // a gathered metadata write of blocks first to first + count - 1
+  function automatic hal_pi_meta_wr_t meta_write(int tag, int first, int count);
+    hal_pi_meta_wr_t w;
+    longint unsigned start;
+    w = '0;
+    start = meta_base[tag] + 8 * first;
+    w.tag = tag_t'(tag);
+    w.addr = start;
+    w.length = META_LEN_W'(8 * count);
+    for (int b = 0; b < count; b++) begin
+      for (int i = 0; i < 8; i++) begin
+        int lane;
+        lane = int'(start % 64) + 8 * b + i;
+        w.data[lane/64][(lane%64)*8+:8] = meta_pattern(tag, first + b, i);
+      end
+    end
+    return w;
+  endfunction
+
+  // Metadata of the blocks that end in a packet is gathered as hal_pi does:
+  // a write closes after eight blocks, at a 512-byte host boundary of the
+  // metadata buffer and at the packet's end, and goes out with the beat
+  // that closes it.
   function automatic void queue_packet(int tag, int offset, int length);
     int beats;
+    int block_bytes;
+    int first;
+    int count;
+    bit meta;
     beats = (offset % 64 + length + 63) / 64;
+    meta = ctx_mem[tag].meta;
+    block_bytes = 1 << ctx_mem[tag].lbads;
+    count = 0;
+    first = 0;
     for (int j = 0; j < beats; j++) begin
       hal_be_beat_t beat;
+      int closed;
+      int base;
       beat = '0;
       beat.tag = tag_t'(tag);
       beat.offset = XFER_OFF_W'(offset);
       beat.last = j == beats - 1;
+      base = (offset & ~63) + 64 * j;
+      beat.no_write = no_write_from[tag] >= 0 && base >= no_write_from[tag];
       for (int l = 0; l < 64; l++) begin
         int x;
-        x = (offset & ~63) + 64 * j + l;
+        x = base + l;
         beat.keep[l] = x >= offset && x < offset + length;
         beat.data[l*8+:8] = beat.keep[l] ? pattern(tag, x) : 8'hEE;
       end
+      closed = 0;
+      if (meta && (base + 64) % block_bytes == 0) begin
+        int block;
+        block = (base + 64) / block_bytes - 1;
+        if (count == 0) first = block;
+        count++;
+        if (count == 8 || (meta_base[tag] + 8 * (block + 1)) % 512 == 0) begin
+          meta_pending.push_back(meta_write(tag, first, count));
+          meta_write_packet[tag].push_back(packets_sent[tag]);
+          closed++;
+          count = 0;
+        end
+      end
+      if (meta && beat.last && count != 0) begin
+        meta_pending.push_back(meta_write(tag, first, count));
+        meta_write_packet[tag].push_back(packets_sent[tag]);
+        closed++;
+        count = 0;
+      end
+      meta_writes_due[tag] += closed;
       read_beats.push_back(beat);
+      read_beat_metas.push_back(closed);
       beats_left[tag]++;
     end
   endfunction
@@ -458,9 +536,12 @@ module tb_hal_prp_sgl;
       be_rd <= #1'0;
     end else begin
       if (be_rd_valid && be_rd_ready) begin
+        if (be_rd.no_write) no_write_beats_seen++;
         beats_left[be_rd.tag]--;
         void'(read_beats.pop_front());
+        void'(read_beat_metas.pop_front());
       end
+      if (meta_wr_valid && meta_wr_ready) void'(meta_ready.pop_front());
       if (read_beats.size() == 0 && read_active.size() != 0) begin
         int pick;
         int t;
@@ -487,15 +568,51 @@ module tb_hal_prp_sgl;
           read_next[t] += length;
         end
       end
+      // a beat is offered with the metadata writes it closes, and the next
+      // beat waits until they are taken, as hal_pi holds its stream
       if (be_rd_valid && !be_rd_ready) begin
         be_rd_valid <= #1 1'b1;
-      end else if (read_beats.size() != 0 && $urandom_range(99) < ready_percent) begin
+      end else if (read_beats.size() != 0 && meta_ready.size() == 0 &&
+                   $urandom_range(99) < ready_percent) begin
         be_rd_valid <= #1 1'b1;
         be_rd <= #1 read_beats[0];
+        repeat (read_beat_metas[0]) meta_ready.push_back(meta_pending.pop_front());
+        read_beat_metas[0] = 0;
       end else begin
         // the payload is undefined between beats, as an empty read buffer leaves it
         be_rd_valid <= #1 1'b0;
         be_rd <= #1'x;
+      end
+      meta_wr_valid <= #1 meta_ready.size() != 0;
+      if (meta_ready.size() != 0) meta_wr <= #1 meta_ready[0];
+    end
+  end
+
+  // Metadata writes are seen on the write port in the order they were
+  // offered, and each must be there before the data count of its packet
+  // goes down.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wr_req_valid[0] && wr_req_ready[0] && data_owner.exists(wr_req[0].addr) &&
+          data_owner[wr_req[0].addr][19]) begin
+        int t;
+        t = int'(wr_req[0].cookie);
+        meta_writes_issued[t]++;
+        meta_writes_seen++;
+      end
+      if (data_dec_valid) begin
+        int t;
+        int packet;
+        t = int'(data_dec_tag);
+        dec_packets[t]++;
+        packet = dec_packets[t];
+        for (int i = meta_writes_issued[t]; i < meta_write_packet[t].size(); i++) begin
+          if (meta_write_packet[t][i] <= packet) begin
+            fail($sformatf("tag %0d packet %0d counted down before its metadata write %0d", t,
+                           packet, i));
+            break;
+          end
+        end
       end
     end
   end
@@ -528,6 +645,41 @@ module tb_hal_prp_sgl;
       for (int unsigned b = 0; b < segs[tag][s].length; b++) begin
         void'(data_owner.delete(segs[tag][s].addr + b));
       end
+    end
+  endfunction
+
+  // metadata buffer bytes carry bit 19 in their owner entry
+  function automatic int meta_bytes(int tag);
+    return 8 * (int'(ctx_mem[tag].length) >> ctx_mem[tag].lbads);
+  endfunction
+
+  function automatic void mark_meta(int tag, bit write);
+    for (int i = 0; i < meta_bytes(tag); i++) begin
+      longint unsigned a;
+      a = meta_base[tag] + i;
+      if (data_owner.exists(a)) fail($sformatf("metadata buffer overlaps at %h", a));
+      data_owner[a] = (tag << 20) | (1 << 19) | i;
+      if (write) host_mem[a] = byte'($urandom);
+    end
+  endfunction
+
+  function automatic void release_meta(int tag);
+    for (int i = 0; i < meta_bytes(tag); i++) void'(data_owner.delete(meta_base[tag] + i));
+  endfunction
+
+  function automatic void check_meta_written(int tag);
+    for (int i = 0; i < meta_bytes(tag); i++) begin
+      longint unsigned a;
+      a = meta_base[tag] + i;
+      if (mem_byte(a) != meta_pattern(tag, i / 8, i % 8) || !write_count.exists(a) ||
+          write_count[a] != 1) begin
+        fail($sformatf("tag %0d metadata byte %0d (%h)", tag, i, a));
+        return;
+      end
+    end
+    if (meta_writes_issued[tag] != meta_writes_due[tag]) begin
+      fail($sformatf("tag %0d %0d metadata writes issued, %0d due", tag, meta_writes_issued[tag],
+                     meta_writes_due[tag]));
     end
   endfunction
 
@@ -719,6 +871,8 @@ module tb_hal_prp_sgl;
     int packet_max;
     int abort_after;
     int stop_after;
+    longint unsigned meta_addr;
+    int no_write_from;
   } job_t;
 
   localparam int Workers = 12;
@@ -728,14 +882,26 @@ module tb_hal_prp_sgl;
   int running;
 
   for (genvar w = 0; w < Workers; w++) begin : g_worker
-    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after, int stop_after);
+    task run_command(int tag, hal_ctx_data_t c, int packet_max, int abort_after, int stop_after,
+                     longint unsigned meta_addr, int no_write);
       int status;
       bit write;
       write = c.dir == DIR_H2D;
       ctx_mem[tag] = c;
       tag_busy[tag] = 1;
+      meta_base[tag] = meta_addr;
+      no_write_from[tag] = no_write;
+      meta_writes_due[tag] = 0;
+      meta_writes_issued[tag] = 0;
+      meta_write_packet[tag].delete();
+      dec_packets[tag] = 0;
       status = expected_status(tag);
       build_chunks(segs[tag], chunks[tag]);
+      if (write && c.meta) begin
+        tb_chunk_t data[$];
+        data = chunks[tag];
+        add_meta_chunks(data, meta_addr, 1 << c.lbads, c.length, chunks[tag]);
+      end
       next_chunk[tag] = 0;
       packet_bytes[tag] = 0;
       disp_seen[tag] = 0;
@@ -754,6 +920,7 @@ module tb_hal_prp_sgl;
       free_sent[tag] = 0;
       bme_tag[tag] = int'(c.fn) == bme_fn;
       if (status == 0) mark_data(tag, write);
+      if (status == 0 && c.meta) mark_meta(tag, write);
 
       if (is_walk(c)) begin
         walk_queue.push_back('{tag: tag_t'(tag), fn: c.fn});
@@ -779,7 +946,7 @@ module tb_hal_prp_sgl;
 
       if (status == 0) begin
         if (write) begin
-          start_queue.push_back('{tag: tag_t'(tag), fn: c.fn, meta_addr: '0});
+          start_queue.push_back('{tag: tag_t'(tag), fn: c.fn, meta_addr: meta_addr});
           if (abort_after >= 0) begin
             wait (next_chunk[tag] >= abort_after);
             abort_queue.push_back(tag_t'(tag));
@@ -815,11 +982,14 @@ module tb_hal_prp_sgl;
           end
           if (bme_tag[tag]) begin
             // host bytes of retired writes are not written
+          end else if (no_write >= 0) begin
+            check_partial_data(tag, no_write < read_next[tag] ? no_write : read_next[tag]);
           end else if (read_next[tag] == int'(c.length)) begin
             check_read_data(tag);
           end else begin
             check_partial_data(tag, read_next[tag]);
           end
+          if (c.meta && !bme_tag[tag] && read_next[tag] == int'(c.length)) check_meta_written(tag);
         end
       end
       free_queue.push_back(tag_t'(tag));
@@ -827,6 +997,7 @@ module tb_hal_prp_sgl;
       repeat (3) @(posedge clk);
       if (slot_held(tag)) fail($sformatf("tag %0d still holds a segment slot after its free", tag));
       release_data(tag);
+      if (status == 0 && c.meta) release_meta(tag);
       tag_busy[tag] = 0;
       commands_done++;
     endtask
@@ -838,7 +1009,8 @@ module tb_hal_prp_sgl;
         wait (jobs.size() != 0 && free_tags.size() != 0);
         job = jobs.pop_front();
         tag = free_tags.pop_front();
-        run_command(tag, job.ctx, job.packet_max, job.abort_after, job.stop_after);
+        run_command(tag, job.ctx, job.packet_max, job.abort_after, job.stop_after, job.meta_addr,
+                    job.no_write_from);
         free_tags.push_back(tag);
         running--;
       end
@@ -846,11 +1018,12 @@ module tb_hal_prp_sgl;
   end
 
   task automatic launch(hal_ctx_data_t c, int packet_max = 8, int abort_after = -1,
-                        int stop_after = -1);
+                        int stop_after = -1, longint unsigned meta_addr = 0,
+                        int no_write_from = -1);
     wait (running < Workers);
     running++;
     jobs.push_back('{ctx: c, packet_max: packet_max, abort_after: abort_after,
-                   stop_after: stop_after});
+                   stop_after: stop_after, meta_addr: meta_addr, no_write_from: no_write_from});
   endtask
 
   task automatic drain();
@@ -1218,6 +1391,117 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  // Metadata buffer of a command, sometimes just short of a 512-byte host
+  // boundary so that a group is read in two pieces. Reads take dword
+  // alignment. Gathered writes never split an 8-byte entry, so the buffers
+  // of reads are 8-byte aligned.
+  function automatic longint unsigned meta_buffer(int bytes, int align);
+    longint unsigned base;
+    base = alloc_pages((bytes + 1024 + 4095) / 4096, 0);
+    case ($urandom_range(2))
+      0: return base + align * $urandom_range(1024 / align - 1);
+      1: return base + 512 - 8 * (1 + $urandom_range(7));
+      default: return base;
+    endcase
+  endfunction
+
+  function automatic hal_ctx_data_t meta_ctx(hal_ctx_data_t c, int lbads);
+    c.meta  = 1'b1;
+    c.lbads = 4'(lbads);
+    return c;
+  endfunction
+
+  task automatic launch_meta(hal_ctx_data_t c, int lbads, int packet_max = 8);
+    hal_ctx_data_t m;
+    m = meta_ctx(c, lbads);
+    launch(m, packet_max, -1, -1, meta_buffer(8 * (int'(m.length) >> lbads), m.dir == DIR_H2D ? 4 : 8));
+  endtask
+
+  // Writes of both block sizes with metadata. PRP1 offset 100h puts the
+  // start of block 8j inside a chunk that also ends block 8j - 1, and with
+  // 4 KiB blocks the 36 KiB write crosses the 32 KiB edge of its first group.
+  task automatic meta_h2d_test();
+    launch_meta(prp_buffer(1, 1, 8192, 0, 'h100, 0), LBADS_512);
+    launch_meta(prp_buffer(2, 1, 36864, 0, 'h100, 'h40), LBADS_4K);
+    launch_meta(prp_buffer(3, 1, 36864, 0, 0, 0), LBADS_4K);
+    launch_meta(prp_buffer(4, 1, MDTS_BYTES, 0, 'h100, 'h200), LBADS_512);
+    launch_meta(prp_buffer(5, 1, MDTS_BYTES, 0, 'h100, 'hFF8), LBADS_4K);
+    for (int i = 0; i < 24; i++) begin
+      int lbads;
+      int blocks;
+      int offset;
+      lbads  = (i % 2 == 0) ? LBADS_512 : LBADS_4K;
+      blocks = 1 + $urandom_range((lbads == LBADS_512) ? 63 : 11);
+      offset = (i % 3 == 0) ? 'h100 : 4 * $urandom_range(1023);
+      launch_meta(prp_buffer(i % NUM_FN, 1, blocks << lbads, 0, offset, 8 * $urandom_range(511)),
+                  lbads);
+    end
+    for (int i = 0; i < 6; i++) begin
+      launch_meta(sgl_buffer(i, 1, 512 * (1 + $urandom_range(63)), 1 + $urandom_range(7), 4),
+                  LBADS_512);
+    end
+    // writes without metadata beside them
+    for (int i = 0; i < 6; i++) launch(prp_buffer(8 + i, 1, 16384, 0, 'h100, 0));
+    drain();
+    $display("metadata beats %0d", meta_beats_seen);
+    if (meta_beats_seen == 0) fail("no metadata beat seen");
+  endtask
+
+  // a failed metadata read poisons its beat and reports a data error
+  task automatic meta_read_error_test();
+    for (int i = 0; i < 6; i++) begin
+      hal_ctx_data_t c;
+      longint unsigned meta;
+      int lbads;
+      lbads = (i % 2 == 0) ? LBADS_512 : LBADS_4K;
+      c = meta_ctx(prp_buffer(i, 1, (i % 2 == 0) ? 16384 : 65536, 0, 'h100, 0), lbads);
+      meta = meta_buffer(8 * (int'(c.length) >> lbads), 4);
+      read_error_block[(meta+64*(i/2))>>9] = 1;
+      launch(c, 8, -1, -1, meta);
+    end
+    drain();
+    $display("metadata beats %0d, poisoned %0d", meta_beats_seen, meta_poisoned_seen);
+    if (meta_poisoned_seen == 0) fail("no poisoned metadata beat seen");
+  endtask
+
+  // Reads whose beats from a given offset on are marked not to be written:
+  // at a packet start, inside a chunk, and in a later packet of the tag.
+  task automatic no_write_test();
+    launch(prp_buffer(1, 0, 4096, 0, 'h100, 0), 8, -1, -1, 0, 512);
+    launch(prp_buffer(2, 0, 4096, 0, 'h100, 0), 1, -1, -1, 0, 1024);
+    launch(prp_buffer(3, 0, 16384, 0, 'h100, 0), 2, -1, -1, 0, 5120 + 192);
+    launch(prp_buffer(4, 0, 65536, 0, 'h40, 'h100), 4, -1, -1, 0, 0);
+    launch(sgl_buffer(5, 0, 24576, 6, 4), 2, -1, -1, 0, 8192 + 64);
+    for (int i = 0; i < 24; i++) begin
+      int length;
+      length = 512 * (1 + $urandom_range(63));
+      launch(prp_buffer(i % NUM_FN, 0, length, 0, 4 * $urandom_range(1023), 8 * $urandom_range(
+             511)), 1 + $urandom_range(7), -1, -1, 0, 64 * $urandom_range(length / 64));
+    end
+    drain();
+    $display("unwritten beats %0d", no_write_beats_seen);
+    if (no_write_beats_seen == 0) fail("no unwritten beat seen");
+  endtask
+
+  // reads with gathered metadata writes, in packets of any length
+  task automatic meta_d2h_test();
+    launch_meta(prp_buffer(1, 0, 8192, 0, 'h100, 0), LBADS_512, 16);
+    launch_meta(prp_buffer(2, 0, 65536, 0, 0, 'h100), LBADS_4K, 3);
+    launch_meta(prp_buffer(3, 0, MDTS_BYTES, 0, 'h100, 'h40), LBADS_512, 16);
+    for (int i = 0; i < 24; i++) begin
+      int lbads;
+      int blocks;
+      lbads  = (i % 2 == 0) ? LBADS_512 : LBADS_4K;
+      blocks = 1 + $urandom_range((lbads == LBADS_512) ? 63 : 11);
+      launch_meta(prp_buffer(i % NUM_FN, 0, blocks << lbads, 0, 4 * $urandom_range(1023),
+                             8 * $urandom_range(511)), lbads, 1 + $urandom_range(15));
+    end
+    for (int i = 0; i < 6; i++) launch(prp_buffer(8 + i, 0, 16384, 0, 'h100, 0), 4);
+    drain();
+    $display("metadata writes %0d", meta_writes_seen);
+    if (meta_writes_seen == 0) fail("no metadata write seen");
+  endtask
+
   // end of test checks
   task automatic final_checks();
     if (u_dut.u_seg_store.busy_q != '0) fail("segment slots still held");
@@ -1253,6 +1537,11 @@ module tb_hal_prp_sgl;
     move_req_valid = 1'b0;
     move_req = '0;
     for (int t = 0; t < 512; t++) free_tags.push_back(t * 2 + 1);
+    for (int t = 0; t < NUM_TAGS; t++) no_write_from[t] = -1;
+    meta_beats_seen = 0;
+    meta_poisoned_seen = 0;
+    meta_writes_seen = 0;
+    no_write_beats_seen = 0;
     running = 0;
     rst_n   = 1'b0;
     repeat (5) @(posedge clk);
@@ -1277,6 +1566,10 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
     if (test_name == "all" || test_name == "bme_clear") bme_clear_test();
     if (test_name == "all" || test_name == "flight_full") flight_full_test();
+    if (test_name == "all" || test_name == "meta_h2d") meta_h2d_test();
+    if (test_name == "all" || test_name == "meta_read_error") meta_read_error_test();
+    if (test_name == "all" || test_name == "no_write") no_write_test();
+    if (test_name == "all" || test_name == "meta_d2h") meta_d2h_test();
 
     final_checks();
     if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin

@@ -184,10 +184,12 @@ package tb_prp_sgl_pkg;
 
   // chunks: at most 512 bytes, ending at a 512-byte host boundary, a segment
   // end or the transfer end
+  // a metadata chunk has the metadata buffer address and metadata offset
   typedef struct {
     longint unsigned addr;
     int unsigned offset;
     int unsigned length;
+    bit meta;
   } tb_chunk_t;
 
   function automatic void build_chunks(tb_seg_t segs[$], output tb_chunk_t chunks[$]);
@@ -203,12 +205,51 @@ package tb_prp_sgl_pkg;
         int unsigned length;
         length = 512 - int'(addr % 512);
         if (length > left) length = left;
-        chunks.push_back('{addr, offset, length});
+        chunks.push_back('{addr: addr, offset: offset, length: length, meta: 0});
         addr += length;
         offset += length;
         left -= length;
       end
     end
+  endfunction
+
+  // Host-to-device metadata: the 8-byte entries of blocks 8j to 8j + 7 are
+  // read ahead of the first data chunk that holds a byte of block 8j, in
+  // reads cut at 512-byte host boundaries.
+  function automatic void add_meta_chunks(tb_chunk_t data[$], longint unsigned meta_addr,
+                                          int unsigned block_bytes, int unsigned length,
+                                          output tb_chunk_t chunks[$]);
+    int unsigned blocks;
+    int unsigned group;
+    chunks.delete();
+    blocks = length / block_bytes;
+    group  = 0;
+    foreach (data[i]) begin
+      while (8 * group < blocks && 8 * group * block_bytes < data[i].offset + data[i].length) begin
+        int unsigned first;
+        int unsigned bytes;
+        longint unsigned addr;
+        first = 64 * group;
+        bytes = (blocks - 8 * group >= 8) ? 64 : 8 * (blocks - 8 * group);
+        addr  = meta_addr + first;
+        while (bytes > 0) begin
+          int unsigned piece;
+          piece = 512 - int'(addr % 512);
+          if (piece > bytes) piece = bytes;
+          chunks.push_back('{addr: addr, offset: first, length: piece, meta: 1});
+          addr += piece;
+          first += piece;
+          bytes -= piece;
+        end
+        group++;
+      end
+      chunks.push_back(data[i]);
+    end
+  endfunction
+
+  // metadata of block k of a read command, as the back end returns it
+  function automatic byte unsigned meta_pattern(int unsigned tag, int unsigned block, int unsigned i);
+    return byte'((tag * 91) ^ (block * 7) ^ (i * 29) ^ 8'h5A ^ seed);
   endfunction
 
   function automatic bit block_hit(bit blocks[longint unsigned], longint unsigned addr,
