@@ -428,7 +428,10 @@ module hal_be_port
   hal_be_beat_t xlate_beat;
   logic wr_push_ready;
   write_count_t wr_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // hal_pi passes only packet beats, so the metadata-chunk and no-write flags are clear
   hal_be_beat_t wr_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr_beat_ready_o = running_q && xlate_ready;
 
