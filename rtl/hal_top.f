@@ -9,5 +9,6 @@ rtl/pkg/hal_pkg.sv
 -f rtl/prp_sgl/prp_sgl.f
 -f rtl/fdp/fdp.f
 -f rtl/hmb/hmb.f
+-f rtl/pi/pi.f
 -f rtl/dma/dma.f
 rtl/hal_top.sv
