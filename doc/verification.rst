@@ -661,7 +661,9 @@ test                             stimulus and expected result                   
 ``fdp_event_flood``              writes with invalid PIDs at the decoder's full rate     FDP3
                                  while other event sources are busy and firmware drains
                                  the event FIFO slowly, then not at all, with the
-                                 decoder at its rate throughout
+                                 decoder at its rate throughout, read from CQ entries
+                                 1,000 to 5,000 of placed Write Zeroes and I/O
+                                 Management Receive MO 0h in turn
 ``fdp_reset_status``             FLR, CC.EN clear and bus master enable clear of a       interface spec
                                  function during its RUH Status, whose data is dropped
                                  and which completes as a Read of that function would,
@@ -729,6 +731,20 @@ full FIFO show only in its overflow flag. ``fdp_event_flood`` keeps other
 sources busy for that reason, but at the decoder's rate of one event every
 two cycles the queue may never fill at the top level. The unit tests of
 ``hal_fdp`` fill it by holding ``evt_ready_i`` low.
+
+Half of the entries in the rate window of ``fdp_event_flood`` are completed
+by the decoder and half by the join, about 500 cycles after their decode.
+The count in the window therefore differs from the decoder's count by the
+change in the number of back-end commands in flight across it, by a few
+either way, even with the decoder at exactly one entry every two cycles. In
+Verilator with seed 1 the window reads just below 0.5 and the test fails
+(listed in ``known_issues.list``). A probe of that run and of the simulator's
+run found no cycle lost within the window in the decoder, the completion
+merge or the CQ post. In Verilator the decoder routed 4,003 entries in the
+window's 8,007 cycles, and 2,003 Write Zeroes were dispatched in it against
+2,000 completed. The unit test ``tags_merge_switch`` shows the completion
+merge at one completion every two cycles across changes between the decoder
+and the join.
 
 The unit testbenches of ``hal_decode`` and ``hal_be_port`` gain placement
 cases, and ``hal_fdp`` has a testbench of its own in ``dv/unit/fdp``. Their

@@ -220,7 +220,11 @@ join are merged round robin into a 2-entry output FIFO, which sustains one
 completion per cycle. A decoder completion that loses the merge is held in a
 register until the merge takes it, and ``dec_cpl_ready_o`` is low only while
 that register is full. The decoder therefore does not wait when the join
-completes a back-end command in the same cycle.
+completes a back-end command in the same cycle, and no cycle is lost when
+the source changes. With decoder and joined completions in runs of 1 to 4,
+one every 2 cycles, the unit test ``tags_merge_switch`` measures one
+completion every 2.00 cycles with no decoder stall, at each of the four
+phases of the joined completions against the decoder's cycle.
 
 Memories
 --------

@@ -162,6 +162,8 @@ module tb_hal_tag_ctx;
   hal_status_t be_status[NUM_TAGS];
   logic [31:0] be_dw0[NUM_TAGS];
   longint last_event_cycle[NUM_TAGS];
+  longint offer_cycle[NUM_TAGS];
+  longint cpl_cycle[NUM_TAGS];
   int join_tags[$];
 
   // queues between the stand-ins
@@ -741,6 +743,7 @@ module tb_hal_tag_ctx;
         end
         expect_pending[t] = 0;
         completed[t] = 1;
+        cpl_cycle[t] = cycle;
         completions++;
         completions_by_route[tag_route[t]]++;
         free_queue.push_back(t);
@@ -1230,6 +1233,197 @@ module tb_hal_tag_ctx;
     drain_all();
   endtask
 
+  // tags for the source change test, with no data, written by hand
+  task automatic allocate_plain(route_e route, int count, ref int pool[$]);
+    @(negedge clk);
+    reserve_valid = 1'b1;
+    reserve = '{sq: '0, fn: '0, count: PICK_CNT_W'(count)};
+    held[0] += count;
+    sq_count[0] += count;
+    reserved[key_of(0, 0)] += count;
+    reserved_total += count;
+    @(negedge clk);
+    reserve_valid = 1'b0;
+    tag_ready = 1'b1;
+    repeat (count) @(negedge clk);
+    tag_ready = 1'b0;
+    while (ctx_queue.size() != 0) begin
+      int t;
+      t = ctx_queue.pop_front();
+      void'(ctx_due.pop_front());
+      tag_route[t] = route;
+      tag_ctx[t].data.dir = DIR_NONE;
+      tag_ctx[t].data.length = '0;
+      tag_ctx[t].data.form = FORM_NONE;
+      tag_ctx[t].be.dir = DIR_NONE;
+      tag_ctx[t].be.length = '0;
+      ctx_wr_valid = 1'b1;
+      ctx_wr_tag = tag_t'(t);
+      ctx_wr = tag_ctx[t];
+      write_cycle[t] = cycle;
+      if (route == ROUTE_JOIN) begin
+        packets_of[t] = 0;
+        writes_of[t] = 0;
+        inc_left[t] = 0;
+        dec_left[t] = 0;
+        issue_left[t] = 0;
+        done_left[t] = 0;
+        data_open[t] = 0;
+        write_open[t] = 0;
+        be_left[t] = 1;
+        h2d_left[t] = 0;
+        error_left[t] = 0;
+        error_seen[t] = 0;
+        be_status[t] = random_status();
+        be_dw0[t] = $urandom;
+        join_active[t] = 1;
+      end
+      pool.push_back(t);
+      @(negedge clk);
+    end
+    ctx_wr_valid = 1'b0;
+  endtask
+
+  // One slot every two cycles, as the decoder routes entries. A decoder slot
+  // offers its completion in the slot's first cycle and, like the decoder,
+  // waits while it is not taken. A back-end slot completes its tag at the
+  // join so that the joined completion is valid offset cycles after the
+  // slot's first cycle. Runs of each kind are 1 to 4 slots long, and the
+  // first and last slots are decoder slots.
+  task automatic merge_switch_pass(int offset, int slots);
+    route_e kind[$];
+    int slot_tag[$];
+    int offers[longint];
+    int dec_pool[$];
+    int join_pool[$];
+    int dec_count;
+    int join_count;
+    int stalls;
+    int late;
+    int step;
+    longint first;
+    longint last;
+    longint stop;
+
+    kind.push_back(ROUTE_DECODE);
+    while (kind.size() < slots - 1) begin
+      route_e next;
+      int run;
+      next = kind[kind.size()-1] == ROUTE_DECODE ? ROUTE_JOIN : ROUTE_DECODE;
+      run  = 1 + int'($urandom % 4);
+      for (int i = 0; i < run && kind.size() < slots - 1; i++) begin
+        kind.push_back(next);
+      end
+    end
+    kind.push_back(ROUTE_DECODE);
+    dec_count  = 0;
+    join_count = 0;
+    foreach (kind[i]) begin
+      if (kind[i] == ROUTE_DECODE) begin
+        dec_count++;
+      end else begin
+        join_count++;
+      end
+    end
+
+    while (dec_pool.size() < dec_count) begin
+      allocate_plain(ROUTE_DECODE, dec_count - dec_pool.size() > 8 ? 8 : dec_count - dec_pool.size(),
+                     dec_pool);
+    end
+    while (join_pool.size() < join_count) begin
+      allocate_plain(ROUTE_JOIN, join_count - join_pool.size() > 8 ? 8 :
+                     join_count - join_pool.size(), join_pool);
+    end
+    foreach (kind[i]) begin
+      slot_tag.push_back(kind[i] == ROUTE_DECODE ? dec_pool.pop_front() : join_pool.pop_front());
+    end
+    repeat (10) @(negedge clk);
+
+    // a joined completion is valid two cycles after its back-end completion
+    cpl_ready = 1'b1;
+    stalls = 0;
+    step = 0;
+    while (step < 2 * slots) begin
+      int slot;
+      @(negedge clk);
+      be_cpl_valid = 1'b0;
+      if (source_valid[ROUTE_DECODE]) begin
+        stalls++;
+        continue;
+      end
+      slot = step + 2 - offset;
+      if (slot >= 0 && slot % 2 == 0 && slot / 2 < slots && kind[slot/2] == ROUTE_JOIN) begin
+        int t;
+        t = slot_tag[slot/2];
+        send_be(t);
+        offer_cycle[t] = cycle + longint'(2);
+      end
+      if (step % 2 == 0 && kind[step/2] == ROUTE_DECODE) begin
+        int t;
+        t = slot_tag[step/2];
+        source_valid[ROUTE_DECODE] = 1'b1;
+        source_cpl[ROUTE_DECODE] = '{tag: tag_t'(t), status: random_status(), dw0: $urandom};
+        offer_cycle[t] = cycle;
+      end
+      step++;
+    end
+    @(negedge clk);
+    be_cpl_valid = 1'b0;
+
+    stop = cycle + 100;
+    while (cycle < stop && !completed[slot_tag[slots-1]]) begin
+      @(posedge clk);
+    end
+    run_cycles(10);
+
+    // every completion leaves two cycles after it is offered, or three when
+    // another one was offered in the same cycle
+    late = 0;
+    foreach (slot_tag[i]) begin
+      offers[offer_cycle[slot_tag[i]]]++;
+    end
+    foreach (slot_tag[i]) begin
+      int t;
+      t = slot_tag[i];
+      if (!completed[t]) begin
+        fail($sformatf("slot %0d (tag %0d) never completed", i, t));
+      end else if (cpl_cycle[t] - offer_cycle[t] > longint'(1 + offers[offer_cycle[t]])) begin
+        late++;
+      end
+    end
+    first = cpl_cycle[slot_tag[0]];
+    last  = cpl_cycle[slot_tag[slots-1]];
+    $display("merge switch, offset %0d: %0d slots (%0d decoder, %0d back end) in %0d cycles, %0.4f per cycle, %0d decoder stalls, %0d late",
+             offset, slots, dec_count, join_count, last - first,
+             real'(slots - 1) / real'(last - first), stalls, late);
+    if (2 * (slots - 1) < int'(last - first)) begin
+      fail($sformatf("offset %0d: %0d completions in %0d cycles, below one every 2 cycles",
+                     offset, slots - 1, last - first));
+    end
+    if (late != 0) begin
+      fail($sformatf("offset %0d: %0d completions left more than 2 cycles after their offer",
+                     offset, late));
+    end
+  endtask
+
+  // merge across changes of source between the decoder and the join
+  task automatic test_merge_switch();
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    run_cycles(10);
+    for (int offset = 0; offset < 4; offset++) begin
+      merge_switch_pass(offset, 400);
+      traffic_on = 1;
+      drain_all();
+      traffic_on = 0;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1251,6 +1445,7 @@ module tb_hal_tag_ctx;
       "join_orders": test_join_orders();
       "traffic": test_traffic();
       "merge_rate": test_merge_rate();
+      "merge_switch": test_merge_switch();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,
