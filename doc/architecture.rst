@@ -237,7 +237,8 @@ data in the pipeline is zero, its count of outstanding host writes is zero,
 and, for a host-to-device command, its last chunk has been sent or discarded
 and it has left its function's write-data list (``h2d_done``). The status is
 Data Transfer Error when any data error was reported for the tag, otherwise
-the back end's status.
+the status of the tag's first protection error, otherwise the back end's
+status.
 
 ================== ============================================================
 event              meaning
@@ -251,6 +252,8 @@ dma_data_err       a host read of the tag's write data, or a host write of its
 wr_issue, wr_done  a host write of the tag's read data was issued, and its
                    response arrived
 h2d_done           the tag's host-to-device data is finished
+pi_err             a protection check of the tag failed, with its status code
+                   (status code type 2h)
 ================== ============================================================
 
 After a back-end error on a host-to-device command, be_port sends

@@ -110,6 +110,8 @@ module tag_ctx_formal
       .wr_done_tag_i       ('0),
       .h2d_done_valid_i    (1'b0),
       .h2d_done_tag_i      ('0),
+      .pi_err_valid_i      (1'b0),
+      .pi_err_i            ('0),
       .cpl_valid_o         (unused_cpl_valid),
       .cpl_ready_i         (cpl_ready_i),
       .cpl_o               (unused_cpl),

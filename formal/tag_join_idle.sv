@@ -22,6 +22,8 @@ module hal_tag_join
     input  tag_t         wr_done_tag_i,
     input  logic         h2d_done_valid_i,
     input  tag_t         h2d_done_tag_i,
+    input  logic         pi_err_valid_i,
+    input  hal_pi_err_t  pi_err_i,
     output logic         join_valid_o,
     input  logic         join_ready_i,
     output hal_cpl_req_t join_o

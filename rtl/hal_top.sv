@@ -363,11 +363,17 @@ module hal_top
   tag_t wr_done_tag;
   logic h2d_done_valid;
   tag_t h2d_done_tag;
+  logic pi_err_valid;
+  hal_pi_err_t pi_err;
   logic cpl_valid;
   logic cpl_ready;
   hal_cpl_req_t cpl;
   logic free_valid;
   tag_t free_tag;
+
+  // protection information errors
+  assign pi_err_valid = 1'b0;
+  assign pi_err = '0;
 
   // completion and interrupts
   logic irq_valid;
@@ -690,6 +696,8 @@ module hal_top
     .wr_done_tag_i       (wr_done_tag),
     .h2d_done_valid_i    (h2d_done_valid),
     .h2d_done_tag_i      (h2d_done_tag),
+    .pi_err_valid_i      (pi_err_valid),
+    .pi_err_i            (pi_err),
     .cpl_valid_o         (cpl_valid),
     .cpl_ready_i         (cpl_ready),
     .cpl_o               (cpl),

@@ -203,17 +203,52 @@ minus ``data_dec``) is zero, its count of outstanding writes (``wr_issue``
 minus ``wr_done``) is zero, and, for a host-to-device command with a nonzero
 length, ``h2d_done`` has arrived. Every event port can fire in every cycle,
 for the same tag or for different tags. The per-tag state is held in flops
-because up to eight ports update it in one cycle.
+because up to nine ports update it in one cycle.
+
+======================= ===================================================
+event                   meaning
+======================= ===================================================
+``be_cpl``              back-end completion with status and DW0
+``data_inc``            first beat of a read packet of the tag accepted by
+                        the back-end port
+``data_dec``            last chunk of such a packet issued or dropped
+``be_data_err``         read data of the tag dropped at the stream input
+``dma_data_err``        host read of the tag's write data, or host write of
+                        its read data, failed or retired
+``wr_issue``            host write of the tag's read data issued
+``wr_done``             response of that write arrived
+``h2d_done``            host-to-device data of the tag finished
+``pi_err``              failed protection check, with its status code
+                        (``hal_pi_err_t``)
+======================= ===================================================
+
+Each event is one cycle of its valid with no ready. ``pi_err`` leaves the
+readiness of its tag unchanged. It can come in any cycle from the context
+write up to the cycle in which the tag is picked, which is the cycle after
+its last other event, and in the same cycle as other events of the tag. An
+assertion flags one for the tag held in the output stage.
 
 A round-robin picker over the 1,024 ready bits takes one tag per cycle,
 clears its state and reads its back-end status and DW0 from a RAM. The ready
 bits are registered. They are formed from the next state of the flags and
 counters (a counter is zero next when it is zero and holds, or is one and
 only counts down), so a tag is picked in the cycle after its last event, as
-from a ready vector formed from the registered state. The status becomes
-Data Transfer Error (DNR clear) when ``be_data_err`` or ``dma_data_err`` was
-seen for the tag, including in the cycle it was picked, and the back end's
-DW0 is passed unchanged.
+from a ready vector formed from the registered state. The back end's DW0 is
+passed unchanged, and the status is chosen in this order:
+
+1. Data Transfer Error (DNR clear) when ``be_data_err`` or ``dma_data_err``
+   was seen for the tag, including in the cycle it was picked.
+2. The status code of the first ``pi_err`` of the tag, with status code
+   type 2h (Media and Data Integrity Errors) and DNR set. The codes are 82h
+   (End-to-end Guard Check Error), 83h (End-to-end Application Tag Check
+   Error) and 84h (End-to-end Reference Tag Check Error). Later ``pi_err``
+   events of the tag are ignored.
+3. The back end's status, success included.
+
+The first status code of each tag is kept in a RAM, written only while the
+tag's protection flag is clear. A ``pi_err`` in the cycle of the pick is
+taken into the output stage directly, because the RAM read of that cycle
+returns the old code.
 
 Completions from the decoder, from hal_admin, from the walker and from the
 join are merged round robin into a 2-entry output FIFO, which sustains one
@@ -238,10 +273,11 @@ completion context   1,024 x 49 b  context write, completion engine read
 back-end context     1,024 x 243 b context write, back-end port read
 data context (3)     1,024 x 159 b context write, one reader each
 back-end result      1,024 x 47 b  ``be_cpl`` write, join read
+protection status    1,024 x 8 b   ``pi_err`` write, join read
 ==================== ============= ======================================
 
-All of them use ``hal_ram_1r1w``. The join state (two 8-bit counters and four
-flags per tag, about 20 Kbit) and the ready, held and completed bit vectors
+All of them use ``hal_ram_1r1w``. The join state (two 8-bit counters and five
+flags per tag, about 21 Kbit) and the ready, held and completed bit vectors
 are flops.
 
 Assertions

@@ -70,6 +70,8 @@ module hal_tag_ctx
     input tag_t        wr_done_tag_i,
     input logic        h2d_done_valid_i,
     input tag_t        h2d_done_tag_i,
+    input logic        pi_err_valid_i,
+    input hal_pi_err_t pi_err_i,
 
     // completions to post and freed tags
     output logic         cpl_valid_o,
@@ -292,6 +294,8 @@ module hal_tag_ctx
       .wr_done_tag_i       (wr_done_tag_i),
       .h2d_done_valid_i    (h2d_done_valid_i),
       .h2d_done_tag_i      (h2d_done_tag_i),
+      .pi_err_valid_i      (pi_err_valid_i),
+      .pi_err_i            (pi_err_i),
       .join_valid_o        (join_valid),
       .join_ready_i        (join_ready),
       .join_o              (join_cpl)
@@ -427,6 +431,7 @@ module hal_tag_ctx
   `HAL_ASSERT(wr_issue_held_a, event_ok(wr_issue_valid_i, wr_issue_tag_i))
   `HAL_ASSERT(wr_done_held_a, event_ok(wr_done_valid_i, wr_done_tag_i))
   `HAL_ASSERT(h2d_done_held_a, event_ok(h2d_done_valid_i, h2d_done_tag_i))
+  `HAL_ASSERT(pi_err_held_a, event_ok(pi_err_valid_i, pi_err_i.tag))
   `HAL_ASSERT(no_tag_lost_a, tags_ready_q |-> 32'($countones(held_q)
                              ) + 32'(free_list_count) == TAGS)
   `HAL_COVER(free_list_empty_c, tags_ready_q && !free_list_out_valid)

@@ -26,6 +26,8 @@ module hal_tag_join
     input tag_t        wr_done_tag_i,
     input logic        h2d_done_valid_i,
     input tag_t        h2d_done_tag_i,
+    input logic        pi_err_valid_i,
+    input hal_pi_err_t pi_err_i,
 
     // joined completions
     output logic         join_valid_o,
@@ -56,6 +58,7 @@ module hal_tag_join
   tag_vector_t issue_hit;
   tag_vector_t done_hit;
   tag_vector_t h2d_hit;
+  tag_vector_t pi_hit;
 
   assign ctx_hit = decode(ctx_wr_valid_i, ctx_wr_tag_i);
   assign be_hit = decode(be_cpl_valid_i, be_cpl_i.tag);
@@ -69,6 +72,7 @@ module hal_tag_join
   assign issue_hit = decode(wr_issue_valid_i, wr_issue_tag_i);
   assign done_hit = decode(wr_done_valid_i, wr_done_tag_i);
   assign h2d_hit = decode(h2d_done_valid_i, h2d_done_tag_i);
+  assign pi_hit = decode(pi_err_valid_i, pi_err_i.tag);
 
   // per-tag state; the counters sit in flops because every event port
   // can update a different tag in the same cycle
@@ -76,6 +80,7 @@ module hal_tag_join
   tag_vector_t  be_done_q;
   tag_vector_t  error_q;
   tag_vector_t  h2d_done_q;
+  tag_vector_t  pi_q;
   data_count_t  data_count_q [NUM_TAGS];
   write_count_t write_count_q[NUM_TAGS];
   tag_vector_t  ready_q;
@@ -92,11 +97,13 @@ module hal_tag_join
       be_done_q <= '0;
       error_q <= '0;
       h2d_done_q <= '0;
+      pi_q <= '0;
     end else begin
       need_h2d_q <= need_h2d_d;
       be_done_q <= be_done_d;
       error_q <= (error_q | error_hit) & ~picked;
       h2d_done_q <= h2d_done_d;
+      pi_q <= (pi_q | pi_hit) & ~picked;
     end
   end
 
@@ -143,6 +150,9 @@ module hal_tag_join
   // pick one joined tag per cycle, round robin over the tags
   logic stage_valid_q;
   logic stage_error_q;
+  logic stage_pi_q;
+  logic stage_pi_now_q;
+  logic [7:0] stage_pi_sc_q;
   tag_t stage_tag_q;
   logic stage_free;
   tag_vector_t grant;
@@ -150,6 +160,8 @@ module hal_tag_join
   logic grant_valid;
   logic pick;
   logic pick_error;
+  logic pick_pi;
+  logic pick_pi_now;
   logic [ResultWidth-1:0] result;
   hal_status_t be_status;
 
@@ -170,6 +182,8 @@ module hal_tag_join
   assign pick = grant_valid && stage_free;
   assign picked = pick ? grant : '0;
   assign pick_error = |(error_q & grant) || |(error_hit & grant);
+  assign pick_pi = |((pi_q | pi_hit) & grant);
+  assign pick_pi_now = |(pi_hit & grant) && !(|(pi_q & grant));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,8 +195,11 @@ module hal_tag_join
 
   always_ff @(posedge clk_i) begin
     if (pick) begin
-      stage_tag_q   <= grant_tag;
+      stage_tag_q <= grant_tag;
       stage_error_q <= pick_error;
+      stage_pi_q <= pick_pi;
+      stage_pi_now_q <= pick_pi_now;
+      stage_pi_sc_q <= pi_err_i.sc;
     end
   end
 
@@ -202,12 +219,45 @@ module hal_tag_join
 
   assign be_status = result[ResultWidth-1:32];
 
+  // first protection status of each tag, written only while its flag is
+  // clear; an event in the cycle of the pick is taken from the stage
+  logic pi_write;
+  logic [7:0] pi_sc;
+  logic [7:0] pi_status_sc;
+
+  assign pi_write = pi_err_valid_i && !pi_q[pi_err_i.tag];
+
+  hal_ram_1r1w #(
+      .WIDTH(8),
+      .DEPTH(NUM_TAGS)
+  ) u_pi_status (
+      .clk_i          (clk_i),
+      .read_enable_i  (pick),
+      .read_address_i (grant_tag),
+      .read_data_o    (pi_sc),
+      .write_enable_i (pi_write),
+      .write_address_i(pi_err_i.tag),
+      .write_data_i   (pi_err_i.sc)
+  );
+
+  assign pi_status_sc = stage_pi_now_q ? stage_pi_sc_q : pi_sc;
+
+  // a data transfer error wins over a protection error, which wins over
+  // the back end's own status
+  hal_status_t join_status;
+
+  always_comb begin
+    if (stage_error_q) begin
+      join_status = status_generic(SC_DATA_TRANSFER_ERROR);
+    end else if (stage_pi_q) begin
+      join_status = status_media(pi_status_sc);
+    end else begin
+      join_status = be_status;
+    end
+  end
+
   assign join_valid_o = stage_valid_q;
-  assign join_o = '{
-          tag: stage_tag_q,
-          status: stage_error_q ? status_generic(SC_DATA_TRANSFER_ERROR) : be_status,
-          dw0: result[31:0]
-      };
+  assign join_o = '{tag: stage_tag_q, status: join_status, dw0: result[31:0]};
 
   `HAL_ASSERT_KNOWN(join_valid_known_a, join_valid_o)
   `HAL_ASSERT(join_stable_a, join_valid_o && !join_ready_i |=> join_valid_o && $stable(join_o))
@@ -238,11 +288,14 @@ module hal_tag_join
       write_no_overflow_a,
       wr_issue_valid_i |-> write_count_q[wr_issue_tag_i] != '1 || (wr_done_valid_i && wr_issue_tag_i == wr_done_tag_i))
   `HAL_ASSERT(no_double_h2d_done_a, h2d_done_valid_i |-> !h2d_done_q[h2d_done_tag_i])
+  `HAL_ASSERT(pi_before_stage_a, pi_err_valid_i && stage_valid_q |-> pi_err_i.tag != stage_tag_q)
   `HAL_ASSERT(
       ctx_write_clean_a,
-      ctx_wr_valid_i |-> !be_done_q[ctx_wr_tag_i] && !error_q[ctx_wr_tag_i] && !h2d_done_q[ctx_wr_tag_i] && data_count_q[ctx_wr_tag_i] == '0 && write_count_q[ctx_wr_tag_i] == '0)
+      ctx_wr_valid_i |-> !be_done_q[ctx_wr_tag_i] && !error_q[ctx_wr_tag_i] && !h2d_done_q[ctx_wr_tag_i] && !pi_q[ctx_wr_tag_i] && data_count_q[ctx_wr_tag_i] == '0 && write_count_q[ctx_wr_tag_i] == '0)
   `HAL_COVER(
       all_events_c,
       be_cpl_valid_i && data_inc_valid_i && data_dec_valid_i && wr_issue_valid_i && wr_done_valid_i && h2d_done_valid_i)
+  `HAL_COVER(pi_with_be_cpl_c, pi_err_valid_i && be_cpl_valid_i && pi_err_i.tag == be_cpl_i.tag)
+  `HAL_COVER(pi_at_pick_c, pick && pick_pi_now)
 
 endmodule

@@ -370,6 +370,10 @@ package hal_pkg;
     return '{dnr: 1'b1, more: 1'b0, crd: 2'b00, sct: SCT_CMD_SPECIFIC, sc: sc};
   endfunction
 
+  function automatic hal_status_t status_media(logic [7:0] sc);
+    return '{dnr: 1'b1, more: 1'b0, crd: 2'b00, sct: SCT_MEDIA, sc: sc};
+  endfunction
+
   localparam hal_status_t STATUS_SUCCESS = '0;
 
   // firmware configuration (hal_admin register file exports)
@@ -832,6 +836,12 @@ package hal_pkg;
     hal_status_t status;
     logic [31:0] dw0;
   } hal_cpl_req_t;
+
+  // first failing protection check of a command
+  typedef struct packed {
+    tag_t tag;
+    logic [7:0] sc;
+  } hal_pi_err_t;
 
   // completion and interrupts
 

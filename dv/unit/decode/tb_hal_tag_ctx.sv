@@ -52,6 +52,8 @@ module tb_hal_tag_ctx;
   localparam int EventPorts = 7;
   logic [EventPorts-1:0] event_valid;
   tag_t [EventPorts-1:0] event_tag;
+  logic pi_err_valid;
+  hal_pi_err_t pi_err;
   logic cpl_valid;
   logic cpl_ready;
   hal_cpl_req_t cpl;
@@ -116,6 +118,8 @@ module tb_hal_tag_ctx;
       .wr_done_tag_i       (event_tag[EventDone]),
       .h2d_done_valid_i    (event_valid[EventH2d]),
       .h2d_done_tag_i      (event_tag[EventH2d]),
+      .pi_err_valid_i      (pi_err_valid),
+      .pi_err_i            (pi_err),
       .cpl_valid_o         (cpl_valid),
       .cpl_ready_i         (cpl_ready),
       .cpl_o               (cpl),
@@ -159,6 +163,9 @@ module tb_hal_tag_ctx;
   bit h2d_left[NUM_TAGS];
   bit error_left[NUM_TAGS];
   bit error_seen[NUM_TAGS];
+  int pi_left[NUM_TAGS];
+  bit pi_seen[NUM_TAGS];
+  logic [7:0] pi_first[NUM_TAGS];
   hal_status_t be_status[NUM_TAGS];
   logic [31:0] be_dw0[NUM_TAGS];
   longint last_event_cycle[NUM_TAGS];
@@ -328,6 +335,8 @@ module tb_hal_tag_ctx;
     h2d_left[t] = tag_ctx[t].data.dir == DIR_H2D && tag_ctx[t].data.length != 0;
     error_left[t] = chance(20);
     error_seen[t] = 0;
+    pi_left[t] = chance(25) ? 1 + int'($urandom % 2) : 0;
+    pi_seen[t] = 0;
     be_status[t] = random_status();
     be_dw0[t] = $urandom;
     join_active[t] = 1;
@@ -387,6 +396,24 @@ module tb_hal_tag_ctx;
     endcase
   endtask
 
+  // the guard, application tag and reference tag check errors
+  function automatic logic [7:0] random_pi_sc();
+    return 8'h82 + 8'($urandom % 3);
+  endfunction
+
+  task automatic send_pi(int t, logic [7:0] sc);
+    pi_err_valid = 1'b1;
+    pi_err = '{tag: tag_t'(t), sc: sc};
+    last_event_cycle[t] = cycle;
+    if (pi_left[t] != 0) begin
+      pi_left[t]--;
+    end
+    if (!pi_seen[t]) begin
+      pi_seen[t]  = 1;
+      pi_first[t] = sc;
+    end
+  endtask
+
   // back-end completion after the last read packet was accepted
   function automatic bit be_eligible(int t);
     return be_left[t] && inc_left[t] == 0;
@@ -397,9 +424,22 @@ module tb_hal_tag_ctx;
     int start;
     event_valid = '0;
     be_cpl_valid = 1'b0;
+    pi_err_valid = 1'b0;
     count = join_tags.size();
     if (count == 0) begin
       return;
+    end
+    // a protection error before or beside the last other event of its tag
+    if (chance(event_percent)) begin
+      start = int'($urandom % count);
+      for (int i = 0; i < count; i++) begin
+        int t;
+        t = join_tags[(start+i)%count];
+        if (pi_left[t] != 0 && completing_left(t)) begin
+          send_pi(t, random_pi_sc());
+          break;
+        end
+      end
     end
     for (int port = 0; port < EventPorts; port++) begin
       if (chance(event_percent)) begin
@@ -722,7 +762,13 @@ module tb_hal_tag_ctx;
           fail($sformatf("completion for tag %0d that is free or already completed", t));
         end else if (tag_route[t] == ROUTE_JOIN) begin
           hal_status_t status;
-          status = error_seen[t] ? status_generic(SC_DATA_TRANSFER_ERROR) : be_status[t];
+          if (error_seen[t]) begin
+            status = status_generic(SC_DATA_TRANSFER_ERROR);
+          end else if (pi_seen[t]) begin
+            status = status_media(pi_first[t]);
+          end else begin
+            status = be_status[t];
+          end
           if (!join_active[t] || completing_left(t)) begin
             fail($sformatf("joined completion of tag %0d before its last event", t));
           end else if (cpl.status !== status || cpl.dw0 !== be_dw0[t]) begin
@@ -773,6 +819,8 @@ module tb_hal_tag_ctx;
     be_cpl = '0;
     event_valid = '0;
     event_tag = '0;
+    pi_err_valid = 1'b0;
+    pi_err = '0;
     cpl_ready = 1'b0;
     free_valid = 1'b0;
     free_tag = '0;
@@ -1087,6 +1135,8 @@ module tb_hal_tag_ctx;
     h2d_left[t] = 0;
     error_left[t] = 0;
     error_seen[t] = 0;
+    pi_left[t] = 0;
+    pi_seen[t] = 0;
     be_status[t] = random_status();
     be_dw0[t] = $urandom;
     join_active[t] = 1;
@@ -1208,6 +1258,62 @@ module tb_hal_tag_ctx;
     drain_all();
   endtask
 
+  // Protection errors against the back end's status and data transfer
+  // errors. The back end completes the tag in step 1, so step 2 is the cycle
+  // of the pick. Bit s of pi_steps sends a protection error in step s with
+  // status code 82h + s, and an error_mode of 1 or 2 sends a DMA or back-end
+  // data error in error_step.
+  task automatic directed_pi(int pi_steps, int error_mode, int error_step, bit be_failed);
+    int t;
+    start_join_tag(0, t);
+    be_left[t] = 1;
+    be_status[t] = be_failed ? status_generic(SC_INTERNAL_ERROR) : STATUS_SUCCESS;
+    for (int step = 0; step < 3; step++) begin
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      pi_err_valid = 1'b0;
+      if (step == 1) send_be(t);
+      if (pi_steps[step]) send_pi(t, 8'h82 + 8'(step));
+      if (error_mode != 0 && step == error_step) begin
+        error_left[t] = 1;
+        send_event(error_mode == 1 ? EventDmaError : EventBeError, t);
+      end
+      @(negedge clk);
+    end
+    event_valid  = '0;
+    be_cpl_valid = 1'b0;
+    pi_err_valid = 1'b0;
+    finish_join_tag(t);
+  endtask
+
+  // join: protection status precedence, then random traffic with it
+  task automatic test_join_pi();
+    int cases;
+    set_routes(0, 0, 0, 100);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    cases = 0;
+    for (int pi_steps = 0; pi_steps < 8; pi_steps++) begin
+      for (int error = 0; error < 7; error++) begin
+        for (int be_failed = 0; be_failed < 2; be_failed++) begin
+          directed_pi(pi_steps, error == 0 ? 0 : 1 + (error - 1) / 3, (error - 1) % 3, 1'(be_failed));
+          cases++;
+        end
+      end
+    end
+    $display("protection cases: %0d", cases);
+    traffic_on = 1;
+    set_routes(20, 10, 10, 60);
+    set_rates(100, 0, 100, 80, 100, 60, 100);
+    run_cycles(20000);
+    drain_all();
+  endtask
+
   // merge rate: every source busy and the completion engine always ready
   task automatic test_merge_rate();
     longint start;
@@ -1274,6 +1380,8 @@ module tb_hal_tag_ctx;
         h2d_left[t] = 0;
         error_left[t] = 0;
         error_seen[t] = 0;
+        pi_left[t] = 0;
+        pi_seen[t] = 0;
         be_status[t] = random_status();
         be_dw0[t] = $urandom;
         join_active[t] = 1;
@@ -1443,6 +1551,7 @@ module tb_hal_tag_ctx;
       "quota": test_quota();
       "quota_raise": test_quota_raise();
       "join_orders": test_join_orders();
+      "join_pi": test_join_pi();
       "traffic": test_traffic();
       "merge_rate": test_merge_rate();
       "merge_switch": test_merge_switch();
