@@ -80,7 +80,7 @@ hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q
 hal_arb        20,525   327.0        ``u_fn.sel_fn_q`` to ``u_fn.sel_class_credit_q``
 hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
 hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
-hal_tag_ctx    136,067  218.9        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
+hal_tag_ctx    143,198  265.7        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
@@ -193,10 +193,12 @@ vector of the completion join. On the RTL before, the pick of the join
 missed the clock by 104.9 ps, from the join's write counters through the
 ready vector to the pick mask (44 cells). The pick now starts at the ready
 register, and the round-robin search over the 1,024 tags is the worst path
-of the unit (45 cells). The run was made after the held decoder completion
-was added to the completion merge, with 59,527.1 um2. The run before that
-change gave 135,716 cells and 293.0 ps on the same path, whose RTL in the
-join did not change.
+of the unit (42 cells). The run was made after the protection status RAM
+was added to the join, with 62,779.9 um2, of which 39,627.1 um2 are its 144
+register file macros. The RAM takes eight of them. The run before that
+change, after the held decoder completion was added to the completion
+merge, gave 136,067 cells and 218.9 ps on the same path, and the one before
+that 135,716 cells and 293.0 ps.
 
 The row of ``hal_sq_fetch`` is from the same run as that of ``hal_arb``, on
 the RTL that delivers blocks in turn over functions (9,850.5 um2). Its worst
@@ -408,6 +410,11 @@ hal_ctrl     none                     19,687  none   865.6    62.0    1,399.4  3
 hal_decode   none                     11,793  none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
 hal_power    none                     4,293   none   730.6    75.4    933.5    38.3    0   proved      same make pnr-units pass
 ============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+
+The row of ``hal_tag_ctx`` is from the RTL before the protection status RAM
+was added to the completion join, which adds eight register file macros.
+The unit has not been laid out again since, so ``make pnr-report`` on this
+tree would show its RTL as other.
 
 Hold is timed once more after detailed routing, on the routes extracted with
 the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
