@@ -224,9 +224,9 @@ event                   meaning
 
 Each event is one cycle of its valid with no ready. ``pi_err`` leaves the
 readiness of its tag unchanged. It can come in any cycle from the context
-write up to the cycle in which the tag is picked, which is the cycle after
-its last other event, and in the same cycle as other events of the tag. An
-assertion flags one for the tag held in the output stage.
+write to the cycle after the tag's last other event, which is the earliest
+cycle of its pick, and in the same cycle as other events of the tag. An
+assertion flags one for a tag that is already held in the output stage.
 
 A round-robin picker over the 1,024 ready bits takes one tag per cycle,
 clears its state and reads its back-end status and DW0 from a RAM. The ready
