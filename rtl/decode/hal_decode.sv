@@ -346,17 +346,33 @@ module hal_decode
       (LbaLowWidth + 1)'(1);
 
   // metadata and protection fields, checks 17 to 19
+  localparam int unsigned PrinfoLsb = 26;
+
   logic s1_io;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the guard and application tag checks act in hal_pi
+  hal_prinfo_t s1_prinfo;
+  /* verilator lint_on UNUSEDSIGNAL */
   hal_ctx_pi_t s1_pi;
   logic s1_meta_walk;
   logic s1_pi_fail;
   hal_status_t s1_pi_status;
 
   assign s1_io = !s1_checks.admin;
+  assign s1_prinfo = hal_prinfo_t'(s1_sqe.cdw12[PrinfoLsb+:$bits(hal_prinfo_t)]);
 
   hal_decode_pi u_pi (
-      .sqe_i         (s1_sqe),
-      .ns_i          (s1_ns),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psdt_i        (s1_sqe.cdw0.psdt),
+      .mptr_i        (s1_sqe.mptr),
+      .cdw10_i       (s1_sqe.cdw10),
+      .pract_i       (s1_prinfo.pract),
+      .check_ref_i   (s1_prinfo.check_ref),
+      .cdw14_i       (s1_sqe.cdw14),
+      .ns_meta_i     (s1_ns.meta),
+      .ns_pi_type_i  (s1_ns.pi_type),
+      .ns_lbads_i    (s1_ns.lbads),
       .read_i        (s1_io && s1_read),
       .write_i       (s1_io && s1_write),
       .write_zeroes_i(s1_io && s1_write_zeroes),
@@ -640,15 +656,15 @@ module hal_decode
   `HAL_ASSERT(route_after_ctx_a, s3_routing_q |-> s3_valid_q)
   `HAL_ASSERT(error_has_no_transfer_a,
               cpl_valid_o |-> s3_ctx_q.data.form == FORM_NONE && s3_ctx_q.data.length == '0)
-  `HAL_ASSERT(walk_form_a,
-              walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK} ||
-                               (s3_ctx_q.data.form == FORM_SGL_BLOCK && s3_ctx_q.data.meta_walk))
-  `HAL_ASSERT(meta_walk_sgl_a, ctx_wr_valid_o && s3_ctx_q.data.meta_walk |->
-                               s3_ctx_q.data.meta && s3_ctx_q.data.form inside
-                               {FORM_SGL_BLOCK, FORM_SGL_WALK})
-  `HAL_ASSERT(meta_mptr_aligned_a, ctx_wr_valid_o && s3_ctx_q.data.meta |->
-                                   s3_ctx_q.be.pi.mptr[1:0] == 2'b00 &&
-                                   (!s3_ctx_q.data.meta_walk || s3_ctx_q.be.pi.mptr[3:0] == 4'h0))
+  `HAL_ASSERT(
+      walk_form_a,
+      walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK} || (s3_ctx_q.data.form == FORM_SGL_BLOCK && s3_ctx_q.data.meta_walk))
+  `HAL_ASSERT(
+      meta_walk_sgl_a,
+      ctx_wr_valid_o && s3_ctx_q.data.meta_walk |-> s3_ctx_q.data.meta && s3_ctx_q.data.form inside {FORM_SGL_BLOCK, FORM_SGL_WALK})
+  `HAL_ASSERT(
+      meta_mptr_aligned_a,
+      ctx_wr_valid_o && s3_ctx_q.data.meta |-> s3_ctx_q.be.pi.mptr[1:0] == 2'b00 && (!s3_ctx_q.data.meta_walk || s3_ctx_q.be.pi.mptr[3:0] == 4'h0))
   `HAL_ASSERT(length_limit_a,
               disp_valid_o || walk_valid_o |-> 32'(s3_ctx_q.data.length) <= MDTS_BYTES)
 

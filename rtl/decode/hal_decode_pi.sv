@@ -1,14 +1,21 @@
 module hal_decode_pi
   import hal_pkg::*;
 (
-    /* verilator lint_off UNUSEDSIGNAL */
-    // only the fields of the checks are read
-    input hal_sqe_t sqe_i,
-    input hal_ns_t  ns_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic     read_i,
-    input logic     write_i,
-    input logic     write_zeroes_i,
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic         [ 1:0] psdt_i,
+    input haddr_t              mptr_i,
+    input logic         [31:0] cdw10_i,
+    input logic                pract_i,
+    input logic                check_ref_i,
+    input logic         [31:0] cdw14_i,
+    input logic                ns_meta_i,
+    input hal_pi_type_e        ns_pi_type_i,
+    input logic         [ 3:0] ns_lbads_i,
+    input logic                read_i,
+    input logic                write_i,
+    input logic                write_zeroes_i,
 
     output hal_ctx_pi_t pi_o,
     output logic        meta_walk_o,
@@ -18,14 +25,8 @@ module hal_decode_pi
 
   `include "hal_assert.svh"
 
-  localparam int unsigned PrinfoLsb = 26;
-  localparam int unsigned PrinfoWidth = $bits(hal_prinfo_t);
   localparam logic [1:0] PsdtSglMeta = 2'b10;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only pract and the reference tag check are read here
-  hal_prinfo_t prinfo;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic checked;
   logic moves_data;
   logic meta_host;
@@ -33,27 +34,25 @@ module hal_decode_pi
   logic mptr_unaligned;
   logic ref_tag_bad;
 
-  assign prinfo = hal_prinfo_t'(sqe_i.cdw12[PrinfoLsb+:PrinfoWidth]);
   assign checked = read_i || write_i || write_zeroes_i;
   assign moves_data = read_i || write_i;
 
   // metadata moves unless the block inserts or strips the protection
-  assign meta_host = moves_data && ns_i.meta && !(ns_i.pi_type != PI_NONE && prinfo.pract);
-  assign meta_sgl = sqe_i.cdw0.psdt == PsdtSglMeta;
+  assign meta_host = moves_data && ns_meta_i && !(ns_pi_type_i != PI_NONE && pract_i);
+  assign meta_sgl = psdt_i == PsdtSglMeta;
 
   // a contiguous buffer is dword aligned, an sgl descriptor 16-byte aligned
-  assign mptr_unaligned = meta_sgl ? sqe_i.mptr[3:0] != 4'h0 : sqe_i.mptr[1:0] != 2'b00;
-  assign ref_tag_bad = checked && ns_i.pi_type == PI_TYPE1 && prinfo.check_ref &&
-      sqe_i.cdw14 != sqe_i.cdw10;
+  assign mptr_unaligned = meta_sgl ? mptr_i[3:0] != 4'h0 : mptr_i[1:0] != 2'b00;
+  assign ref_tag_bad = checked && ns_pi_type_i == PI_TYPE1 && check_ref_i && cdw14_i != cdw10_i;
 
   always_comb begin
     pi_o = '0;
     if (checked) begin
-      pi_o.meta = ns_i.meta;
+      pi_o.meta = ns_meta_i;
       pi_o.meta_host = meta_host;
-      pi_o.pi_type = ns_i.pi_type;
-      pi_o.lbads = ns_i.lbads;
-      pi_o.mptr = meta_host ? sqe_i.mptr : '0;
+      pi_o.pi_type = ns_pi_type_i;
+      pi_o.lbads = ns_lbads_i;
+      pi_o.mptr = meta_host ? mptr_i : '0;
     end
   end
 
@@ -72,6 +71,7 @@ module hal_decode_pi
     end
   end
 
-  `HAL_ASSERT_INIT(prinfo_fits_a, PrinfoLsb + PrinfoWidth <= 30)
+  `HAL_ASSERT(fail_status_a, fail_o |-> status_o.sc inside {SC_INVALID_FIELD, SC_INVALID_PI})
+  `HAL_ASSERT(meta_walk_host_a, meta_walk_o |-> pi_o.meta_host && pi_o.mptr[3:0] == 4'h0 || fail_o)
 
 endmodule
