@@ -656,15 +656,15 @@ module hal_decode
   `HAL_ASSERT(route_after_ctx_a, s3_routing_q |-> s3_valid_q)
   `HAL_ASSERT(error_has_no_transfer_a,
               cpl_valid_o |-> s3_ctx_q.data.form == FORM_NONE && s3_ctx_q.data.length == '0)
-  `HAL_ASSERT(
-      walk_form_a,
-      walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK} || (s3_ctx_q.data.form == FORM_SGL_BLOCK && s3_ctx_q.data.meta_walk))
-  `HAL_ASSERT(
-      meta_walk_sgl_a,
-      ctx_wr_valid_o && s3_ctx_q.data.meta_walk |-> s3_ctx_q.data.meta && s3_ctx_q.data.form inside {FORM_SGL_BLOCK, FORM_SGL_WALK})
-  `HAL_ASSERT(
-      meta_mptr_aligned_a,
-      ctx_wr_valid_o && s3_ctx_q.data.meta |-> s3_ctx_q.be.pi.mptr[1:0] == 2'b00 && (!s3_ctx_q.data.meta_walk || s3_ctx_q.be.pi.mptr[3:0] == 4'h0))
+  `HAL_ASSERT(walk_form_a,
+              walk_valid_o |-> s3_ctx_q.data.form inside {FORM_PRP_LIST, FORM_SGL_WALK} ||
+                               (s3_ctx_q.data.form == FORM_SGL_BLOCK && s3_ctx_q.data.meta_walk))
+  `HAL_ASSERT(meta_walk_sgl_a, ctx_wr_valid_o && s3_ctx_q.data.meta_walk |->
+                               s3_ctx_q.data.meta && s3_ctx_q.data.form inside
+                               {FORM_SGL_BLOCK, FORM_SGL_WALK})
+  `HAL_ASSERT(meta_mptr_aligned_a, ctx_wr_valid_o && s3_ctx_q.data.meta |->
+                                   s3_ctx_q.be.pi.mptr[1:0] == 2'b00 &&
+                                   (!s3_ctx_q.data.meta_walk || s3_ctx_q.be.pi.mptr[3:0] == 4'h0))
   `HAL_ASSERT(length_limit_a,
               disp_valid_o || walk_valid_o |-> 32'(s3_ctx_q.data.length) <= MDTS_BYTES)
 
