@@ -61,6 +61,8 @@ module hal_tb_backend
     bit early;
     hal_tb_cmd updates[$];
     logic [7:0] update_bytes[int];
+    bit meta;
+    bit poison_seen;
   } tag_t_;
 
   typedef struct {
@@ -82,6 +84,7 @@ module hal_tb_backend
   int unsigned credit_delay_max = 30;
   int unsigned initial_credits = 16;
   int unsigned max_packet_units = 4;
+  int unsigned min_packet_units = 1;
   bit abort_fast = 1;
   // an aborted function's tags are completed no sooner than this after the abort
   int unsigned abort_latency = 0;
@@ -104,6 +107,17 @@ module hal_tb_backend
   // has more to come, completes with success at once and takes the rest of
   // its data afterwards (0 = after all its data)
   int unsigned update_early_bytes = 0;
+
+  // metadata of every block written, by hal_tb_pi_model::block_key
+  logic [63:0] meta_store[u64];
+  // per (namespace, slba) of a write: the first poisoned packet, as offsets
+  // [start, end), and whether an unpoisoned packet followed it
+  int poison_start[u64];
+  int poison_end[u64];
+  bit clean_after_poison[u64];
+  bit packet_poison;
+  int packet_start;
+  longint unsigned meta_beats;
 
   // statistics
   longint unsigned commands;
@@ -212,6 +226,30 @@ module hal_tb_backend
     return (u64'(ns) << 56) ^ slba;
   endfunction
 
+  function automatic logic [63:0] stored_meta(int ns, u64 lba, int lbads);
+    u64 index = hal_tb_pi_model::block_key(ns, lba);
+    return meta_store.exists(index) ? meta_store[index] : model.pi.fresh(ns, lba, lbads);
+  endfunction
+
+  // TUSER metadata of a write beat: valid exactly on the beat that holds a
+  // block's last byte on a namespace with metadata, zero elsewhere
+  function automatic void meta_beat(int tag, int first, int count, bit live);
+    int bs = 1 << tags[tag].lbads;
+    bit due = tags[tag].meta && tags[tag].cmd.opcode == OPC_IO_WRITE && (first + count) % bs == 0;
+    if (wr_tuser_i.meta_valid != due)
+      tb_error($sformatf("back end: tag %0d beat at offset %0d meta_valid %0d, expected %0d", tag,
+                         first, wr_tuser_i.meta_valid, due));
+    if (!wr_tuser_i.meta_valid && wr_tuser_i.meta != '0)
+      tb_error($sformatf("back end: tag %0d beat at offset %0d meta %h without meta_valid", tag, first,
+                         wr_tuser_i.meta));
+    if (due && wr_tuser_i.meta_valid) begin
+      meta_beats++;
+      if (live && !wr_tuser_i.poison)
+        meta_store[hal_tb_pi_model::block_key(tags[tag].ns, tags[tag].cmd.slba +
+                                                u64'((first + count) / bs - 1))] = wr_tuser_i.meta;
+    end
+  endfunction
+
   function automatic void start_command(hal_be_cmd_t cmd);
     int tag = cmd.tag;
     if (cmd.kind == BE_CMD_ABORT_FN) begin
@@ -267,6 +305,11 @@ module hal_tb_backend
     if (cmd.nsid >= 1 && cmd.nsid <= NUM_NS) tags[tag].lbads = model.ns[cmd.nsid-1].lbads;
     else tags[tag].lbads = 9;
     tags[tag].byte_base = cmd.slba << tags[tag].lbads;
+    tags[tag].meta = (cmd.nsid >= 1 && cmd.nsid <= NUM_NS) ? model.ns[cmd.nsid-1].meta : 0;
+    tags[tag].poison_seen = 0;
+    poison_start.delete(error_key(tags[tag].ns, cmd.slba));
+    poison_end.delete(error_key(tags[tag].ns, cmd.slba));
+    clean_after_poison.delete(error_key(tags[tag].ns, cmd.slba));
     tags[tag].length = cmd.length;
     tags[tag].limit = cmd.length;
     if (error_status.exists(error_key(tags[tag].ns, cmd.slba))) begin
@@ -323,6 +366,8 @@ module hal_tb_backend
       packet_tag = tag;
       packet_bytes = 0;
       packet_cursor = wr_tuser_i.offset;
+      packet_start = wr_tuser_i.offset;
+      packet_poison = 0;
       if (credits_at_block <= 0) tb_error("back end: write packet without a credit");
       credits_at_block--;
       if (tags[tag].state == TS_FREE)
@@ -356,7 +401,11 @@ module hal_tb_backend
       for (int i = first_lane; i < first_lane + count; i++)
         if (i > 63 || !wr_tkeep_i[i]) tb_error("back end: TKEEP not contiguous");
     end
-    if (wr_tuser_i.poison) tags[tag].poisoned = 1;
+    if (wr_tuser_i.poison) begin
+      tags[tag].poisoned = 1;
+      packet_poison = 1;
+    end
+    if (count > 0) meta_beat(tag, packet_cursor, count, live);
     if (live && tags[tag].cmd.opcode == OPC_IO_MGMT_SEND)
       update_beat(tag, packet_cursor - packet_cursor % 64);
     if (live && tags[tag].state != TS_RECEIVE) tail_beats++;
@@ -371,8 +420,14 @@ module hal_tb_backend
     packet_bytes += count;
     wr_bytes += count;
     if (wr_tlast_i) begin
+      automatic u64 poison_key = error_key(tags[tag].ns, tags[tag].cmd.slba);
       packet_open = 0;
       wr_packets++;
+      if (packet_poison && !tags[tag].poison_seen) begin
+        tags[tag].poison_seen = 1;
+        poison_start[poison_key] = packet_start;
+        poison_end[poison_key] = packet_cursor;
+      end else if (!packet_poison && tags[tag].poison_seen) clean_after_poison[poison_key] = 1;
       if (packet_bytes > CHUNK_BYTES)
         tb_error($sformatf("back end: write packet of %0d bytes", packet_bytes));
       credit_due.push_back(cycle + $urandom_range(credit_delay_max, credit_delay_min));
@@ -415,8 +470,14 @@ module hal_tb_backend
   endfunction
 
   function automatic void finish_tag(int tag);
-    if (tags[tag].cmd.opcode == OPC_IO_WRITE_ZEROES && tags[tag].status == STATUS_SUCCESS)
+    if (tags[tag].cmd.opcode == OPC_IO_WRITE_ZEROES && tags[tag].status == STATUS_SUCCESS) begin
       media.zero(tags[tag].ns, tags[tag].byte_base, (u64'(tags[tag].cmd.nlb) + 1) << tags[tag].lbads);
+      if (tags[tag].meta)
+        for (int k = 0; k <= int'(tags[tag].cmd.nlb); k++)
+          meta_store[hal_tb_pi_model::block_key(tags[tag].ns, tags[tag].cmd.slba + u64'(k))] =
+              hal_tb_pi_model::zeroes(model.ns[tags[tag].ns].pi_type, tags[tag].cmd.cdw12[29:26],
+                                      tags[tag].cmd.cdw14, tags[tag].cmd.cdw15[15:0], k);
+    end
     if (tags[tag].cmd.opcode == OPC_IO_READ) rd_outstanding[tags[tag].cmd.fn] -= tags[tag].length;
   endfunction
 
@@ -559,7 +620,7 @@ module hal_tb_backend
               tags[tag].state = TS_COMPLETE;
               tags[tag].ready_cycle = cycle + 1;
             end else begin
-              automatic int units = $urandom_range(max_packet_units, 1);
+              automatic int units = $urandom_range(max_packet_units, min_packet_units);
               send_tag = tag;
               send_start = tags[tag].offset;
               send_end = send_start + units * CHUNK_BYTES;
@@ -579,7 +640,18 @@ module hal_tb_backend
             data[8*i+:8] = keep[i] ? media.get_byte(tags[send_tag].ns,
                                                     tags[send_tag].byte_base + u64'(offset)) : 8'h00;
           end
+          user = '0;
           user.offset = XFER_OFF_W'(send_start);
+          if (tags[send_tag].meta) begin
+            automatic int bs = 1 << tags[send_tag].lbads;
+            automatic int end_offset = (line_start + 64 > send_end) ? send_end : line_start + 64;
+            if (end_offset % bs == 0) begin
+              automatic u64 lba = tags[send_tag].cmd.slba + u64'(end_offset / bs - 1);
+              user.meta_valid = 1;
+              user.meta = model.pi.returned(tags[send_tag].ns, lba, tags[send_tag].lbads,
+                                            stored_meta(tags[send_tag].ns, lba, tags[send_tag].lbads));
+            end
+          end
           rd_tvalid_o <= 1;
           rd_tdata_o <= data;
           rd_tkeep_o <= keep;

@@ -85,14 +85,17 @@
       model.fc[fn].ns_attach = mask;
     endtask
 
-    task namespace(int index, u64 nsze, int lbads, bit valid = 1);
+    task namespace(int index, u64 nsze, int lbads, bit valid = 1, bit meta = 0, int pi_type = 0);
       logic [FW_ADDR_W-1:0] base = FW_NS_BASE + FW_ADDR_W'(index * FW_NS_STRIDE);
       write(base + FW_NS_NSZE_LO, nsze[31:0]);
       write(base + FW_NS_NSZE_HI, nsze[63:32]);
-      write(base + FW_NS_FORMAT, (valid << 31) | lbads);
+      write(base + FW_NS_FORMAT, (valid << NS_FORMAT_VALID) | (pi_type << NS_FORMAT_PI) |
+                                 (meta << NS_FORMAT_META) | (lbads << NS_FORMAT_LBADS));
       model.ns[index].valid = valid;
       model.ns[index].nsze = nsze;
       model.ns[index].lbads = lbads;
+      model.ns[index].meta = meta;
+      model.ns[index].pi_type = pi_type;
     endtask
 
     task feature_default(int fn, logic [5:0] offset, logic [7:0] fid, logic [31:0] value);

@@ -555,6 +555,7 @@
       end
       if (cmd.dir == DIR_D2H) cmd.data = buffer_bytes(cmd);
       check_data(cmd);
+      pi_check.completed(cmd);
       if (cmd.fdp_track) check_placement(cmd);
       release_cmd(cmd);
     endfunction

@@ -67,6 +67,10 @@ module hal_tb_host_mem
     hal_tb_region touched[$];
     int acked_vectors[$];
     bit hmb_plain;
+    hal_tb_region meta_region;
+    u64 meta_first;
+    u64 meta_last;
+    int meta_bytes;
   } write_t;
 
   hal_tb_mem mem;
@@ -196,7 +200,8 @@ module hal_tb_host_mem
           if (region.fetch_count > 1)
             mem.violation($sformatf("%s fetched %0d times", region.name, region.fetch_count));
           ok = 1;
-        end else if (region.kind == RG_LIST || region.kind == RG_FROM_HOST) begin
+        end else if (region.kind == RG_LIST || region.kind == RG_FROM_HOST ||
+                     (region.kind == RG_META && region.cmd != null && region.cmd.dir == DIR_H2D)) begin
           if (region.fn == fn) begin
             ok = 1;
             region.fetch_count++;
@@ -279,7 +284,9 @@ module hal_tb_host_mem
           mem.lookup(first, first, found);
           foreach (found[k])
             if ((found[k].kind == RG_CQ || found[k].kind == RG_TO_HOST || found[k].kind == RG_MSIX ||
-                 (found[k].kind == RG_HMB && found[k].active)) && found[k].fn == w.fn)
+                 (found[k].kind == RG_HMB && found[k].active) ||
+                 (found[k].kind == RG_META && found[k].cmd != null && found[k].cmd.dir == DIR_D2H)) &&
+                found[k].fn == w.fn)
               region = found[k];
           while (i + run < 64 && w.strobe[b][i+run] && (region == null ||
                  line_addr + u64'(i + run) < region.base + region.size))
@@ -311,6 +318,12 @@ module hal_tb_host_mem
               if (first != region.base || run != 4)
                 mem.violation($sformatf("msi-x write at %h of %0d bytes", first, run));
               else check_message(region, w.data[b][8*i+:32]);
+            end else if (region.kind == RG_META) begin
+              region.bytes_written += u64'(run);
+              if (w.meta_bytes == 0) w.meta_first = first;
+              w.meta_last = first + u64'(run) - 1;
+              w.meta_bytes += run;
+              w.meta_region = region;
             end else if (region.cmd != null) begin
               region.bytes_written += u64'(run);
               if (region.cmd.sqe.cdw0.opc == OPC_IO_MGMT_RECV && !region.cmd.admin)
@@ -321,6 +334,16 @@ module hal_tb_host_mem
         end
       end
     end
+    if (w.meta_bytes > 0) check_meta_write(w);
+  endfunction
+
+  // a gathered metadata write holds whole blocks' metadata, 8 to 64 bytes in
+  // one run, and stays inside a 512-byte host window
+  function automatic void check_meta_write(ref write_t w);
+    if (w.meta_bytes % 8 != 0 || w.meta_bytes > 64 || (w.meta_first - w.meta_region.base) % 8 != 0 ||
+        w.meta_last - w.meta_first + 1 != u64'(w.meta_bytes) || (w.meta_first >> 9) != (w.meta_last >> 9))
+      mem.violation($sformatf("metadata write of %0d bytes at %h to %h in %s", w.meta_bytes,
+                              w.meta_first, w.meta_last, w.meta_region.name));
   endfunction
 
   function automatic void check_message(hal_tb_region region, logic [31:0] data);

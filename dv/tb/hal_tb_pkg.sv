@@ -121,7 +121,8 @@ package hal_tb_pkg;
     RG_FROM_HOST,
     RG_MSIX,
     RG_HMB,
-    RG_HMB_LIST
+    RG_HMB_LIST,
+    RG_META
   } region_kind_e;
 
   class hal_tb_region;
@@ -291,6 +292,8 @@ package hal_tb_pkg;
     bit valid;
     int lbads;
     u64 nsze;
+    bit meta;
+    int pi_type;
   } ns_cfg_t;
 
   typedef struct {
@@ -373,6 +376,15 @@ package hal_tb_pkg;
     bit fdp_be_seen;
     hal_status_t fdp_status;
     int fdp_mps;
+    // protection information: the metadata buffer, the first failing block
+    // (-1 for none) and the metadata expected at the back end or the host
+    bit meta_host;
+    u64 meta_addr;
+    hal_tb_region meta_region;
+    int pi_fail_block = -1;
+    bit pi_unknown;
+    logic [63:0] be_meta[$];
+    logic [63:0] host_meta[$];
 
     function string describe();
       return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
@@ -445,6 +457,7 @@ package hal_tb_pkg;
 
   `include "hal_tb_fdp.svh"
   `include "hal_tb_hmb.svh"
+  `include "hal_tb_pi_model.svh"
 
   // reference model: configuration, feature values and the checks of the
   // command path, written from the interface specification
@@ -460,6 +473,7 @@ package hal_tb_pkg;
     hal_tb_media golden;
     hal_tb_fdp_model fdp;
     hal_tb_hmb_model hmb;
+    hal_tb_pi_model pi;
     bit unknown[u64];
     bit numq_set[NUM_FN];
     bit cur_known[NUM_FN][256];
@@ -468,6 +482,7 @@ package hal_tb_pkg;
       golden = new();
       fdp = new();
       hmb = new();
+      pi = new();
       npss = 0;
       foreach (fc[f]) begin
         fc[f].tag_max = NUM_TAGS;
@@ -532,6 +547,8 @@ package hal_tb_pkg;
       u64 slba = {s.cdw11, s.cdw10};
       u64 nlb = s.cdw12[15:0];
       u64 page = u64'(4096) << mps;
+      bit data_walk = 0;
+      hal_sgl_desc_t walk_link;
       if (s.cdw0.fuse != 0) return status_generic(SC_INVALID_FIELD);
       if (!(opc inside {OPC_IO_FLUSH, OPC_IO_WRITE, OPC_IO_READ, OPC_IO_WRITE_ZEROES, OPC_IO_DSM,
                         OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND}))
@@ -575,7 +592,10 @@ package hal_tb_pkg;
         if (opc == OPC_IO_MGMT_SEND && s.cdw10[7:0] == IO_MGMT_MO_RUH &&
             (kind != SGL_TYPE_DATA_BLOCK || sgl.address[0]))
           return status_generic(SC_INVALID_FIELD);
-        if (walk && kind != SGL_TYPE_DATA_BLOCK && length > 0) return sgl_walk(sgl, length);
+        if (walk && kind != SGL_TYPE_DATA_BLOCK && length > 0) begin
+          data_walk = 1;
+          walk_link = sgl;
+        end
       end else begin
         u64 first = page - (s.dptr1 % page);
         if (s.dptr1[1:0] != 0) return status_generic(SC_PRP_OFFSET_INVALID);
@@ -584,7 +604,105 @@ package hal_tb_pkg;
         if (u64'(length) > first + page && s.dptr2[2:0] != 0)
           return status_generic(SC_PRP_OFFSET_INVALID);
       end
+      if (opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
+        bit meta_host = moves_metadata(s);
+        if (meta_host && s.cdw0.psdt != 2'b10 && s.mptr[1:0] != 0)
+          return status_generic(SC_INVALID_FIELD);
+        if (meta_host && s.cdw0.psdt == 2'b10 && s.mptr[3:0] != 0)
+          return status_generic(SC_INVALID_FIELD);
+        if (ns[nsid-1].pi_type == 1 && s.cdw12[26] && s.cdw14 != slba[31:0])
+          return status_specific(SC_INVALID_PI);
+        if (walk && meta_host && s.cdw0.psdt == 2'b10) begin
+          hal_sgl_desc_t meta_desc = host_memory.get_entry(s.mptr, 16);
+          if (host_memory.read_error_pending(s.mptr, 16)) return status_generic(SC_DATA_TRANSFER_ERROR);
+          if (meta_desc.sgl_id != {SGL_TYPE_DATA_BLOCK, SGL_SUBTYPE_ADDRESS})
+            return status_generic(SC_SGL_TYPE_INVALID);
+          if (u64'(meta_desc.length) < (nlb + 1) * 8)
+            return status_generic(SC_METADATA_SGL_LENGTH_INVALID);
+        end
+      end
+      if (data_walk) return sgl_walk(walk_link, length);
       return STATUS_SUCCESS;
+    endfunction
+
+    // metadata moves between the host and the block: Read or Write on a
+    // namespace with metadata, unless PRACT is set on a namespace with PI
+    function bit moves_metadata(hal_sqe_t s);
+      int nsid = s.nsid;
+      if (nsid < 1 || nsid > NUM_NS || !ns[nsid-1].meta) return 0;
+      if (!(s.cdw0.opc inside {OPC_IO_READ, OPC_IO_WRITE})) return 0;
+      return !(ns[nsid-1].pi_type != 0 && s.cdw12[29]);
+    endfunction
+
+    // metadata address of a command: MPTR, or the address of the data block
+    // descriptor at MPTR under PSDT 10b
+    function u64 metadata_address(hal_sqe_t s);
+      hal_sgl_desc_t meta_desc;
+      if (s.cdw0.psdt != 2'b10) return s.mptr;
+      meta_desc = host_memory.get_entry(s.mptr, 16);
+      return meta_desc.address;
+    endfunction
+
+    // protection information of a Read or Write that passed decode and the
+    // walk: the first failing block, the metadata each block carries to the
+    // back end (Write) or to the host (Read), and the status
+    function void pi_predict(hal_tb_cmd cmd);
+      hal_sqe_t s = cmd.sqe;
+      int n = int'(s.nsid) - 1;
+      int pi_type;
+      int lbads;
+      int bs;
+      int blocks;
+      u64 slba = {s.cdw11, s.cdw10};
+      hal_prinfo_t prinfo = s.cdw12[29:26];
+      logic [7:0] failed = 8'h00;
+      cmd.pi_fail_block = -1;
+      cmd.pi_unknown = 0;
+      cmd.be_meta.delete();
+      cmd.host_meta.delete();
+      cmd.meta_host = moves_metadata(s);
+      if (cmd.exp_status != STATUS_SUCCESS) return;
+      if (!(s.cdw0.opc inside {OPC_IO_READ, OPC_IO_WRITE}) || n < 0 || n >= NUM_NS || !ns[n].meta)
+        return;
+      cmd.meta_addr = cmd.meta_host ? metadata_address(s) : 0;
+      pi_type = ns[n].pi_type;
+      lbads = ns[n].lbads;
+      bs = 1 << lbads;
+      blocks = int'(s.cdw12[15:0]) + 1;
+      for (int k = 0; k < blocks; k++) begin
+        byte_q_t bytes;
+        logic [63:0] value;
+        logic [7:0] sc;
+        if (s.cdw0.opc == OPC_IO_WRITE) begin
+          for (int i = 0; i < bs; i++) bytes.push_back(cmd.data[k*bs+i]);
+          if (cmd.meta_host)
+            for (int i = 0; i < 8; i++)
+              value[8*i+:8] = host_memory.get_byte(cmd.meta_addr + u64'(8 * k + i));
+          else
+            value = hal_tb_pi_model::pack(pi.crc_bytes(bytes), s.cdw15[15:0],
+                                          hal_tb_pi_model::ref_for(pi_type, s.cdw14, k));
+          cmd.be_meta.push_back(value);
+          if (pi_type == 0 || prinfo.pract) continue;
+        end else begin
+          u64 lba = slba + u64'(k);
+          for (u64 a = lba << lbads; a < (lba + 1) << lbads; a += 64)
+            if (unknown.exists(hal_tb_media::key(n, a))) cmd.pi_unknown = 1;
+          if (pi.unknown.exists(hal_tb_pi_model::block_key(n, lba))) cmd.pi_unknown = 1;
+          value = pi.returned(n, lba, lbads, pi.golden(n, lba, lbads));
+          cmd.host_meta.push_back(value);
+          if (pi_type == 0 || failed != 0) continue;
+          for (int i = 0; i < bs; i++) bytes.push_back(golden.get_byte(n, (lba << lbads) + u64'(i)));
+        end
+        if (failed != 0) continue;
+        sc = hal_tb_pi_model::check_block(pi_type, prinfo, value, pi.crc_bytes(bytes), s.cdw14, k,
+                                          s.cdw15[15:0], s.cdw15[31:16]);
+        if (sc != 0) begin
+          failed = sc;
+          cmd.pi_fail_block = k;
+        end
+      end
+      if (failed != 0) cmd.exp_status = status_media(failed);
+      if (cmd.pi_unknown && pi_type != 0) cmd.exp_status_any = 1;
     endfunction
 
     // walk of an sgl list in host memory from a segment or last segment
@@ -818,6 +936,7 @@ package hal_tb_pkg;
       end
       cmd.fdp_status = cmd.exp_status;
       cmd.fdp_mps = mps;
+      pi_predict(cmd);
     endfunction
 
     // the status a tracked command completed with narrows the versions it
