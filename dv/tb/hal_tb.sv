@@ -466,11 +466,16 @@ module hal_tb;
   // host and firmware models, as classes so that their tasks compile once
   // instead of into every test that calls them
 
+  typedef class hal_tb_pi_check;
+  hal_tb_pi_check pi_check;
+
   `include "hal_tb_host.svh"
   `include "hal_tb_fw.svh"
 
   hal_tb_host host;
   hal_tb_fw fw;
+
+  `include "hal_tb_pi.svh"
 
   initial begin
     pcie_bme = '0;
@@ -654,6 +659,7 @@ module hal_tb;
   `include "hmb_tests.svh"
   `include "hmb_tests_system.svh"
   `include "hal_tests_flood.svh"
+  `include "hal_tests_pi.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -673,6 +679,7 @@ module hal_tb;
     if (test == null) test = select_hmb_test(name);
     if (test == null) test = select_hmb_system_test(name);
     if (test == null) test = select_flood_test(name);
+    if (test == null) test = select_pi_test(name);
     return test;
   endfunction
 
