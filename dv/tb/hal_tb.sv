@@ -660,6 +660,7 @@ module hal_tb;
   `include "hmb_tests_system.svh"
   `include "hal_tests_flood.svh"
   `include "hal_tests_pi.svh"
+  `include "hal_tests_pi_perf.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -680,6 +681,7 @@ module hal_tb;
     if (test == null) test = select_hmb_system_test(name);
     if (test == null) test = select_flood_test(name);
     if (test == null) test = select_pi_test(name);
+    if (test == null) test = select_pi_perf_test(name);
     return test;
   endfunction
 

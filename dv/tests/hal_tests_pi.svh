@@ -27,6 +27,8 @@
     endtask
 
     task start_pi(int nsq = 8, int ncq = 4);
+      byte_q_t check_string = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+      tb_check(model.pi.crc_bytes(check_string) == 16'hD0DB, "the model's guard of 123456789 is not D0DBh");
       boot();
       format_all();
       setup_function(0, 0, 8, 0, 4, 0, 5);
