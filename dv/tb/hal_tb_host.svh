@@ -14,6 +14,9 @@
     hal_tb_cmd last_cmd;
     hal_tb_cmd history[$];
     bit keep_history = 0;
+    // every Read, Write and Write Zeroes built on a namespace with metadata
+    // gets PI fields and a metadata buffer
+    bit pi_auto = 0;
 
     logic [NUM_FN-1:0] bme_o;
     logic [NUM_FN-1:0] msix_en_o;
@@ -994,6 +997,7 @@
         default: ;
       endcase
       expect_io(cmd);
+      if (pi_auto) pi_check.apply_auto(cmd);
       return cmd;
     endfunction
 
@@ -1010,6 +1014,9 @@
     int random_invalid_pid_pct = 20;
     int random_status_pct = 0;
     int random_update_pct = 0;
+    // Read, Write and Write Zeroes moved to a namespace of the same block
+    // size with metadata (nsid 3 to 10), with random PI fields
+    int random_pi_pct = 0;
 
     // an identifier of the namespace under the current configuration
     function logic [PID_W-1:0] random_pid(int nsid, bit valid);
@@ -1084,7 +1091,13 @@
       else opcode = OPC_IO_DSM;
       if (opcode == OPC_IO_DSM) nlb = $urandom_range(15);
       if (opcode inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES}) offset = 0;
-      cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form, 8 * $urandom_range(511));
+      if (random_pi_pct > 0 && opcode inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} &&
+          $urandom_range(99) < random_pi_pct) begin
+        cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid + 2 + 2 * $urandom_range(3), offset, form,
+                     8 * $urandom_range(511));
+        pi_check.apply_random(cmd);
+      end else
+        cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form, 8 * $urandom_range(511));
       if (random_placed_pct > 0 && opcode inside {OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} &&
           $urandom_range(99) < random_placed_pct) begin
         cmd.sqe.cdw12[23:20] = DTYPE_PLACEMENT;

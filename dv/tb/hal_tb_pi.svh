@@ -84,6 +84,25 @@
       host.expect_io(cmd);
     endfunction
 
+    logic [3:0] auto_prinfo = 4'b0111;
+
+    function void apply_auto(hal_tb_cmd cmd);
+      int n = int'(cmd.sqe.nsid) - 1;
+      if (n < 0 || n >= NUM_NS || !model.ns[n].meta) return;
+      if (!(cmd.sqe.cdw0.opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES})) return;
+      apply(cmd, auto_prinfo, cmd.sqe.cdw10, 16'h0000, 16'hFFFF, 0, 8 * $urandom_range(64));
+    endfunction
+
+    // random PI fields: mostly an ILBRT that passes check 19, a tag mask of
+    // one of three kinds, the metadata descriptor for some SGL commands
+    function void apply_random(hal_tb_cmd cmd);
+      logic [31:0] ilbrt = cmd.sqe.cdw10 + (($urandom_range(15) == 0) ? 1 : 0);
+      logic [15:0] lbatm = ($urandom_range(2) == 0) ? 16'h0000 : ($urandom_range(1) ? 16'hFFFF : 16'h00FF);
+      bit sgl_meta = (cmd.sqe.cdw0.psdt != 2'b00) && $urandom_range(1);
+      apply(cmd, 4'($urandom_range(15)), ilbrt, ($urandom_range(3) == 0) ? 16'($urandom()) : 16'h0000,
+            lbatm, sgl_meta, sgl_meta ? $urandom_range(63) : 4 * $urandom_range(127));
+    endfunction
+
     // a wrong field in the host metadata of block k of a Write
     function void spoil(hal_tb_cmd cmd, int k, pi_field_e field);
       u64 address = cmd.meta_addr + u64'(8 * k);
