@@ -337,6 +337,76 @@ error on every beat of a read that failed anywhere. The unit tests
 ``hmb_unit_statuses``, ``hmb_unit_reset``, ``hmb_unit_reset_pulse`` and
 ``hmb_unit_window_order`` cover them.
 
+End-to-end protection information
+---------------------------------
+
+The protection information section of the plan was reviewed before its RTL
+was written, in the same way as the buffer section. Each fault below was
+shown with its failing case and fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PI1
+     - A Write of 16 blocks of 512 bytes at PRP1 offset 100h. Chunk 8
+       (offsets 3840 to 4351) ends block 7 and starts block 8, so the
+       metadata of blocks 8 to 15 is read before it and, with one metadata
+       beat per function, overwrites that of blocks 0 to 7. Block 7 is then
+       checked against, or stored with, the metadata of block 15.
+     - high
+     - Each function keeps two metadata beats, for the group in use and the
+       next one, and frees a group at the last beat of its eighth block.
+     - ``pi_prp_offset``
+   * - PI2
+     - A 4 KiB Read arrives as one packet and block 2 fails its guard.
+       Dropping the rest of the packet hides TLAST from the chunker, which
+       holds a chunk buffer for ever, and dropping beats that ``hal_be_port``
+       has already counted leaves the tag's data count at 1, so the command
+       never completes.
+     - high
+     - A failed check never removes counted beats. The rest of the packet
+       passes with its bytes marked not to be written, and the tag is marked
+       errored in ``hal_be_port``, which drops its later packets at the input.
+     - ``pi_read_packet_fail``
+   * - PI3
+     - A Write whose SGL data block starts at 1_0001h cuts chunks at offsets
+       511 and 512, so runs of valid byte lanes are not dword aligned. A
+       dword-granular guard network stores a wrong guard with PRACT set, or
+       fails a good Write with 82h.
+     - high
+     - The guard network takes any run of valid byte lanes, and the proof
+       covers byte runs.
+     - ``pi_sgl_odd``
+   * - PI4
+     - An FLR of a function with a PI Write in flight. Its busy flag falls
+       when the last beat leaves the mover, so the abort to the back end
+       overtakes beats still inside ``hal_pi``. A metadata chunk, which never
+       becomes a packet, keeps the busy flag high for ever. An RUH Update
+       completed early frees its translation row before its last beats reach
+       the translation.
+     - high
+     - Busy and ``h2d_done`` are taken at the output of ``hal_pi``, and a
+       metadata chunk ends its share of the busy flag when ``hal_pi``
+       consumes it.
+     - ``pi_flr_inflight``
+   * - PI5
+     - An 8 KiB read packet of sixteen 512-byte blocks ends sixteen blocks,
+       so gathering a packet's metadata needs 128 bytes, and a 128 KiB packet
+       2 KiB, more than one 512-byte DMA request.
+     - medium
+     - Gathered metadata writes close after eight blocks, at a 512-byte host
+       boundary and at the packet's end.
+     - ``pi_long_packets``
+
+The tests in the last column were written before the RTL of ``hal_pi`` was
+merged, and were run only against the design without it.
+
 Protocol model
 --------------
 

@@ -188,6 +188,8 @@
 #define HAL_FW_CFG_ERROR_FDP_WIDTH        1u
 #define HAL_FW_CFG_ERROR_HMB_SHIFT        9u
 #define HAL_FW_CFG_ERROR_HMB_WIDTH        1u
+#define HAL_FW_CFG_ERROR_NS_FORMAT_SHIFT  10u
+#define HAL_FW_CFG_ERROR_NS_FORMAT_WIDTH  1u
 
 #define HAL_FW_US_PRESCALE_VALUE_SHIFT    0u
 #define HAL_FW_US_PRESCALE_VALUE_WIDTH    16u
@@ -262,6 +264,10 @@
 #define HAL_FW_NS_FORMAT      0x08u
 #define HAL_FW_NS_LBADS_SHIFT 0u
 #define HAL_FW_NS_LBADS_WIDTH 4u
+#define HAL_FW_NS_META_SHIFT  4u
+#define HAL_FW_NS_META_WIDTH  1u
+#define HAL_FW_NS_PI_SHIFT    8u
+#define HAL_FW_NS_PI_WIDTH    2u
 #define HAL_FW_NS_VALID_SHIFT 31u
 #define HAL_FW_NS_VALID_WIDTH 1u
 
@@ -500,6 +506,16 @@
 #define HAL_STATUS_MORE_WIDTH             1u
 #define HAL_STATUS_DNR_SHIFT              14u
 #define HAL_STATUS_DNR_WIDTH              1u
+
+/* status code types, and the status codes of metadata and protection information */
+#define HAL_SCT_GENERIC                   0x0u
+#define HAL_SCT_CMD_SPECIFIC              0x1u
+#define HAL_SCT_MEDIA                     0x2u
+#define HAL_SC_METADATA_SGL_LENGTH_INVALID 0x10u
+#define HAL_SC_INVALID_PI                 0x81u
+#define HAL_SC_GUARD_CHECK                0x82u
+#define HAL_SC_APP_TAG_CHECK              0x83u
+#define HAL_SC_REF_TAG_CHECK              0x84u
 
 #define HAL_FW_MOVE_LENGTH_SHIFT          0u
 #define HAL_FW_MOVE_LENGTH_WIDTH          13u
