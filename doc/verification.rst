@@ -993,8 +993,10 @@ End-to-end protection information
 
 The tests of protection information are in ``dv/tests/pi.list``. They use
 the namespaces that ``boot`` sets up (1 and 2, without metadata) and eight
-more that each test formats: nsid 3 to 8 hold PI type 1, 2 and 3 and nsid 9
-and 10 hold metadata without PI, each pair with 512-byte and 4 KiB blocks.
+more that each test formats: nsid 3 to 8 hold PI type 1, 2 and 3 and nsid 11
+and 12 hold metadata without PI, each pair with 512-byte and 4 KiB blocks.
+Namespaces 9 and 10 stay invalid, because the random tests use nsid 9 as an
+invalid namespace.
 Firmware writes the rows through ``FW_NS_FORMAT`` and the model takes the
 same values.
 
@@ -1089,28 +1091,29 @@ test                             stimulus and expected result                   
 ``pi_read_packet_fail``          32-block Reads in 4 KiB packets failing in block 2, 7,  PI2
                                  8 and 31, then 24 Reads of two functions with failing
                                  ones among them, then 200 random commands of function 1
-``pi_sgl_odd``                   SGL data blocks at odd addresses and lists of blocks of PI3
-                                 odd lengths, PRACT set and clear, and a wrong last guard
+``pi_sgl_odd``                   SGL data blocks at odd addresses and lists of blocks    PI3
+                                 of odd lengths, PRACT set and clear, and a wrong last
+                                 guard
 ``pi_flr_inflight``              FLR of function 3 with 128 KiB PI Writes in flight,     PI4
                                  then Writes and Reads of that function; RUH Updates of
                                  1 KiB that complete early beside PI Writes
 ``pi_long_packets``              128 KiB Reads of 512-byte blocks in packets of 8 KiB    PI5
                                  and of 128 KiB, with the metadata buffer at offsets 0,
                                  1F0h, 1FCh and FF8h, and a failing block 200
-``pi_ns_format``                 format rows with and without metadata and PI; PI type   interface spec
-                                 without metadata is rejected with ``CFG_ERROR_NS_FORMAT``
-                                 and leaves the row as it was
+``pi_ns_format``                 format rows with and without metadata and PI; a PI      interface spec
+                                 type without metadata is rejected with
+                                 ``CFG_ERROR_NS_FORMAT`` and leaves the row as it was
 ``pi_reset_access``              a format row written at once after ``rst_ni``, and PI   requirements
                                  Writes and Reads at once after an FLR that stopped a
                                  128 KiB PI Write
 ``pi_vf_reset_latency``          ``vf_reset_latency`` (its FLR part) with namespace 1    requirements
                                  formatted with PI type 1 and every command carrying PI
                                  fields and metadata
-``random_mixed``                 gains namespaces 3 to 10 and moves a quarter of its     requirements
-                                 Reads, Writes and Write Zeroes to them with random
-                                 PRINFO, LBAT, LBATM, an ILBRT that fails check 19 one
-                                 time in 16, and the metadata descriptor on some SGL
-                                 commands
+``random_mixed``                 gains namespaces 3 to 8, 11 and 12, and moves a quarter requirements
+                                 of its Reads, Writes and Write Zeroes to them with
+                                 random PRINFO, LBAT, LBATM, an ILBRT that fails check
+                                 19 one time in 16, and the metadata descriptor on some
+                                 SGL commands
 ================================ ======================================================= =================
 
 ============================================ ============================ ==============

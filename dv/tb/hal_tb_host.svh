@@ -1015,7 +1015,8 @@
     int random_status_pct = 0;
     int random_update_pct = 0;
     // Read, Write and Write Zeroes moved to a namespace of the same block
-    // size with metadata (nsid 3 to 10), with random PI fields
+    // size with PI (nsid 3 to 8) or metadata alone (11 and 12), with random
+    // PI fields
     int random_pi_pct = 0;
 
     // an identifier of the namespace under the current configuration
@@ -1093,8 +1094,9 @@
       if (opcode inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES}) offset = 0;
       if (random_pi_pct > 0 && opcode inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES} &&
           $urandom_range(99) < random_pi_pct) begin
-        cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid + 2 + 2 * $urandom_range(3), offset, form,
-                     8 * $urandom_range(511));
+        int choice = $urandom_range(3);
+        cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid + ((choice == 3) ? 10 : 2 + 2 * choice), offset,
+                     form, 8 * $urandom_range(511));
         pi_check.apply_random(cmd);
       end else
         cmd = io_cmd(fn, sqid, opcode, slba, nlb, nsid, offset, form, 8 * $urandom_range(511));

@@ -219,10 +219,10 @@
       host.random_placed_pct = 30;
       host.random_pi_pct = 25;
       for (int t = 0; t < 4; t++) begin
-        fw.namespace(2 + 2 * ((t == 0) ? 3 : t - 1), 64'h10_0000, LBADS_512, 1, 1, t);
-        fw.namespace(3 + 2 * ((t == 0) ? 3 : t - 1), 64'h4_0000, LBADS_4K, 1, 1, t);
+        fw.namespace((t == 0) ? 10 : 2 * t, 64'h10_0000, LBADS_512, 1, 1, t);
+        fw.namespace((t == 0) ? 11 : 2 * t + 1, 64'h4_0000, LBADS_4K, 1, 1, t);
       end
-      for (int f = 0; f < NUM_FN; f++) fw.attach(f, 16'h03FF);
+      for (int f = 0; f < NUM_FN; f++) fw.attach(f, 16'h0CFF);
       host.random_status_pct = 3;
       host.random_update_pct = 3;
       be.ruh_gap_pct = $urandom_range(30);

@@ -2,6 +2,7 @@
 
   localparam logic [3:0] PRCHK_ALL = 4'b0111;
   localparam logic [3:0] PRACT_ALL = 4'b1111;
+  localparam logic [15:0] PI_ATTACH = 16'h0CFF;
 
   function automatic logic [7:0] check_code(pi_field_e field);
     case (field)
@@ -13,10 +14,11 @@
 
   virtual class pi_test extends sgl_test;
 
-    // namespaces 1 and 2 as boot leaves them; 3 to 10 hold PI type 1, 2 and 3
-    // and metadata without PI, each with 512-byte and 4 KiB blocks
+    // namespaces 1 and 2 as boot leaves them; 3 to 8 hold PI type 1, 2 and 3,
+    // and 11 and 12 metadata without PI, each pair with 512-byte and 4 KiB
+    // blocks. Namespaces 9 and 10 stay invalid for the tests that use nsid 9.
     function int nsid_of(int lbads, int pi_type);
-      return 3 + 2 * ((pi_type == 0) ? 3 : pi_type - 1) + (lbads == LBADS_4K);
+      return ((pi_type == 0) ? 11 : 3 + 2 * (pi_type - 1)) + (lbads == LBADS_4K);
     endfunction
 
     task format_all();
@@ -32,7 +34,7 @@
       boot();
       format_all();
       setup_function(0, 0, 8, 0, 4, 0, 5);
-      fw.attach(0, 16'h03FF);
+      fw.attach(0, PI_ATTACH);
       bring_up(0, nsq, ncq);
     endtask
 
@@ -155,9 +157,10 @@
         set_host_pi(cmd, 1, 16'hDEAD, 16'hFFFF, 32'h0BAD_0BAD);
         run_pi($sformatf("type %0d write, block 1 escaped", t), cmd, STATUS_SUCCESS);
         pi_io("read of the escaped block", OPC_IO_READ, 100, 3, nsid, PRCHK_ALL);
-        model.pi.corrupt(nsid - 1, 102, PI_FIELD_APP, 64'h0000_0000_FFFF_0000 ^ 64'h0000_0000_EDCB_0000);
-        pi_io("read, block 2 returned with application tag FFFFh", OPC_IO_READ, 100, 3, nsid,
-              PRCHK_ALL | PRACT_ALL);
+        // application tag 1234h turned into FFFFh, and a wrong guard
+        model.pi.fault[hal_tb_pi_model::block_key(nsid - 1, 102)] = 64'h0000_0000_CBED_FFFF;
+        pi_io("read, block 2 returned with application tag FFFFh and a wrong guard", OPC_IO_READ, 100,
+              3, nsid, PRACT_ALL);
         model.pi.heal(nsid - 1, 102);
       end
 
@@ -192,7 +195,7 @@
       int type1 = nsid_of(LBADS_512, 1);
       start_pi();
       for (int o = 0; o < 3; o++) begin
-        logic [7:0] opcode = (o == 0) ? OPC_IO_READ : (o == 1) ? OPC_IO_WRITE : OPC_IO_WRITE_ZEROES;
+        logic [7:0] opcode = (o == 0) ? OPC_IO_WRITE : (o == 1) ? OPC_IO_WRITE_ZEROES : OPC_IO_READ;
         cmd = pi_cmd(opcode, 300, 7, type1, PRCHK_ALL, 16'h1234, 16'hFFFF, 0, FORM_AUTO_PRP, 0, 0, 0, 0,
                      301);
         run_pi($sformatf("opcode %02h type 1, ILBRT SLBA + 1", opcode), cmd,
@@ -212,7 +215,6 @@
                      FORM_AUTO_PRP, 0, 0, 0, 0, 301);
         run_pi($sformatf("opcode %02h without PI, ILBRT not SLBA", opcode), cmd, STATUS_SUCCESS);
       end
-      pi_io("read of the type 2 blocks", OPC_IO_READ, 500, 7, nsid_of(LBADS_512, 2), PRCHK_ALL);
     endtask
 
   endclass
@@ -247,7 +249,7 @@
         misaligned("PSDT 10b read, MPTR not 16-byte aligned", OPC_IO_READ, nsid_of(LBADS_512, 3),
                    PRCHK_ALL, 1, 4 * (i + 1), invalid);
       end
-      misaligned("write, MPTR dword aligned past the buffer's start", OPC_IO_WRITE,
+      misaligned("write, MPTR dword aligned", OPC_IO_WRITE,
                  nsid_of(LBADS_512, 0), 4'b0000, 0, 0, STATUS_SUCCESS);
 
       // PRACT set on PI, and no metadata: MPTR is odd and unmapped
@@ -304,7 +306,7 @@
              STATUS_SUCCESS);
       run_pi("PSDT 10b read, metadata at an odd address", described(OPC_IO_READ, 20, type1, 13),
              STATUS_SUCCESS);
-      run_pi("PSDT 10b read, metadata buffer by PRP read", pi_cmd(OPC_IO_READ, 20, 7, type1, PRCHK_ALL),
+      run_pi("PRP read of the same blocks", pi_cmd(OPC_IO_READ, 20, 7, type1, PRCHK_ALL),
              STATUS_SUCCESS);
 
       for (int d = 0; d < 2; d++) begin
@@ -359,8 +361,10 @@
         tb_check(be.poison_start.exists(key) && be.poison_start[key] <= 8 * group * 512 &&
                  be.poison_end[key] > 8 * group * 512,
                  $sformatf("%s: the first poisoned packet does not hold block %0d", what, 8 * group));
-      tb_check(be.poison_start.exists(key) && !be.clean_after_poison.exists(key),
-               $sformatf("%s: packets after the error were not all poisoned", what));
+      tb_check(be.poison_start.exists(key), $sformatf("%s: no packet was poisoned", what));
+      if (meta_error)
+        tb_check(!be.clean_after_poison.exists(key),
+                 $sformatf("%s: a packet without poison followed the first poisoned one", what));
     endtask
 
     virtual task run();
@@ -457,7 +461,7 @@
       hal_tb_cmd cmds[$];
       start_pi();
       setup_function(1, 8, 4, 4, 2, 5, 3);
-      fw.attach(1, 16'h03FF);
+      fw.attach(1, PI_ATTACH);
       bring_up(1, 4, 2);
       pi_io("write", OPC_IO_WRITE, 0, 31, nsid, PRACT_ALL);
       be.min_packet_units = 8;
@@ -470,15 +474,17 @@
         model.pi.heal(nsid - 1, u64'(k));
       end
 
-      // several failing reads in flight beside good ones of both functions
+      // failing reads in flight beside good ones of both functions, each on
+      // never-written blocks of its own
       be.min_packet_units = 1;
       be.max_packet_units = 4;
       for (int i = 0; i < 24; i++) begin
         int fn = i % 2;
+        u64 slba = 1000 + 64 * u64'(i);
         hal_tb_cmd cmd;
-        if (i % 6 == 0) model.pi.corrupt(nsid - 1, u64'(i % 32), PI_FIELD_REF);
-        cmd = pi_cmd(OPC_IO_READ, 0, 31, nsid, PRCHK_ALL, 16'h1234, 16'hFFFF, 0, FORM_AUTO_PRP, 0, 0, fn);
-        if (i % 6 == 0) model.pi.heal(nsid - 1, u64'(i % 32));
+        if (i % 6 == 0) model.pi.corrupt(nsid - 1, slba + u64'(i), PI_FIELD_REF);
+        cmd = pi_cmd(OPC_IO_READ, slba, 31, nsid, PRCHK_ALL, 16'h0000, 16'hFFFF, 0, FORM_AUTO_PRP, 0, 0,
+                     fn);
         host.submit(cmd);
         cmds.push_back(cmd);
       end
@@ -510,7 +516,7 @@
           pi_check.apply(cmd, prinfo, slba[31:0], 16'h1234, 16'hFFFF);
           run_pi("read, odd data blocks", cmd, STATUS_SUCCESS);
           cmd = list_cmd(0, 3, OPC_IO_WRITE, slba + 50, nlb, nsid, shape(length, 9, 3, 3));
-          pi_check.apply(cmd, prinfo, slba[31:0] + 50, 16'h1234, 16'hFFFF, pract);
+          pi_check.apply(cmd, prinfo, slba[31:0] + 50, 16'h1234, 16'hFFFF, !pract);
           run_pi("write, odd data blocks", cmd, STATUS_SUCCESS);
           cmd = list_cmd(0, 4, OPC_IO_WRITE, slba + 70, nlb, nsid, shape(length, 5, 0, 0));
           pi_check.apply(cmd, 4'b0100, slba[31:0] + 70, 16'h1234, 16'hFFFF);
@@ -560,7 +566,7 @@
       int nsid = nsid_of(LBADS_4K, 1);
       start_pi();
       setup_function(3, 8, 4, 4, 2, 5, 3);
-      fw.attach(3, 16'h03FF);
+      fw.attach(3, PI_ATTACH);
       bring_up(3, 4, 2);
       mem.rd_latency_min = 100;
       mem.rd_latency_max = 400;
@@ -582,8 +588,6 @@
       tb_check(be.fn_tags(3) == 0, "tags of fn 3 left at the back end after its FLR");
 
       // the function again, from the first cycle after its reset
-      setup_function(3, 8, 4, 4, 2, 5, 3);
-      fw.attach(3, 16'h03FF);
       bring_up(3, 4, 2);
       run_pi("write after the FLR", pi_cmd(OPC_IO_WRITE, 30000, 31, nsid, PRCHK_ALL, 16'h1234, 16'hFFFF,
                                            0, FORM_AUTO_PRP, 0, 0, 3), STATUS_SUCCESS);

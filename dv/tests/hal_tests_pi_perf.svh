@@ -67,7 +67,7 @@
       boot();
       format_all();
       setup_function(0, 0, 64, 0, 16, 0, 17, 64, 1024, 8, 64);
-      fw.attach(0, 16'h03FF);
+      fw.attach(0, PI_ATTACH);
       bring_up(0, 64, 16, 64, 256);
       be.latency_min = 2000;
       be.latency_max = 2000;
