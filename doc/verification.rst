@@ -1106,6 +1106,9 @@ test                             stimulus and expected result                   
 ``pi_reset_access``              a format row written at once after ``rst_ni``, and PI   requirements
                                  Writes and Reads at once after an FLR that stopped a
                                  128 KiB PI Write
+``pi_status_precedence``         Reads and Writes with a back-end error status, a        interface spec
+                                 failing block and a host data error in turn: Data
+                                 Transfer Error over the PI status over the back end's
 ``pi_vf_reset_latency``          ``vf_reset_latency`` (its FLR part) with namespace 1    requirements
                                  formatted with PI type 1 and every command carrying PI
                                  fields and metadata

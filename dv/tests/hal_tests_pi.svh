@@ -705,6 +705,57 @@
 
   endclass
 
+  // completion status: Data Transfer Error over the PI status over the back
+  // end's status
+  class test_pi_status_precedence extends pi_test;
+
+    // the back end completes the command with an error after moving all data
+    function void back_end_error(hal_tb_cmd cmd);
+      u64 key = be.error_key(cmd.nsid - 1, cmd.slba);
+      be.error_status[key] = status_media(8'h81);
+      be.error_after[key] = cmd.length;
+    endfunction
+
+    virtual task run();
+      int nsid = nsid_of(LBADS_512, 1);
+      hal_tb_cmd cmd;
+      start_pi();
+      pi_io("write", OPC_IO_WRITE, 0, 15, nsid, PRACT_ALL);
+
+      cmd = pi_cmd(OPC_IO_READ, 0, 15, nsid, PRCHK_ALL);
+      back_end_error(cmd);
+      host.run(cmd);
+      expect_status("read with a back-end error", status_media(8'h81));
+
+      model.pi.corrupt(nsid - 1, 9, PI_FIELD_GUARD);
+      cmd = pi_cmd(OPC_IO_READ, 0, 15, nsid, PRCHK_ALL);
+      back_end_error(cmd);
+      run_pi("read with a back-end error and a wrong guard", cmd, status_media(SC_GUARD_CHECK));
+
+      cmd = pi_cmd(OPC_IO_READ, 0, 15, nsid, PRCHK_ALL);
+      host_memory.write_error_lines[cmd.data_regions[0].base >> 6] = 1;
+      cmd.exp_status = status_generic(SC_DATA_TRANSFER_ERROR);
+      host.run(cmd);
+      expect_status("read with a host write error and a wrong guard", status_generic(SC_DATA_TRANSFER_ERROR));
+      model.pi.heal(nsid - 1, 9);
+
+      cmd = pi_cmd(OPC_IO_WRITE, 100, 15, nsid, PRCHK_ALL);
+      pi_check.spoil(cmd, 12, PI_FIELD_APP);
+      back_end_error(cmd);
+      run_pi("write with a back-end error and a wrong application tag", cmd,
+             status_media(SC_APP_TAG_CHECK));
+
+      cmd = pi_cmd(OPC_IO_WRITE, 200, 15, nsid, PRCHK_ALL);
+      pi_check.spoil(cmd, 12, PI_FIELD_APP);
+      host_memory.read_error_lines[(cmd.data_regions[0].base >> 6) + 2] = 1;
+      cmd.exp_status = status_generic(SC_DATA_TRANSFER_ERROR);
+      host.run(cmd);
+      expect_status("write with a host read error and a wrong application tag",
+                    status_generic(SC_DATA_TRANSFER_ERROR));
+    endtask
+
+  endclass
+
   function automatic hal_test select_pi_test(string name);
     case (name)
       "pi_prinfo_matrix": begin
@@ -765,6 +816,10 @@
       end
       "pi_ns_format": begin
         test_pi_ns_format test = new();
+        return test;
+      end
+      "pi_status_precedence": begin
+        test_pi_status_precedence test = new();
         return test;
       end
       "pi_reset_access": begin
