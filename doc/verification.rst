@@ -1089,8 +1089,10 @@ test                             stimulus and expected result                   
                                  100h, checked and generated, and a wrong guard in
                                  blocks 7, 8 and 15
 ``pi_read_packet_fail``          32-block Reads in 4 KiB packets failing in block 2, 7,  PI2
-                                 8 and 31, then 24 Reads of two functions with failing
-                                 ones among them, then 200 random commands of function 1
+                                 8 and 31, then 24 Reads of two functions on 512-byte
+                                 and 4 KiB blocks in packets interleaved with other
+                                 tags, failing ones among them, then 200 random
+                                 commands of function 1
 ``pi_sgl_odd``                   SGL data blocks at odd addresses and lists of blocks    PI3
                                  of odd lengths, PRACT set and clear, and a wrong last
                                  guard

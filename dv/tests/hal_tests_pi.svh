@@ -475,16 +475,20 @@
       end
 
       // failing reads in flight beside good ones of both functions, each on
-      // never-written blocks of its own
+      // never-written blocks of its own; 4 KiB blocks span packets of 512
+      // bytes to 2 KiB interleaved with other tags
       be.min_packet_units = 1;
       be.max_packet_units = 4;
       for (int i = 0; i < 24; i++) begin
         int fn = i % 2;
+        bit wide = (i % 4 >= 2);
+        int read_nsid = wide ? nsid_of(LBADS_4K, 2) : nsid;
+        int nlb = wide ? 3 : 31;
         u64 slba = 1000 + 64 * u64'(i);
         hal_tb_cmd cmd;
-        if (i % 6 == 0) model.pi.corrupt(nsid - 1, slba + u64'(i), PI_FIELD_REF);
-        cmd = pi_cmd(OPC_IO_READ, slba, 31, nsid, PRCHK_ALL, 16'h0000, 16'hFFFF, 0, FORM_AUTO_PRP, 0, 0,
-                     fn);
+        if (i % 3 == 0) model.pi.corrupt(read_nsid - 1, slba + u64'(i % (nlb + 1)), PI_FIELD_REF);
+        cmd = pi_cmd(OPC_IO_READ, slba, nlb, read_nsid, PRCHK_ALL, 16'h0000, 16'hFFFF, 0, FORM_AUTO_PRP,
+                     0, 0, fn);
         host.submit(cmd);
         cmds.push_back(cmd);
       end
