@@ -167,6 +167,11 @@
       fork
         watch();
       join_none
+      // whole read bursts in issue order and prompt credits, so that only
+      // the block's own path varies between the two namespaces
+      mem.interleave = 0;
+      be.credit_delay_min = 2;
+      be.credit_delay_max = 2;
       mem.rd_latency_min = 100;
       mem.rd_latency_max = 100;
       be.latency_min = 100;
