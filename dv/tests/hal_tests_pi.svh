@@ -728,6 +728,7 @@
 
       cmd = pi_cmd(OPC_IO_READ, 0, 15, nsid, PRCHK_ALL);
       back_end_error(cmd);
+      cmd.exp_status = status_media(8'h81);
       host.run(cmd);
       expect_status("read with a back-end error", status_media(8'h81));
 
