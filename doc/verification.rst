@@ -1111,6 +1111,8 @@ metadata buffer              the buffer is a host memory region of its command o
                              may read it and a Read may write it, and it is removed at the
                              completion; a command without metadata points MPTR at unmapped
                              memory, so any access to it is reported
+metadata ahead of data       no host read of a Write's data that holds a byte of block 8j is
+                             issued before the reads of the metadata of blocks 8j to 8j + 7
 metadata write shape         every metadata write holds 8 to 64 bytes in one run, on whole
                              blocks of the buffer, inside one 512-byte host window
 ============================ ===============================================================

@@ -205,6 +205,7 @@ module hal_tb_host_mem
           if (region.fn == fn) begin
             ok = 1;
             region.fetch_count++;
+            if (region.kind != RG_LIST) model.pi.note_read(region, first, first + 63);
           end
         end else if (region.kind == RG_HMB || region.kind == RG_HMB_LIST) begin
           if (region.fn == fn && region.active) begin

@@ -138,6 +138,37 @@
       fault[block_key(ns, lba)] = bits & field_mask(field);
     endfunction
 
+    // a Write reads the metadata of blocks 8j to 8j + 7 before any data of
+    // block 8j; called for every host read beat that touches a buffer
+    function void note_read(hal_tb_region region, u64 first, u64 last);
+      hal_tb_cmd cmd = region.cmd;
+      u64 low = (first > region.base) ? first : region.base;
+      u64 high = (last < region.base + region.size - 1) ? last : region.base + region.size - 1;
+      int offset = 0;
+      if (cmd == null || !cmd.meta_host || cmd.dir != DIR_H2D || cmd.meta_region == null || low > high)
+        return;
+      if (region.kind == RG_META) begin
+        for (u64 a = low; a <= high; a++) cmd.meta_read[int'((a - cmd.meta_addr) / META_GROUP_BYTES)]++;
+        return;
+      end
+      foreach (cmd.data_regions[i]) begin
+        if (cmd.data_regions[i] == region) break;
+        offset += int'(cmd.data_regions[i].size);
+      end
+      offset += int'(low - region.base);
+      for (int b = offset >> cmd.meta_lbads; b <= (offset + int'(high - low)) >> cmd.meta_lbads; b++) begin
+        int group = b / META_GROUP_BLOCKS;
+        int left = cmd.meta_blocks - META_GROUP_BLOCKS * group;
+        int need = PI_BYTES * ((left < META_GROUP_BLOCKS) ? left : META_GROUP_BLOCKS);
+        if (!cmd.meta_read.exists(group) || cmd.meta_read[group] < need) begin
+          tb_error($sformatf("%s: data of block %0d read at %h before the metadata of its group (%0d of %0d bytes)",
+                             cmd.describe(), b, low, cmd.meta_read.exists(group) ? cmd.meta_read[group] : 0,
+                             need));
+          cmd.meta_read[group] = need;
+        end
+      end
+    endfunction
+
     function void heal(int ns, u64 lba);
       fault.delete(block_key(ns, lba));
     endfunction

@@ -385,6 +385,10 @@ package hal_tb_pkg;
     bit pi_unknown;
     logic [63:0] be_meta[$];
     logic [63:0] host_meta[$];
+    int meta_lbads;
+    int meta_blocks;
+    // metadata bytes of each group of eight blocks read from the host
+    int meta_read[int];
 
     function string describe();
       return $sformatf("%s fn %0d sq %0d cid %0d opc %02h", name, fn, sqid, cid, sqe.cdw0.opc);
@@ -669,6 +673,9 @@ package hal_tb_pkg;
       lbads = ns[n].lbads;
       bs = 1 << lbads;
       blocks = int'(s.cdw12[15:0]) + 1;
+      cmd.meta_lbads = lbads;
+      cmd.meta_blocks = blocks;
+      cmd.meta_read.delete();
       for (int k = 0; k < blocks; k++) begin
         byte_q_t bytes;
         logic [63:0] value;
