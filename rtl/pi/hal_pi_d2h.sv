@@ -42,10 +42,9 @@ module hal_pi_d2h
 
   localparam int unsigned GatherBytes = 2 * HOST_STRB_W;
   localparam int unsigned PositionWidth = $clog2(GatherBytes);
-  localparam int unsigned GatherCountWidth = $clog2(META_GROUP_BLOCKS + 1);
 
   typedef logic [GatherBytes-1:0][7:0] gather_t;
-  typedef logic [GatherCountWidth-1:0] gather_count_t;
+  typedef logic [META_LEN_W-1:0] meta_length_t;
 
   logic advance;
   logic accept;
@@ -56,8 +55,6 @@ module hal_pi_d2h
   pi_beat_t position_q;
   pi_beat_t beat_index;
 
-  // hold the stream while the metadata write is taken and stage 3 may close another
-  assign advance = (!out_valid_o || out_ready_i) && !meta_stall;
   assign accept = in_valid_i && advance;
   assign in_ready_o = advance;
   assign beat_index = pi_beat_t'(in_i.offset >> 6) + position_q;
@@ -285,7 +282,6 @@ module hal_pi_d2h
     s3_out.meta_chunk = 1'b0;
   end
 
-  assign meta_stall = meta_wr_valid_o && !meta_wr_ready_i && s3_may_close;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,77 +300,121 @@ module hal_pi_d2h
   // (addr % 64) + i of the two host beats
   logic gather_valid_q;
   haddr_t gather_addr_q;
-  gather_count_t gather_count_q;
+  meta_length_t gather_length_q;
   gather_t gather_data_q;
 
   logic append;
+  logic straddle;
   logic close;
+  logic rest_close;
   haddr_t start_addr;
-  gather_count_t count_before;
-  gather_count_t count_after;
+  haddr_t rest_addr;
+  logic [3:0] head;
+  logic [3:0] tail;
+  meta_length_t length_before;
+  meta_length_t length_after;
   logic [PositionWidth-1:0] position;
+  logic [PositionWidth-1:0] rest_position;
   logic [8:0] end_offset;
   gather_t merged;
-  logic [PositionWidth-1:0] distance;
+  gather_t rest;
+
+  function automatic gather_t place(gather_t base, logic [PositionWidth-1:0] at,
+                                    logic [PI_W-1:0] meta);
+    gather_t result;
+    result = base;
+    for (int unsigned lane = 0; lane < GatherBytes; lane++) begin
+      logic [PositionWidth-1:0] distance;
+      distance = PositionWidth'(lane) - at;
+      if (distance < PositionWidth'(PI_BYTES)) begin
+        result[lane] = meta[8*distance[2:0]+:8];
+      end
+    end
+    return result;
+  endfunction
 
   always_comb begin
     append = s3_block_last_q && s3_meta_host_q && !s3_errored && !s3_fail;
+    // a block whose 8 bytes cross a 512-byte boundary is split there, and its
+    // rest starts the next write at the boundary
+    straddle = append && s3_meta_addr_q[8:0] > 9'(512 - PI_BYTES);
+    head = straddle ? 4'(7'd64 - 7'(s3_meta_addr_q[5:0])) : 4'(PI_BYTES);
+    tail = 4'(PI_BYTES) - head;
     start_addr = gather_valid_q ? gather_addr_q : s3_meta_addr_q;
-    count_before = gather_valid_q ? gather_count_q : '0;
-    count_after = count_before + gather_count_t'(append);
-    position = PositionWidth'(start_addr[5:0]) + PositionWidth'({count_before, 3'b000});
-    end_offset = start_addr[8:0] + 9'({count_after, 3'b000});
+    length_before = gather_valid_q ? gather_length_q : '0;
+    length_after = length_before + (append ? meta_length_t'(head) : '0);
+    position = PositionWidth'(start_addr[5:0]) + PositionWidth'(length_before);
+    end_offset = start_addr[8:0] + 9'(length_after);
     close = (gather_valid_q || append) &&
         (s3_beat_q.last || s3_fail ||
-         (append && (count_after == gather_count_t'(META_GROUP_BLOCKS) || end_offset == '0)));
-
-    distance = '0;
-    merged = gather_valid_q ? gather_data_q : '0;
-    if (append) begin
-      for (int unsigned lane = 0; lane < GatherBytes; lane++) begin
-        distance = PositionWidth'(lane) - position;
-        if (distance < PositionWidth'(PI_BYTES)) begin
-          merged[lane] = s3_beat_q.meta[8*distance[2:0]+:8];
-        end
-      end
-    end
+         (append && (end_offset == '0 || length_after > meta_length_t'(META_GROUP_BYTES - PI_BYTES))));
+    rest_close = straddle && s3_beat_q.last;
+    rest_addr = {s3_meta_addr_q[HOST_ADDR_W-1:9] + 1'b1, 9'h000};
+    rest_position = {1'b1, s3_meta_addr_q[5:0]};
+    merged = place(gather_valid_q ? gather_data_q : '0, position, s3_beat_q.meta);
+    rest = place('0, rest_position, s3_beat_q.meta);
   end
 
+  // two writes can close at once, so a second register queues behind the output
   logic meta_wr_valid_q;
   hal_pi_meta_wr_t meta_wr_q;
+  logic meta_next_valid_q;
+  hal_pi_meta_wr_t meta_next_q;
+  logic meta_room;
+  hal_pi_meta_wr_t head_write;
+  hal_pi_meta_wr_t rest_write;
+
+  assign meta_room = !meta_next_valid_q && (!meta_wr_valid_q || meta_wr_ready_i);
+  assign meta_stall = s3_may_close && !meta_room;
+  assign head_write = '{
+          tag: s3_beat_q.tag,
+          addr: start_addr,
+          length: META_LEN_W'(length_after),
+          data: merged
+      };
+  assign rest_write = '{
+          tag: s3_beat_q.tag,
+          addr: rest_addr,
+          length: META_LEN_W'(tail),
+          data: rest
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gather_valid_q  <= 1'b0;
-      gather_addr_q   <= '0;
-      gather_count_q  <= '0;
+      gather_valid_q <= 1'b0;
+      gather_addr_q <= '0;
+      gather_length_q <= '0;
       meta_wr_valid_q <= 1'b0;
+      meta_next_valid_q <= 1'b0;
     end else begin
       if (meta_wr_ready_i) begin
-        meta_wr_valid_q <= 1'b0;
+        meta_wr_valid_q   <= meta_next_valid_q;
+        meta_next_valid_q <= 1'b0;
       end
       if (s3_update && close) begin
-        gather_valid_q  <= 1'b0;
         meta_wr_valid_q <= 1'b1;
+        meta_next_valid_q <= rest_close;
+        gather_valid_q <= straddle && !rest_close;
+        gather_addr_q <= rest_addr;
+        gather_length_q <= meta_length_t'(tail);
       end else if (s3_update && append) begin
-        gather_valid_q <= 1'b1;
-        gather_addr_q  <= start_addr;
-        gather_count_q <= count_after;
+        gather_valid_q  <= 1'b1;
+        gather_addr_q   <= start_addr;
+        gather_length_q <= length_after;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_update && append) begin
+    if (s3_update && close) begin
+      gather_data_q <= rest;
+      meta_wr_q <= head_write;
+      meta_next_q <= rest_write;
+    end else if (s3_update && append) begin
       gather_data_q <= merged;
     end
-    if (s3_update && close) begin
-      meta_wr_q <= '{
-          tag: s3_beat_q.tag,
-          addr: start_addr,
-          length: META_LEN_W'({count_after, 3'b000}),
-          data: merged
-      };
+    if (meta_wr_ready_i && meta_next_valid_q) begin
+      meta_wr_q <= meta_next_q;
     end
   end
 
@@ -400,7 +440,11 @@ module hal_pi_d2h
     end
   end
 
-  assign out_valid_o = out_valid_q;
+  // the packet's last beat waits for its second metadata write to be presented
+  assign out_valid_o = out_valid_q && !meta_next_valid_q;
+
+  // hold the stream while stage 3 may close a write that has no room
+  assign advance = (!out_valid_q || (out_valid_o && out_ready_i)) && !meta_stall;
   assign out_o = out_q;
 
   logic fail_valid_q;
@@ -429,9 +473,9 @@ module hal_pi_d2h
   `HAL_ASSERT(out_hold_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `HAL_ASSERT(meta_wr_hold_a,
               meta_wr_valid_o && !meta_wr_ready_i |=> meta_wr_valid_o && $stable(meta_wr_o))
-  `HAL_ASSERT(meta_wr_room_a, s3_update && close |-> !meta_wr_valid_o || meta_wr_ready_i)
+  `HAL_ASSERT(meta_wr_room_a, s3_update && close |-> meta_room)
   `HAL_ASSERT(meta_wr_length_a,
-              meta_wr_valid_o |-> meta_wr_o.length >= META_LEN_W'(PI_BYTES) &&
+              meta_wr_valid_o |-> meta_wr_o.length != '0 &&
               meta_wr_o.length <= META_LEN_W'(META_GROUP_BYTES))
   `HAL_ASSERT(meta_wr_boundary_a,
               meta_wr_valid_o |->

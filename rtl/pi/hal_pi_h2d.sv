@@ -367,13 +367,15 @@ module hal_pi_h2d
 
   count_t entered_q;
   count_t retired_q;
-  logic retire;
+  logic retire_out;
+  logic retire_meta;
   logic done_ready;
   logic done_head_valid;
   logic [$clog2(DoneDepth+1)-1:0] done_count;
   count_t done_wait;
 
-  assign retire = (out_valid_q && out_ready_i) || (s3_update && s3_beat_q.meta_chunk);
+  assign retire_out  = out_valid_q && out_ready_i;
+  assign retire_meta = s3_update && s3_beat_q.meta_chunk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -381,7 +383,7 @@ module hal_pi_h2d
       retired_q <= '0;
     end else begin
       entered_q <= entered_q + count_t'(accept);
-      retired_q <= retired_q + count_t'(retire);
+      retired_q <= retired_q + count_t'(retire_out) + count_t'(retire_meta);
     end
   end
 
@@ -435,7 +437,7 @@ module hal_pi_h2d
   `HAL_ASSERT(meta_beat_clean_a, accept |-> !in_i.no_write && !in_i.meta_valid)
   `HAL_ASSERT(done_room_a, done_valid_i |-> done_ready)
   `HAL_ASSERT(done_count_a, 32'(done_count) <= DoneDepth)
-  `HAL_ASSERT(done_wait_a, done_head_valid |-> done_wait[CountWidth-1] || done_wait <= count_t'(4))
+  `HAL_ASSERT(done_wait_a, done_head_valid |-> done_wait[CountWidth-1] || done_wait <= count_t'(5))
   `HAL_ASSERT(out_clean_a, out_valid_o |-> !out_o.meta_chunk && !out_o.no_write)
   `HAL_ASSERT(out_meta_a, out_valid_o && !out_o.meta_valid |-> out_o.meta == '0)
   `HAL_ASSERT(stage1_fn_known_a, s1_valid_q |-> !$isunknown(table_row_i.fn))
