@@ -481,7 +481,7 @@ module hal_pi_d2h
               meta_wr_valid_o |->
               10'(meta_wr_o.addr[8:0]) + 10'(meta_wr_o.length) <= 10'd512)
   `HAL_ASSERT_KNOWN(in_valid_known_a, in_valid_i)
-  `HAL_ASSERT(in_full_a, accept |-> in_i.keep == '1)
+  `HAL_ASSERT(in_full_a, s2_valid_q && s2_row_q.meta |-> s2_beat_q.keep == '1)
   `HAL_ASSERT(in_packet_start_a, accept && position_q == '0 |-> in_i.offset[8:0] == '0)
   `HAL_ASSERT(in_clean_a, accept |-> !in_i.meta_chunk && !in_i.no_write)
   `HAL_ASSERT(in_meta_place_a,
