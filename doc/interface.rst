@@ -1019,8 +1019,11 @@ The block checks each block of a Read at its last beat and adds at most 4
 cycles to the read stream, at one beat per cycle. Metadata written to the
 host is gathered over consecutive blocks into writes that close after eight
 blocks, at a 512-byte host address boundary of the metadata buffer and at the
-end of the back-end packet, so every metadata write holds 8 to 64 bytes. The
-command's completion waits for these writes like data writes.
+end of the back-end packet. A metadata address of 4 modulo 8 puts one block's
+8 bytes across a 512-byte boundary, and the write then closes at the boundary
+after the first 4 bytes, and the next one starts with the other 4. Every
+metadata write therefore holds 4 to 64 bytes. The command's completion waits
+for these writes like data writes.
 
 When a check fails, the rest of the failing packet is taken from the back end
 and not written to the host, later packets of the command are taken and

@@ -338,10 +338,15 @@ module hal_tb_host_mem
     if (w.meta_bytes > 0) check_meta_write(w);
   endfunction
 
-  // a gathered metadata write holds whole blocks' metadata, 8 to 64 bytes in
-  // one run, and stays inside a 512-byte host window
+  // a gathered metadata write holds whole blocks' metadata, at most 64 bytes
+  // in one run inside a 512-byte host window; an entry that straddles a
+  // window is split at the window's edge, so an end there may fall mid-entry
   function automatic void check_meta_write(ref write_t w);
-    if (w.meta_bytes % 8 != 0 || w.meta_bytes > 64 || (w.meta_first - w.meta_region.base) % 8 != 0 ||
+    u64 start = w.meta_first - w.meta_region.base;
+    u64 stop = w.meta_last + 1 - w.meta_region.base;
+    bit start_ok = start % 8 == 0 || w.meta_first % 512 == 0;
+    bit stop_ok = stop % 8 == 0 || (w.meta_last + 1) % 512 == 0;
+    if (w.meta_bytes % 4 != 0 || w.meta_bytes > 64 || !start_ok || !stop_ok ||
         w.meta_last - w.meta_first + 1 != u64'(w.meta_bytes) || (w.meta_first >> 9) != (w.meta_last >> 9))
       mem.violation($sformatf("metadata write of %0d bytes at %h to %h in %s", w.meta_bytes,
                               w.meta_first, w.meta_last, w.meta_region.name));
