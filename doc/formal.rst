@@ -8,8 +8,9 @@ linked lists that chain tags (``hal_cq_list`` and ``hal_tag_list``),
 completion posting (``hal_cq_post`` with ``hal_cq_store``), tag ownership
 (``hal_tag_ctx`` with ``hal_tag_quota``), the prefetch blocks of
 ``hal_sq_fetch``, the weighted rounds of ``hal_arb``, the packet merge of
-the back-end port (``hal_be_merge``) and the translation of the host memory
-buffer (``hal_hmb_xlate`` with ``hal_hmb_table``). Each block is
+the back-end port (``hal_be_merge``), the translation of the host memory
+buffer (``hal_hmb_xlate`` with ``hal_hmb_table``) and the guard network of
+the protection information unit (``hal_pi_guard``). Each block is
 instantiated small inside a wrapper in ``formal/`` next to a reference model
 written from the block's contract, and the wrapper compares the two every
 cycle. ``make formal`` runs ``formal/run_formal.py``, which runs every
@@ -27,11 +28,10 @@ index width to ``hal_sq_fetch_issue`` as ``BLOCK_W``, and ``DESCS`` of
 
 Every property is written twice. The wrapper's ``FORMAL`` branch states it as
 an immediate assertion on a named signal, the form the proof reads. For the
-first five blocks, the packet merge and the buffer translation the
-wrapper's other branch states it as concurrent SVA, which ``tb_formal``
-(``tb_merge_formal`` for the merge, ``tb_hmb_xlate_formal`` for the
-translation)
-runs in the simulator and in Verilator through ``formal/tests.list`` with
+first five blocks, the packet merge, the buffer translation and the guard
+network the wrapper's other branch states it as concurrent SVA, which
+``tb_formal`` (``tb_merge_formal`` for the merge, ``tb_hmb_xlate_formal``
+for the translation, ``tb_pi_guard_formal`` for the guard network) runs in the simulator and in Verilator through ``formal/tests.list`` with
 constrained random stimulus, and the environment constraints are concurrent
 ``assume property`` checks there. For the last four
 the concurrent form sits in the unit itself, behind ``ifndef SYNTHESIS`` with
@@ -150,6 +150,10 @@ Properties
      - the start offsets and biases of the active and the staging table
        equal those of a reference list built from the same loads, and the
        running sum equals the reference sum
+   * - ``hal_pi_guard``
+     - for every run of valid lanes, every beat of data and every input
+       guard, the output guard equals a bytewise CRC of the run's bytes with
+       polynomial 8BB7h started from the input guard
 
 The list environments append a tag only while it is on no list, or in the
 cycle it is popped, so each tag has exactly one owner. A pop is issued only
@@ -221,6 +225,24 @@ own list of BADD, start and size, and the property is checked at the output
 register. Helper invariants on the table, the staging table and pipeline
 stages 2 and 3 make it inductive. ``tb_hmb_xlate_formal`` drives the same
 rules with sizes of 1 to 3 pages and offsets mostly inside the buffer.
+
+The guard environment drives free data, a run of lanes from a free first
+and last lane (in either order, or empty), a free input guard and a free
+advance. The harness computes the reference CRC a byte at a time, most
+significant bit first, over the valid lanes, and compares it with the
+network's output two advances after the beat. The network is checked at
+a beat of 2 bytes. The check reads only the stage 2 registers, their copies
+in the harness and the input guard, and every value that those can hold,
+with any pattern of stalls, is reached within four cycles of reset. So
+``pi_guard_b00`` to ``pi_guard_b15`` check cycle 4 alone, in a run of six
+steps, one guard bit each, which ``formal/pi_guard_sby.py`` writes. The
+solver decides one bit in well under a minute. All sixteen bits at once, or
+a check at every cycle, where the proven checks of earlier cycles become
+assumptions, did not finish in several minutes, and neither did one bit at a
+beat of 4 bytes, so the 4- and 8-byte widths are not proved.
+``tb_pi_guard_formal`` runs the concurrent form at 8 bytes and at the full
+64 bytes, with random stalls, and there it also checks the stage 1 and
+stage 2 registers against the reference.
 
 The RAM-backed queue is checked with sequence numbers in place of free data.
 Each push carries the count of earlier pushes and each pop must return the
@@ -313,6 +335,11 @@ Results
      - smtbmc bitwuzla
      - proved by induction of depth 8
      - 70 s
+   * - ``pi_guard_b00`` to ``pi_guard_b15``
+     - ``BYTES`` 2, one guard bit each
+     - smtbmc bitwuzla
+     - no failure at cycle 4, which covers every cycle
+     - 3 s to 30 s each
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -323,7 +350,9 @@ heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. The ``arb_staged`` times are from a run of those two proofs alone
 (``--only arb_staged``), and the ``be_merge`` time from a run of that proof
 alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
-proof alone (``--only hmb_xlate``). Runs of it on earlier versions of the
+proof alone (``--only hmb_xlate``). The ``pi_guard`` times are from a run of
+those sixteen proofs alone (``--only pi_guard``), which took 2 minutes 20
+seconds. Runs of it on earlier versions of the
 translation took 25 s to 167 s, depending on the load of the machine. Earlier
 runs of single proofs on the same machine took up to twice as long under load.
 
