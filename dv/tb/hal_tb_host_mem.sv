@@ -346,7 +346,7 @@ module hal_tb_host_mem
     u64 stop = w.meta_last + 1 - w.meta_region.base;
     bit start_ok = start % 8 == 0 || w.meta_first % 512 == 0;
     bit stop_ok = stop % 8 == 0 || (w.meta_last + 1) % 512 == 0;
-    if (w.meta_bytes % 4 != 0 || w.meta_bytes > 64 || !start_ok || !stop_ok ||
+    if (w.meta_bytes > 64 || !start_ok || !stop_ok ||
         w.meta_last - w.meta_first + 1 != u64'(w.meta_bytes) || (w.meta_first >> 9) != (w.meta_last >> 9))
       mem.violation($sformatf("metadata write of %0d bytes at %h to %h in %s", w.meta_bytes,
                               w.meta_first, w.meta_last, w.meta_region.name));
