@@ -5,10 +5,13 @@ import json
 import os
 import sys
 
+# pins over their library limits, by kind and corner
+LIMITS = tuple(f"{kind}_{corner}" for corner in ("WC", "BC")
+               for kind in ("max_slew", "max_capacitance", "max_fanout"))
 KEYS = ("signal_nets", "unrouted_nets", "wiring_faults", "drc_violations", "cells",
         "cell_area", "macros", "macro_area", "die", "setup_WC", "hold_WC", "setup_BC",
-        "hold_BC")
-ZERO = ("unrouted_nets", "wiring_faults", "drc_violations")
+        "hold_BC") + LIMITS
+ZERO = ("unrouted_nets", "wiring_faults", "drc_violations") + LIMITS
 SLACKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
 
 
@@ -76,6 +79,11 @@ def equivalence(work):
     return report["comparison"]["compare_points_compared"]
 
 
+def limits(values, corner):
+    return "/".join(str(int(values[f"{kind}_{corner}"]))
+                    for kind in ("max_slew", "max_capacitance", "max_fanout"))
+
+
 def check(work):
     unit = os.path.basename(os.path.normpath(work))
     values = read_report(os.path.join(work, "report.log"))
@@ -86,10 +94,13 @@ def check(work):
             f"setup WC {values['setup_WC']:.1f} BC {values['setup_BC']:.1f}, "
             f"hold WC {values['hold_WC']:.1f} BC {values['hold_BC']:.1f} ps, "
             f"{int(values['signal_nets'])} nets, {int(values['unrouted_nets'])} unrouted, "
-            f"{int(values['drc_violations'])} DRC, {points} points equivalent")
+            f"{int(values['drc_violations'])} DRC, "
+            f"over slew, capacitance, fanout limits WC {limits(values, 'WC')} "
+            f"BC {limits(values, 'BC')}, {points} points equivalent")
     with open(os.path.join(work, "results.txt"), "w") as handle:
         handle.write(line + "\n")
-    problems = [key for key in ZERO + ("route_violations",) if values[key] != 0]
+    problems = [f"{key} {int(values[key])}" for key in ZERO + ("route_violations",)
+                if values[key] != 0]
     problems += [key for key in SLACKS if values[key] < 0]
     if problems:
         fail(f"{line}; failed: {' '.join(problems)}")

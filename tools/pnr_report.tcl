@@ -1,4 +1,5 @@
 # laypnr: figures of a routed unit at each corner, run through the flow's run target
+source [file join [file dirname [info script]] pnr_limits.tcl]
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -65,5 +66,8 @@ puts "pnr-report die [format %.2fx%.2f $die_width $die_height]"
 foreach corner {WC BC} {
   puts "pnr-report setup_$corner [format %.1f [worst_slack -max -corner $corner]]"
   puts "pnr-report hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
+}
+dict for {name count} [limit_counts final] {
+  puts "pnr-report $name $count"
 }
 puts "pnr-report end"

@@ -11,8 +11,12 @@ import pnr_check
 
 SLACK_COLUMNS = {"setup_WC": "Setup WC", "hold_WC": "Hold WC", "setup_BC": "Setup BC",
                  "hold_BC": "Hold BC"}
+LIMIT_COLUMNS = {"max_slew_WC": "Slew WC", "max_capacitance_WC": "Cap WC",
+                 "max_fanout_WC": "Fanout WC", "max_slew_BC": "Slew BC",
+                 "max_capacitance_BC": "Cap BC", "max_fanout_BC": "Fanout BC"}
 COLUMNS = ("Unit", "Parameters", "Cells", "Macros", "Setup WC", "Hold WC", "Setup BC",
-           "Hold BC", "DRC", "Equivalence", "RTL", "Target", "Result")
+           "Hold BC", "DRC") + tuple(LIMIT_COLUMNS.values()) + ("Equivalence", "RTL", "Target",
+                                                               "Result")
 
 
 def unit_row(unit, args, scratch):
@@ -60,7 +64,10 @@ def unit_row(unit, args, scratch):
         for key, column in SLACK_COLUMNS.items():
             row[column] = f"{values[key]:,.1f}"
         row["DRC"] = f"{int(values['route_violations'] + values['drc_violations']):,}"
-        problems += [key for key in pnr_check.ZERO + ("route_violations",) if values[key] != 0]
+        for key, column in LIMIT_COLUMNS.items():
+            row[column] = f"{int(values[key]):,}"
+        problems += [f"{key} {int(values[key])}" for key in pnr_check.ZERO + ("route_violations",)
+                     if values[key] != 0]
         problems += [key for key in pnr_check.SLACKS if values[key] < 0]
 
     # equivalence
