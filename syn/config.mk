@@ -62,6 +62,14 @@ export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_grt.tcl
 export POST_DETAIL_ROUTE_TCL = $(PROJECT_DIR)/tools/pnr_route_hold.tcl
 export HOLD_REPAIR_MARGIN ?= 0
 
+# slew and load limits
+# Every limit repair keeps a share of each limit in hand, because the
+# extracted detailed routes load a net more than the estimate it was repaired
+# on. The same margins serve the repair after the global route hold repair
+# (hold_grt.tcl) and the limit repair on the detailed routes.
+export SLEW_MARGIN ?= 20
+export CAP_MARGIN  ?= 20
+
 # floorplan
 # Units with many ports for their logic get a lower utilization, so that the
 # die edge holds every pin on every track. hal_tag_ctx gets room between its
