@@ -180,7 +180,13 @@ module hmb_xlate_formal
   logic stage_matches;
   logic s2_matches;
   logic s3_matches;
+  logic s4_matches;
   logic out_matches;
+  hmb_host_page_t s3_page;
+
+  // stage 3 holds the bias, the page follows in stage 4
+  assign s3_page = u_xlate.s3_bias_q +
+      hmb_host_page_t'(u_xlate.s3_q.offset[HMB_OFF_W-1:MIN_PAGE_SHIFT]);
 
   assign in_descriptor = !(out_valid && !out.disabled && !out.out_of_range && out.epoch == epoch_q) ||
       translated(
@@ -231,7 +237,10 @@ module hmb_xlate_formal
         hmb_sum_t'(u_xlate.s2_q.offset[HMB_OFF_W-1:MIN_PAGE_SHIFT]) < hsize_q));
     s3_matches = !(u_xlate.s3_valid_q && !u_xlate.s3_disabled_q && u_xlate.s3_epoch_q == epoch_q) ||
         ((u_xlate.s3_out_of_range_q ||
-        translated(u_xlate.s3_q.offset, {u_xlate.s3_page, u_xlate.s3_q.offset[MIN_PAGE_SHIFT-1:0]}))
+        translated(u_xlate.s3_q.offset, {s3_page, u_xlate.s3_q.offset[MIN_PAGE_SHIFT-1:0]})));
+    s4_matches = !(u_xlate.s4_valid_q && !u_xlate.s4_disabled_q && u_xlate.s4_epoch_q == epoch_q) ||
+        ((u_xlate.s4_out_of_range_q ||
+        translated(u_xlate.s4_q.offset, {u_xlate.s4_page, u_xlate.s4_q.offset[MIN_PAGE_SHIFT-1:0]}))
         );
     out_matches = !(u_xlate.s1_valid_q && u_xlate.s1_enabled_q && u_xlate.s1_epoch_q == epoch_q) ||
         count_q != '0;
@@ -260,6 +269,7 @@ module hmb_xlate_formal
       assert (stage_matches);
       assert (s2_matches);
       assert (s3_matches);
+      assert (s4_matches);
       assert (out_matches);
     end
   end
@@ -281,6 +291,8 @@ module hmb_xlate_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_matches);
   s3_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_matches);
+  s4_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_matches);
   out_matches_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_matches);
 `endif

@@ -33,19 +33,24 @@ module hal_hmb_xlate
 
   localparam int unsigned WindowEndWidth = HMB_WINDOW_SHIFT + 2;
   localparam int unsigned LaneEndWidth = CHUNK_LEN_W + 1;
+  localparam int unsigned PageLowWidth = HMB_GRANULE_W;
+  localparam int unsigned PageHighWidth = HMB_HOST_PAGE_W - HMB_GRANULE_W;
 
   // stage valids and moves
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
+  logic s4_valid_q;
   logic out_valid_q;
   logic out_space;
+  logic s4_space;
   logic s3_space;
   logic s2_space;
   logic s1_space;
 
   assign out_space = !out_valid_q || out_ready_i;
-  assign s3_space = !s3_valid_q || out_space;
+  assign s4_space = !s4_valid_q || out_space;
+  assign s3_space = !s3_valid_q || s4_space;
   assign s2_space = !s2_valid_q || s3_space;
   assign s1_space = !s1_valid_q || s2_space;
   assign req_ready_o = s1_space;
@@ -55,6 +60,7 @@ module hal_hmb_xlate
       s1_valid_q  <= 1'b0;
       s2_valid_q  <= 1'b0;
       s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       if (s1_space) begin
@@ -66,8 +72,11 @@ module hal_hmb_xlate
       if (s3_space) begin
         s3_valid_q <= s2_valid_q;
       end
+      if (s4_space) begin
+        s4_valid_q <= s3_valid_q;
+      end
       if (out_space) begin
-        out_valid_q <= s3_valid_q;
+        out_valid_q <= s4_valid_q;
       end
     end
   end
@@ -170,29 +179,63 @@ module hal_hmb_xlate
     end
   end
 
-  // stage 3: host page of the offset
-  hmb_host_page_t s3_page;
+  // stage 3: low half of the host page
+  // The add is split at the granule width. The high half of the bias only
+  // takes the carry, one stage later, so neither stage holds a 52-bit add.
+  logic [PageLowWidth:0] s3_page_low;
 
-  assign s3_page = s3_bias_q + hmb_host_page_t'(s3_q.offset[HMB_OFF_W-1:MIN_PAGE_SHIFT]);
+  assign s3_page_low = (PageLowWidth + 1)'(s3_bias_q[PageLowWidth-1:0]) +
+      (PageLowWidth + 1)'(s3_q.offset[HMB_OFF_W-1:MIN_PAGE_SHIFT]);
+
+  hal_hmb_req_t s4_q;
+  logic [PageLowWidth-1:0] s4_page_low_q;
+  logic s4_carry_q;
+  logic [PageHighWidth-1:0] s4_bias_high_q;
+  logic s4_aborted_q;
+  logic s4_disabled_q;
+  logic s4_out_of_range_q;
+  logic s4_epoch_q;
+  hmb_lane_t s4_last_lane_q;
+  hmb_beat_t s4_last_beat_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s4_space && s3_valid_q) begin
+      s4_q <= s3_q;
+      s4_page_low_q <= s3_page_low[PageLowWidth-1:0];
+      s4_carry_q <= s3_page_low[PageLowWidth];
+      s4_bias_high_q <= s3_bias_q[HMB_HOST_PAGE_W-1:PageLowWidth];
+      s4_aborted_q <= s3_aborted_q;
+      s4_disabled_q <= s3_disabled_q;
+      s4_out_of_range_q <= s3_out_of_range_q;
+      s4_epoch_q <= s3_epoch_q;
+      s4_last_lane_q <= s3_last_lane_q;
+      s4_last_beat_q <= s3_last_beat_q;
+    end
+  end
+
+  // stage 4: high half with the carry
+  hmb_host_page_t s4_page;
+
+  assign s4_page = {s4_bias_high_q + PageHighWidth'(s4_carry_q), s4_page_low_q};
 
   hmb_access_t out_q;
 
   always_ff @(posedge clk_i) begin
-    if (out_space && s3_valid_q) begin
+    if (out_space && s4_valid_q) begin
       out_q <= '{
-          write: s3_q.write,
-          admin: s3_q.admin,
-          id: s3_q.id,
-          offset: s3_q.offset,
-          length: s3_q.length,
-          last_lane: s3_last_lane_q,
-          last_beat: s3_last_beat_q,
-          empty: s3_q.length == '0,
-          addr: {s3_page, s3_q.offset[MIN_PAGE_SHIFT-1:0]},
-          epoch: s3_epoch_q,
-          aborted: s3_aborted_q,
-          disabled: s3_disabled_q,
-          out_of_range: s3_out_of_range_q
+          write: s4_q.write,
+          admin: s4_q.admin,
+          id: s4_q.id,
+          offset: s4_q.offset,
+          length: s4_q.length,
+          last_lane: s4_last_lane_q,
+          last_beat: s4_last_beat_q,
+          empty: s4_q.length == '0,
+          addr: {s4_page, s4_q.offset[MIN_PAGE_SHIFT-1:0]},
+          epoch: s4_epoch_q,
+          aborted: s4_aborted_q,
+          disabled: s4_disabled_q,
+          out_of_range: s4_out_of_range_q
       };
     end
   end
@@ -203,12 +246,14 @@ module hal_hmb_xlate
   assign stale_o = (s1_valid_q && s1_enabled_q && s1_epoch_q != epoch_i) ||
       (s2_valid_q && !s2_disabled_q && s2_epoch_q != epoch_i) ||
       (s3_valid_q && !s3_disabled_q && s3_epoch_q != epoch_i) ||
+      (s4_valid_q && !s4_disabled_q && s4_epoch_q != epoch_i) ||
       (out_valid_q && !out_q.disabled && out_q.epoch != epoch_i);
 
   // a request that can still reach the host
   assign live_o = (s1_valid_q && s1_enabled_q && !s1_released_q && s1_epoch_q == epoch_i) ||
       (s2_valid_q && !s2_disabled_q && s2_epoch_q == epoch_i) ||
       (s3_valid_q && !s3_disabled_q && s3_epoch_q == epoch_i) ||
+      (s4_valid_q && !s4_disabled_q && s4_epoch_q == epoch_i) ||
       (out_valid_q && !out_q.disabled && out_q.epoch == epoch_i);
 
   // start offsets of a loaded table rise, so at most one descriptor holds
@@ -218,6 +263,7 @@ module hal_hmb_xlate
   `HAL_ASSERT(out_stable_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `HAL_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
   `HAL_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
-  `HAL_COVER(full_c, s1_valid_q && s2_valid_q && s3_valid_q && out_valid_q && !out_ready_i)
+  `HAL_COVER(full_c,
+             s1_valid_q && s2_valid_q && s3_valid_q && s4_valid_q && out_valid_q && !out_ready_i)
 
 endmodule
