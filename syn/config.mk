@@ -10,7 +10,8 @@ PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT_AREAS := hal_power=admin hal_decode=decode hal_arb=arb hal_ctrl=ctrl \
               hal_sq_fetch=arb hal_admin=admin hal_msix=cq hal_be_port=dma \
               hal_cq=cq hal_features=admin hal_dma=dma hal_qstate=ctrl \
-              hal_tag_ctx=decode hal_prp_sgl=prp_sgl hal_fdp=fdp hal_hmb=hmb
+              hal_tag_ctx=decode hal_prp_sgl=prp_sgl hal_fdp=fdp hal_hmb=hmb \
+              hal_pi=pi
 UNIT_AREA  := $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_AREAS))))
 UNIT_LISTS := $(PROJECT_DIR)/rtl/common.f $(PROJECT_DIR)/rtl/$(UNIT_AREA)/$(UNIT_AREA).f
 
@@ -79,7 +80,8 @@ export CAP_MARGIN  ?= 20
 UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \
                     hal_sq_fetch=40 hal_admin=40 hal_msix=40 hal_be_port=40 \
                     hal_cq=40 hal_features=40 hal_dma=35 hal_qstate=40 \
-                    hal_tag_ctx=35 hal_prp_sgl=40 hal_fdp=40 hal_hmb=40
+                    hal_tag_ctx=35 hal_prp_sgl=40 hal_fdp=40 hal_hmb=40 \
+                    hal_pi=40
 export CORE_UTILIZATION  ?= $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_UTILIZATION))))
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO  = 1
