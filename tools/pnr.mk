@@ -9,7 +9,8 @@ PNR_EQ_BUDGET ?= 7200
 PNR_TARGET ?= pnr-units
 # longest runs first
 PNR_UNITS  ?= hal_prp_sgl hal_tag_ctx hal_qstate hal_dma hal_be_port hal_cq hal_features \
-              hal_admin hal_msix hal_sq_fetch hal_fdp hal_hmb hal_arb hal_ctrl hal_decode hal_power
+              hal_admin hal_msix hal_sq_fetch hal_fdp hal_hmb hal_pi hal_arb hal_ctrl hal_decode \
+              hal_power
 
 .PHONY: pnr pnr-units pnr-report gate-test
 

@@ -25,7 +25,8 @@ SYNTH_MACRO_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACRO
 SYNTH_UNITS ?= hal_ctrl=ctrl hal_qstate=ctrl hal_arb=arb hal_sq_fetch=arb \
                hal_decode=decode hal_tag_ctx=decode hal_cq=cq hal_msix=cq \
                hal_admin=admin hal_features=admin hal_power=admin \
-               hal_prp_sgl=prp_sgl hal_dma=dma hal_be_port=dma hal_fdp=fdp hal_hmb=hmb
+               hal_prp_sgl=prp_sgl hal_dma=dma hal_be_port=dma hal_fdp=fdp hal_hmb=hmb \
+               hal_pi=pi
 SYNTH_UNIT_RUNS := $(foreach pair,$(SYNTH_UNITS),$(word 1,$(subst =, ,$(pair)))=rtl/pkg/hal_pkg.sv,rtl/common.f,rtl/$(word 2,$(subst =, ,$(pair)))/$(word 2,$(subst =, ,$(pair))).f)
 
 SYNTH = python3 tools/synth.py --sdc $(SYNTH_SDC) --cell-libs $(SYNTH_CELL_LIBS) \
