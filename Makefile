@@ -9,12 +9,19 @@ include tools/tools.mk
 
 .PHONY: lint lint-verilator lint-slang test elab mutants formal coverage coverage-merge model clean
 
-# CI steps write their wall time and exit status to build/steps. Under make -j
-# they run side by side, and their scripts draw every parallel job from make's
-# job server (dv/job_slots.py), so that all steps together keep to -j.
+# CI steps write their wall time, CPU time and exit status to build/steps.
+# Under make -j they run side by side, and their scripts draw every parallel
+# job from make's job server (dv/job_slots.py), so that all steps together
+# keep to -j. The CPU time is the user and system time of the step's ended
+# child processes, as the shell's times builtin gives it; times must write to
+# a file, because in a pipe it would run in a subshell without those children.
 STEPS_DIR := build/steps
 step = @mkdir -p $(STEPS_DIR); start=$$(date +%s); echo '$(2)'; $(2); status=$$?; \
-	echo "$(1): $$(( $$(date +%s) - start )) s, exit status $$status" > $(STEPS_DIR)/$(1).txt; \
+	times > $(STEPS_DIR)/$(1).times; \
+	cpu=$$(awk 'END { split($$1, u, /[ms]/); split($$2, s, /[ms]/); \
+		printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' $(STEPS_DIR)/$(1).times); \
+	echo "$(1): $$(( $$(date +%s) - start )) s wall, $$cpu s CPU, exit status $$status" \
+		> $(STEPS_DIR)/$(1).txt; \
 	exit $$status
 
 lint:
