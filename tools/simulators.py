@@ -61,6 +61,13 @@ def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
     ]
 
 
+# poppy compiles the code that a run reaches on threads beside the one that
+# simulates. One such thread used a fifth to a half less CPU time than the
+# default count on the runs listed under Simulation in the tools README; with
+# none, code that runs long is left slow.
+BUILD_THREADS = 1
+
+
 def run_command(simulator, top, filelist, build_dir, seed, plusargs):
     """For poppy, build_dir is an optional cache of compiled testbenches: poppy
     keys an image by its command line less the seed and plusargs, checks it
@@ -68,6 +75,7 @@ def run_command(simulator, top, filelist, build_dir, seed, plusargs):
     if simulator == "poppy":
         cache = ["--cache", build_dir] if build_dir else []
         return ["poppy", "sim"] + cache + ["-f", filelist, "--top", top,
-                "--seed", str(seed), "--threads", "1"] + plusargs
+                "--seed", str(seed), "--threads", "1",
+                "--build-threads", str(BUILD_THREADS)] + plusargs
     return [f"{build_dir}/simulation", f"+verilator+seed+{seed}",
             "+verilator+rand+reset+2"] + plusargs
