@@ -38,26 +38,45 @@ OUTPUT_GROUPS = 8
 # of hal_tb, against under a minute at -O1
 OPT_FAST = "-O1"
 
+# a testbench whose runs are short is compiled without optimisation, because
+# its build costs more than its runs: tb_hal_admin, whose tests run inlined in
+# one process of 60,000 lines of C++, took 244 CPU s to build at -O1 and 51 at
+# -O0. The runs of tb_hal_prp_sgl took 80 CPU s at -O1 and about four times
+# as long at -O0, against a build of 139 and 56, so it stays at -O1.
+OPT_FAST_SHORT_RUNS = "-O0"
+
+# The runs are measured by their recorded times in poppy, which do not change
+# with the optimisation chosen here.
+OPTIMIZE_RUN_SECONDS = 40
+
+
+def optimize_build(recorded):
+    """Whether a Verilator testbench is compiled for fast runs, from the
+    recorded seconds of its tests' runs by simulator."""
+    return recorded.get("poppy", 0.0) >= OPTIMIZE_RUN_SECONDS
+
 # the run-time library is compiled apart and quickly; at its default -Os the
 # assertion control checks that every concurrent assertion makes each cycle
 # took about 5% of the run time of hal_tb
 OPT_GLOBAL = "-O2"
 
 
-def build_commands(simulator, top, filelist, build_dir, jobs, options=()):
+def build_commands(simulator, top, filelist, build_dir, jobs, options=(), optimize=True):
     """Commands that compile one testbench in steps: Verilator writes the C++
     and skips itself when no source or option changed, then make compiles
     only what changed. The job count is left out of the Verilator command line
-    so that it does not force a new run of Verilator."""
+    so that it does not force a new run of Verilator. Without optimize, the
+    generated code is compiled for a short build rather than a fast run."""
     if simulator != "verilator":
         return []
+    opt_fast = OPT_FAST if optimize else OPT_FAST_SHORT_RUNS
     return [
         ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
          "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique", "--output-groups",
          str(OUTPUT_GROUPS)] + list(options) + [
          "--top-module", top, "-f", filelist, "--Mdir", build_dir, "-o", "simulation"],
         ["make", "-C", build_dir, "-f", f"V{top}.mk", "-j", str(jobs), "--no-print-directory",
-         f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_GLOBAL}"],
+         f"OPT_FAST={opt_fast}", f"OPT_GLOBAL={OPT_GLOBAL}"],
     ]
 
 
