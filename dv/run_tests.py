@@ -184,14 +184,14 @@ def build_key(test):
     return f"{test['top']}-{digest}"
 
 
-def build(simulator, test, jobs, timeout):
+def build(simulator, test, jobs, timeout, optimize=True):
     """Returns (build folder, problem, wall seconds, CPU seconds)."""
     key = build_key(test)
     build_dir = os.path.join(BUILD_ROOT, simulator, "build", key)
     os.makedirs(build_dir, exist_ok=True)
     options = COVERAGE_OPTIONS if simulator == "verilator" else []
     commands = simulators.build_commands(simulator, test["top"], test["filelist"], build_dir, jobs,
-                                         options)
+                                         options, optimize)
     wall = cpu = 0.0
     for step, command in enumerate(commands):
         log_path = os.path.join(BUILD_ROOT, simulator, f"build-{key}-{step}.log")
@@ -411,9 +411,10 @@ def main():
             problem, wall, cpu, log = f"runner error: {error!r}", 0.0, 0.0, ""
         record(test["name"], simulator, problem, wall, cpu, log)
 
-    def build_one(simulator, key, first, build_jobs):
+    def build_one(simulator, key, first, build_jobs, optimize):
         try:
-            build_dir, problem, wall, cpu = build(simulator, first, build_jobs, args.build_timeout)
+            build_dir, problem, wall, cpu = build(simulator, first, build_jobs, args.build_timeout,
+                                                  optimize)
         except Exception as error:
             build_dir, problem, wall, cpu = "", f"runner error: {error!r}", 0.0, 0.0
         with lock:
@@ -451,8 +452,13 @@ def main():
             build_jobs = args.jobs if rank == 0 else 1
             held = sum(priority(simulator, test) for test in tests if build_key(test) == key)
             held += durations.get((simulator, f"build-{key}"), 0.0)
+            # every test of the list counts, so that a run of a few tests
+            # compiles the testbench as the full run does
+            recorded = {other: sum(durations.get((other, name), 0.0)
+                                   for name, test in by_name.items() if build_key(test) == key)
+                        for other in simulators.EXECUTABLES}
             pool.submit(float("inf") if rank == 0 else held, build_one, simulator, key, first,
-                        build_jobs)
+                        build_jobs, simulators.optimize_build(recorded))
     pool.wait()
 
     passed = sum(1 for _, _, problem in results if not problem)
