@@ -411,13 +411,15 @@
       for (int i = 0; i < 4; i++)
         expect_fw(FW_PWR_BASE + FW_ADDR_W'(FW_PWR_TMT1_COUNT + 4 * i), 0, "cleared thermal counter");
 
-      // long stays, then quick crossings
-      hold(345, 900_000, stage);
-      hold(346, 300_000, stage);
-      hold(355, 700_000, stage);
+      // long stays, then quick crossings. Each stage gets two long stays
+      // of under a second that add up to just over one, so that its whole
+      // second is only counted when the remainder carries across the exit.
       hold(345, 500_000, stage);
-      hold(300, 50_000, stage);
-      hold(360, 600_000, stage);
+      hold(346, 100_000, stage);
+      hold(355, 600_000, stage);
+      hold(345, 450_000, stage);
+      hold(300, 20_000, stage);
+      hold(360, 450_000, stage);
       hold(300, 10_000, stage);
       hold(341, 10_000, stage);
       hold(339, 10_000, stage);
