@@ -52,7 +52,12 @@ that maps ``+test=NAME`` to a new object of that class.
 Verilator builds each testbench in two steps (``tools/simulators.py``).
 Verilator writes the C++ with line and user coverage on and concatenates it
 into eight files, then make compiles them at ``-O1``, because the default
-``-Os`` took over ten minutes per file for ``hal_tb``. The Verilator run-time
+``-Os`` took over ten minutes per file for ``hal_tb``. A testbench whose tests
+took less than 40 s together in the simulator, by ``tools/durations.txt``, is
+compiled at ``-O0`` instead, because its build costs more than its runs. The
+times of the simulator are taken because they do not depend on this choice.
+``hal_tb`` and the unit testbenches of ``hal_tag_ctx``, ``hal_cq``,
+``hal_prp_sgl`` and ``hal_be_port`` stay at ``-O1``. The Verilator run-time
 library is compiled at ``-O2``, which costs about 9 CPU seconds more than
 ``-Os`` for its five files. Verilator skips itself
 when no source or option changed and make compiles only changed files, so a
@@ -95,8 +100,8 @@ run early, and the wall time is cut at three times the limit in case the run
 hangs without using the CPU. Where ``/proc`` cannot be read, only the wall
 limit applies. Such a run ranks by its limit where that exceeds its recorded
 time, so it starts as soon as its build is done and does not end the test
-step late. ``thermal_smart_counters`` has 3,400 CPU seconds in Verilator,
-from its 3.1 million cycles at 1,300 cycles per CPU second and about 40% more.
+step late. ``thermal_smart_counters`` has 2,600 CPU seconds in Verilator,
+from its 2.2 million cycles at 1,200 cycles per CPU second and about 40% more.
 
 The simulator compiles a testbench in the run itself. The runner gives it a
 cache folder under ``build/test/``, where the compiled image of each
@@ -105,7 +110,11 @@ so that later runs of a testbench skip part of the compile. A run of
 ``hal_tb`` with an unknown test name, which ends in its first cycles, took
 10.2 CPU seconds without an image and 1.9 with one, on the shared machine at
 a load average of about 39. A run that reaches further still compiles the
-code it reaches, as the figures under CI run time show.
+code it reaches, as the figures under CI run time show. That compile runs on
+one thread beside the one that simulates, which used a fifth to a half less
+CPU time on short and busy runs than the simulator's default number of
+threads, and a quarter more on the mostly idle ``thermal_smart_counters``
+(Simulation, in the tools README).
 
 Under ``make -j`` every worker of the runner, like every proof of ``make
 formal`` and every row of ``make mutants``, holds a slot of make's job server
@@ -129,10 +138,10 @@ The present profile was taken on the build that ``make test`` made before its
 run-time library was compiled at ``-O2``, running ``thermal_smart_counters``
 with ``+max_cycles=50000`` so that the watchdog ends it. On the shared machine
 at load averages of 9 to 38, such a run took 28 to 38 CPU seconds, or 1,300 to
-1,800 cycles per CPU second. The whole test needs 3.1 million cycles, so about
-1,700 to 2,400 CPU seconds, and the runner stopped it at its limit of 900 s of
-wall time after 882 CPU seconds. The shares below come from ``perf record``
-over the first 150 s of a run, by generated function:
+1,800 cycles per CPU second. The whole test then needed 3.1 million cycles, so
+about 1,700 to 2,400 CPU seconds, and the runner stopped it at its limit of
+900 s of wall time after 882 CPU seconds. The shares below come from
+``perf record`` over the first 150 s of a run, by generated function:
 
 ================================== ====== =====================================
 generated code                     share  content
@@ -163,8 +172,30 @@ combinational logic that read ``pcie_bme``, ``pcie_msix_en``,
 ``data_zero_d`` loop among them. The class tasks of the host write these
 inputs, and the trigger of those copies in the generated code includes every
 resumption of a delayed or dynamically waiting testbench process, the falling
-clock edge included. This cause was read from the generated code and was not
-confirmed by a changed testbench.
+clock edge included. A later count over 20,000 cycles found the same copies
+run two and three times a cycle and the loop of the main evaluation eight
+times. A testbench that wrote the four signals with nonblocking assignments
+kept those copies and ran 50,000 cycles in 18.3 CPU seconds against 18.5, so
+the blocking writes were kept.
+
+``thermal_smart_counters`` holds the block nearly idle for most of its run,
+at one cycle per microsecond, because the time counters step once a second.
+Verilator evaluates the whole of ``hal_top`` every cycle, busy or idle, while
+the simulator is event-driven and spends little on an idle cycle. No
+testbench loop, forced signal or wait on short delays was found behind the
+cost in Verilator, which follows the number of cycles. The test was therefore
+cut from 3.1 to 2.2 million cycles. Each stage now has two long stays of
+600,000 and 450,000 cycles before the quick crossings of 10,000 cycles each,
+so each time counter reaches its one whole second only when the millisecond
+remainder of one stay carries into the next. Every check is kept: the
+transition counts, both time counters against the sum of the stays, and one
+event per stage change. Counted each alone, the stays of either stage give
+no whole second, where the first stay in stage 1 used to give one, so the
+carry is now checked in both stages. The Verilator run took 817 CPU seconds
+at a load average of about 25 and the simulator's run 79, against 2,566 and
+153 for the 3.1 million cycles in a clean-clone run of ``.ci/run`` on the
+earlier tree. Verilator still takes about ten times as long as the simulator
+on this test.
 
 Two rounds of runs of the 50,000 cycles started together gave the
 ``make test`` build 34.7 and 37.2 CPU seconds and a build without coverage
@@ -1178,9 +1209,10 @@ CI run time
 -----------
 
 ``.ci/run`` runs ``make -k -j N lint test elab coverage formal mutants`` with
-N the number of cores and prints the wall time of each step from
-``build/steps/``. The steps run side by side on make's job slots, and only
-the coverage merge waits, for the test runs, whose data it takes without
+N the number of cores and prints the wall and CPU time of each step from
+``build/steps/``. The CPU time is that of the step's child processes, as the
+shell reports it when the step ends. The steps run side by side on make's job
+slots, and only the coverage merge waits, for the test runs, whose data it takes without
 running any test again. The test runs are most of the work, and most of
 that is in the simulator, where a short top-level test costs several times
 its Verilator run: ``enable_identify`` took 50.8 CPU
@@ -1271,3 +1303,69 @@ simulators on that commit by ``dv/run_tests.py``: 189 runs passed and the
 three listed failures (``fdp_event_flood`` in both, ``thermal_smart_counters``
 in Verilator) failed. The unit tests, lint, formal, mutants and coverage were
 not run again on it, and neither was ``.ci/run``.
+
+A clean-clone run of ``.ci/run`` on the tree before the changes below took
+60 minutes on an 8-core machine, and its test step used 26,900 CPU seconds:
+13,400 in the simulator, 9,800 in the Verilator runs and 3,600 in the
+Verilator builds. ``thermal_smart_counters`` took 2,566 of them in Verilator
+and 153 in the simulator.
+
+The fixed cost of a top-level run is small in both simulators. A run of
+``hal_tb`` with an unknown test name took 0.25 CPU seconds in Verilator, and
+1.1 in the simulator with its image in the cache (4.3 without). The tags
+are ready at cycle 1,055 and the first function is enabled by cycle 1,813,
+which costs Verilator under a second. What a short run costs beyond that in
+the simulator is mostly the compile of the code that it reaches, which now
+runs on one thread beside the simulating one (see Testbench). The Verilator
+builds of the unit testbenches with short runs are now compiled at ``-O0``,
+and ``thermal_smart_counters`` was cut to 2.2 million cycles (see
+Testbench).
+
+The CPU seconds below were measured on the shared 8-core machine at load
+averages of 20 to 90 from the other work on it. Each pair was run side by
+side or one after the other, so a row compares like with like, but the
+figures are higher than on an idle machine.
+
+============================================= ======= ====== ======
+runs                                          before  after  change
+============================================= ======= ====== ======
+32 runs in the simulator                      700     580    -17%
+3 short runs in the simulator                 170     117    -31%
+Verilator build of ``tb_hal_admin``           244     51     -79%
+Verilator build of ``tb_prp_sgl_abort_bound`` 154     60     -61%
+Verilator build of ``tb_hal_ctrl``            101     80     -21%
+``thermal_smart_counters`` in Verilator       1,150   817    -29%
+============================================= ======= ====== ======
+
+The 32 runs were the 20 unit tests of ``hal_cq``, ``common_fifo``,
+``admin_admin``, ``prp_sgl_prp_small`` and nine top-level tests, among them
+``random_mixed_seed4242``, ``walk_flood_latency``, ``sgl_list_mixed`` and
+``vf_reset_mid_traffic``, run by ``dv/run_tests.py --jobs 1`` on the earlier
+and on the present tree side by side. The three short runs
+(``reset_alone_rst``, ``doorbell_bad_mixed`` and ``cq_full_stopped_host``)
+were started together, once with the simulator's default threads before and
+after the run with one compile thread (169 and 171 CPU seconds). The first
+50,000 cycles of ``thermal_smart_counters`` took 18.5 CPU seconds in
+Verilator, so the 3.1 million cycles of the earlier test would have taken
+about 1,150 on the same machine.
+
+The whole test step was not run, before or after, and ``.ci/run`` was not
+run. Scaled from the rows above, the test step would use 9,200 to 11,100 CPU
+seconds in the simulator, about 9,200 in the Verilator runs (1,800 for
+``thermal_smart_counters`` and about 190 more for the unit runs at ``-O0``)
+and about 2,600 in the builds, or 21,000 to 22,900 in all. That is 15% to
+22% less than before and short of a third, so the CI run time is listed in
+``known_issues.list``. The builds are scaled by the share of the recorded
+build time that now compiles at ``-O0`` (57%), at half its time.
+
+The rest is simulation that the checks need. Verilator evaluates the whole
+of ``hal_top`` every cycle, and a profile of ``random_mixed`` spent over 80%
+of its time in the generated code of the design and under 4% in the
+testbench classes. In the simulator most of a long run is spent on busy
+traffic. The other long tests were read for cycles run past their checks,
+and none was shortened. The quiet windows of the bus master enable tests and
+``cq_full_stopped_host`` are what those tests check, ``guide_scenarios``
+waits for the idle times of a worked scenario, ``coalesce_time_points``
+waits for the programmed aggregation times, the performance tests measure
+their figures over their whole windows, and fewer commands in the
+``random_mixed`` seeds would check less.
