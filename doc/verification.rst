@@ -1347,16 +1347,20 @@ were started together, once with the simulator's default threads before and
 after the run with one compile thread (169 and 171 CPU seconds). The first
 50,000 cycles of ``thermal_smart_counters`` took 18.5 CPU seconds in
 Verilator, so the 3.1 million cycles of the earlier test would have taken
-about 1,150 on the same machine.
+about 1,150 on the same machine. ``dv/run_tests.py --sim verilator --jobs 3``
+then built the 22 testbenches that now compile at ``-O0`` and ran their 99
+tests, which all passed. The builds took 760 CPU seconds, where the last full
+run had recorded 2,078 s of wall time for them at ``-O1``, and the runs 95
+CPU seconds against 48 s recorded.
 
 The whole test step was not run, before or after, and ``.ci/run`` was not
 run. Scaled from the rows above, the test step would use 9,200 to 11,100 CPU
-seconds in the simulator, about 9,200 in the Verilator runs (1,800 for
-``thermal_smart_counters`` and about 190 more for the unit runs at ``-O0``)
-and about 2,600 in the builds, or 21,000 to 22,900 in all. That is 15% to
-22% less than before and short of a third, so the CI run time is listed in
-``known_issues.list``. The builds are scaled by the share of the recorded
-build time that now compiles at ``-O0`` (57%), at half its time.
+seconds in the simulator, about 9,100 in the Verilator runs (1,800 for
+``thermal_smart_counters``) and about 2,600 in the builds, or 20,900 to
+22,800 in all. That is 15% to 22% less than before and short of a third, so
+the CI run time is listed in ``known_issues.list``. The builds are scaled by
+the share of the recorded build time that now compiles at ``-O0`` (57%), at
+half its time.
 
 The rest is simulation that the checks need. Verilator evaluates the whole
 of ``hal_top`` every cycle, and a profile of ``random_mixed`` spent over 80%
