@@ -1414,7 +1414,8 @@ module tb_hal_prp_sgl;
   task automatic launch_meta(hal_ctx_data_t c, int lbads, int packet_max = 8);
     hal_ctx_data_t m;
     m = meta_ctx(c, lbads);
-    launch(m, packet_max, -1, -1, meta_buffer(8 * (int'(m.length) >> lbads), m.dir == DIR_H2D ? 4 : 8));
+    launch(.c(m), .packet_max(packet_max),
+           .meta_addr(meta_buffer(8 * (int'(m.length) >> lbads), m.dir == DIR_H2D ? 4 : 8)));
   endtask
 
   // Writes of both block sizes with metadata. PRP1 offset 100h puts the
@@ -1457,7 +1458,7 @@ module tb_hal_prp_sgl;
       c = meta_ctx(prp_buffer(i, 1, (i % 2 == 0) ? 16384 : 65536, 0, 'h100, 0), lbads);
       meta = meta_buffer(8 * (int'(c.length) >> lbads), 4);
       read_error_block[(meta+64*(i/2))>>9] = 1;
-      launch(c, 8, -1, -1, meta);
+      launch(.c(c), .meta_addr(meta));
     end
     drain();
     $display("metadata beats %0d, poisoned %0d", meta_beats_seen, meta_poisoned_seen);
@@ -1467,16 +1468,17 @@ module tb_hal_prp_sgl;
   // Reads whose beats from a given offset on are marked not to be written:
   // at a packet start, inside a chunk, and in a later packet of the tag.
   task automatic no_write_test();
-    launch(prp_buffer(1, 0, 4096, 0, 'h100, 0), 8, -1, -1, 0, 512);
-    launch(prp_buffer(2, 0, 4096, 0, 'h100, 0), 1, -1, -1, 0, 1024);
-    launch(prp_buffer(3, 0, 16384, 0, 'h100, 0), 2, -1, -1, 0, 5120 + 192);
-    launch(prp_buffer(4, 0, 65536, 0, 'h40, 'h100), 4, -1, -1, 0, 0);
-    launch(sgl_buffer(5, 0, 24576, 6, 4), 2, -1, -1, 0, 8192 + 64);
+    launch(.c(prp_buffer(1, 0, 4096, 0, 'h100, 0)), .packet_max(8), .no_write_from(512));
+    launch(.c(prp_buffer(2, 0, 4096, 0, 'h100, 0)), .packet_max(1), .no_write_from(1024));
+    launch(.c(prp_buffer(3, 0, 16384, 0, 'h100, 0)), .packet_max(2), .no_write_from(5120 + 192));
+    launch(.c(prp_buffer(4, 0, 65536, 0, 'h40, 'h100)), .packet_max(4), .no_write_from(0));
+    launch(.c(sgl_buffer(5, 0, 24576, 6, 4)), .packet_max(2), .no_write_from(8192 + 64));
     for (int i = 0; i < 24; i++) begin
       int length;
       length = 512 * (1 + $urandom_range(63));
-      launch(prp_buffer(i % NUM_FN, 0, length, 0, 4 * $urandom_range(1023), 8 * $urandom_range(
-             511)), 1 + $urandom_range(7), -1, -1, 0, 64 * $urandom_range(length / 64));
+      launch(.c(prp_buffer(i % NUM_FN, 0, length, 0, 4 * $urandom_range(1023), 8 * $urandom_range(
+             511))), .packet_max(1 + $urandom_range(7)),
+             .no_write_from(64 * $urandom_range(length / 64)));
     end
     drain();
     $display("unwritten beats %0d", no_write_beats_seen);
