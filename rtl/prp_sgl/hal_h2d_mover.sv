@@ -95,6 +95,8 @@ module hal_h2d_mover
     logic [XFER_OFF_W-1:0] offset;
     logic [CHUNK_LEN_W-1:0] length;
     logic [LANE_W-1:0] host_lane;
+    logic [ROW_W:0] in_beats;
+    logic [ROW_W:0] out_beats;
     logic done;
     logic meta;
     logic has_slot;
@@ -521,15 +523,26 @@ module hal_h2d_mover
   assign rd_req_valid_o = req_valid_q;
   assign rd_req_o = req_q;
 
-  // a metadata chunk carries its metadata offset, so that the realignment
-  // puts metadata byte 64j + i on lane i
+  // A metadata chunk carries its metadata offset, so that the realignment
+  // puts metadata byte 64j + i on lane i. The beat counts are worked out
+  // here to keep their adds off the path to the read data ready.
+  logic [XFER_OFF_W-1:0] pushed_offset;
+  logic [CHUNK_LEN_W-1:0] pushed_length;
+  logic [LANE_W-1:0] pushed_lane;
+
+  assign pushed_offset = meta_q ? XFER_OFF_W'(stage_q.meta.offset) : stage_q.offset;
+  assign pushed_length = meta_q ? CHUNK_LEN_W'(meta_length_q) : step_q.length;
+  assign pushed_lane = meta_q ? stage_q.meta.addr[LANE_W-1:0] : stage_q.addr[LANE_W-1:0];
+
   assign pushed = '{
           marker: stage_discard,
           tag: stage_q.tag,
           fn: stage_fn_q,
-          offset: meta_q ? XFER_OFF_W'(stage_q.meta.offset) : stage_q.offset,
-          length: meta_q ? CHUNK_LEN_W'(meta_length_q) : step_q.length,
-          host_lane: meta_q ? stage_q.meta.addr[LANE_W-1:0] : stage_q.addr[LANE_W-1:0],
+          offset: pushed_offset,
+          length: pushed_length,
+          host_lane: pushed_lane,
+          in_beats: beat_count(pushed_lane, pushed_length),
+          out_beats: beat_count(pushed_offset[LANE_W-1:0], pushed_length),
           done: stage_discard || (chunk_last_q && !meta_q),
           meta: meta_q && !stage_discard,
           has_slot: stage_q.has_slot,
@@ -647,8 +660,8 @@ module hal_h2d_mover
   assign data_lane = chunks_head.offset[LANE_W-1:0];
   assign shift = chunks_head.host_lane - data_lane;
   assign lead = chunks_head.host_lane >= data_lane;
-  assign in_beats = beat_count(chunks_head.host_lane, chunks_head.length);
-  assign out_beats = beat_count(data_lane, chunks_head.length);
+  assign in_beats = chunks_head.in_beats;
+  assign out_beats = chunks_head.out_beats;
   assign need_input = in_count_q < in_beats;
   assign out_retire = out_valid_q && (out_marker_q || wr_beat_ready_i);
   assign out_load = !out_valid_q || out_retire;
@@ -793,6 +806,9 @@ module hal_h2d_mover
               stage_valid_q && stage_q.meta.left != '0 |-> stage_q.meta.due >= seg_len_t'(stage_q.offset))
   `HAL_ASSERT(meta_one_beat_a, chunks_valid && chunks_head.meta |-> out_beats == (ROW_W + 1)'(1))
   `HAL_ASSERT(meta_not_done_a, chunks_valid && chunks_head.meta |-> !chunks_head.done)
+  `HAL_ASSERT(beat_counts_a,
+              chunks_valid |-> in_beats == beat_count(chunks_head.host_lane, chunks_head.length) &&
+              out_beats == beat_count(data_lane, chunks_head.length))
   `HAL_COVER(meta_chunk_c, issue && meta_q)
   `HAL_COVER(meta_split_c, issue && meta_q && meta_length_q < meta_len_t'(group_room) &&
                            meta_length_q < stage_q.meta.left)
