@@ -649,12 +649,12 @@ module tb_hal_prp_sgl;
   endfunction
 
   // metadata buffer bytes carry bit 19 in their owner entry
-  function automatic int meta_bytes(int tag);
+  function automatic int tag_meta_bytes(int tag);
     return 8 * (int'(ctx_mem[tag].length) >> ctx_mem[tag].lbads);
   endfunction
 
   function automatic void mark_meta(int tag, bit write);
-    for (int i = 0; i < meta_bytes(tag); i++) begin
+    for (int i = 0; i < tag_meta_bytes(tag); i++) begin
       longint unsigned a;
       a = meta_base[tag] + i;
       if (data_owner.exists(a)) fail($sformatf("metadata buffer overlaps at %h", a));
@@ -664,11 +664,11 @@ module tb_hal_prp_sgl;
   endfunction
 
   function automatic void release_meta(int tag);
-    for (int i = 0; i < meta_bytes(tag); i++) void'(data_owner.delete(meta_base[tag] + i));
+    for (int i = 0; i < tag_meta_bytes(tag); i++) void'(data_owner.delete(meta_base[tag] + i));
   endfunction
 
   function automatic void check_meta_written(int tag);
-    for (int i = 0; i < meta_bytes(tag); i++) begin
+    for (int i = 0; i < tag_meta_bytes(tag); i++) begin
       longint unsigned a;
       a = meta_base[tag] + i;
       if (mem_byte(a) != meta_pattern(tag, i / 8, i % 8) || !write_count.exists(a) ||
