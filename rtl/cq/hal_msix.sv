@@ -348,7 +348,7 @@ module hal_msix
           owed_q[v] <= 1'b0;
         end else if (owe) begin
           owed_q[v] <= 1'b1;
-        end else if (pick_load && pick_vector == vec_t'(v)) begin
+        end else if (pick_load && pick_grant[v]) begin
           owed_q[v] <= 1'b0;
         end
         open_q[v] <= fn_open[vector_fn_q[v]];
