@@ -1193,11 +1193,13 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
-  // a metadata descriptor at a 16-byte aligned mptr, the metadata buffer at any byte
+  // a metadata descriptor at a 16-byte aligned mptr; the buffer it names is
+  // 8-byte aligned here, because this testbench forms hal_pi's metadata
+  // writes whole, and the top-level tests take buffers at any byte
   function automatic longint unsigned meta_descriptor(longint unsigned length, logic [7:0] id);
     longint unsigned mptr;
     mptr = alloc_pages(1, 0) + 16 * $urandom_range(255);
-    put_descriptor(mptr, alloc_pages(2, 0) + $urandom_range(4095), length, id);
+    put_descriptor(mptr, alloc_pages(2, 0) + 8 * $urandom_range(511), length, id);
     mark_list(mptr, 16);
     return mptr;
   endfunction
