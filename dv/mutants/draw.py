@@ -22,7 +22,7 @@ HEADER = [
 # and a later unit draws 4 lines, half of them control
 SHARE = {"admin": (5, 3), "prp_sgl": (5, 2), "ctrl": (4, 2), "dma": (4, 2),
          "cq": (4, 2), "arb": (4, 2), "decode": (4, 2), "fdp": (4, 2),
-         "hmb": (4, 2)}
+         "hmb": (4, 2), "pi": (4, 2)}
 
 ID = r"[A-Za-z_][\w.]*(?:\[[^\]]*\])*"
 LEFT = r"(?<=[\w)\]'])\s*"
