@@ -1,12 +1,14 @@
 Mutation testing
 ================
 
-Thirty-eight one-line faults are planted, one at a time, in copies of the
-unit RTL, and each copy is run against a unit test. Thirty are drawn across
-the units of the first release, four in ``hal_fdp`` and four in ``hal_hmb``. Row 16 left the table when its line was gone, and row 45 replaced it. These are
-deliberate test bugs. They are never applied to the product sources, and no
-switch in the RTL enables them. A fault that makes its test fail is killed. A fault that every test of
-its unit lets pass has survived and shows a gap in the tests.
+Forty-two one-line faults are planted, one at a time, in copies of the unit
+RTL, and each copy is run against a unit test. Thirty are drawn across the
+units of the first release, and four each in ``hal_fdp``, ``hal_hmb`` and
+``hal_pi``. Rows 16 and 6 left the table when their lines were gone, and
+rows 45 and 46 replaced them. These are deliberate test bugs. They are never
+applied to the product sources, and no switch in the RTL enables them. A
+fault that makes its test fail is killed. A fault that every test of its
+unit lets pass has survived and shows a gap in the tests.
 
 Drawing the table
 -----------------
@@ -37,6 +39,7 @@ arb      4      2
 decode   4      2
 fdp      4      2
 hmb      4      2
+pi       4      2
 ======== ====== =======
 
 The random source of ``shuf`` is a byte stream made from a fixed seed and the
@@ -156,7 +159,8 @@ after an abort (3 in one simulator, 4 in the other).
 Results
 -------
 
-Rows 1 to 36 of the table below are the run of ``python3 dv/mutants/run.py
+The table below gives the last result of each row. Rows 1 to 36 were first
+taken from the run of ``python3 dv/mutants/run.py
 --enabled --jobs 2`` with the default simulator on the RTL of the first
 release, with its seven units enabled. It ended with 30 passed and 0 failed
 and took 5 minutes 39 seconds. Row 22 is waived and counts as passed. The
@@ -193,48 +197,79 @@ simulators on the current RTL. The second run of the same command, with row
 ``dv/mutants/enabled.list``, and the rows of the other units were not run
 again.
 
-== ======= ===================== ======= ===================== ====== ======================
-id unit    file                  kind    operator              status caught by
-== ======= ===================== ======= ===================== ====== ======================
-1  admin   hal_admin_cfg.sv:128  control eq-to-ne              killed admin_admin
-2  admin   hal_power.sv:132      control or-to-and             killed admin_power
-3  admin   hal_admin_mbx.sv:194  control zero-to-one           killed admin_access_handshake
-4  admin   hal_admin_move.sv:173 data    zero-to-one           killed admin_access_handshake
-5  admin   hal_admin_cmd.sv:204  data    plus-to-minus         killed admin_admin
-6  prp_sgl hal_prp_walk.sv:353   control ne-to-eq              killed prp_sgl_prp_sweep
-7  prp_sgl hal_h2d_mover.sv:576  control invert-if             killed prp_sgl_abort_bound
-8  prp_sgl hal_h2d_mover.sv:417  data    next-to-current       killed prp_sgl_prp_sweep
-9  prp_sgl hal_h2d_mover.sv:636  data    zero-to-one           killed prp_sgl_prp_sweep
-10 prp_sgl hal_h2d_mover.sv:570  data    one-to-zero           killed prp_sgl_abort_bound
-12 ctrl    hal_ctrl.sv:526       control eq-to-ne              killed ctrl_fatal
-13 ctrl    hal_ctrl.sv:495       data    zero-to-one           killed ctrl_enable
-15 dma     hal_dma_rd.sv:429     control zero-to-one           killed dma_reset
-17 dma     hal_be_dispatch.sv:90 data    zero-to-one           killed be_port_random
-18 dma     hal_dma_wr.sv:232     data    zero-to-one           killed dma_write_rate
-19 cq      hal_cq_list.sv:125    control and-to-or             killed cq_stress
-20 cq      hal_cq_list.sv:119    control invert-if             killed cq_stress
-22 cq      hal_msix.sv:337       data    zero-to-one           waived none
-23 arb     hal_arb.sv:348        control or-to-and             killed arb_pick_hold
-24 arb     hal_sq_fetch.sv:454   control zero-to-one           killed sq_fetch_basic
-25 arb     hal_arb_fn.sv:302     data    minus-one-to-plus-one killed arb_fn_weights
-26 arb     hal_arb.sv:455        data    minus-one-to-plus-one killed arb_stress
-27 decode  hal_decode.sv:291     control ne-to-eq              killed decode_random
-28 decode  hal_tag_join.sv:156   control or-to-and             killed tags_traffic
-32 ctrl    hal_qstate.sv:182     data    one-to-zero           killed ctrl_rst_mid_traffic
-33 cq      hal_cq_post.sv:133    data    plus-to-minus         killed cq_stress
-34 decode  hal_decode.sv:130     data    zero-to-one           killed decode_reset_handshake
-35 decode  hal_tag_quota.sv:59   data    next-to-current       killed tags_traffic
-36 ctrl    hal_qstate.sv:445     control eq-to-ne              killed ctrl_doorbell
-37 fdp     hal_fdp_source.sv:293 control invert-if             killed fdp_shapes
-38 fdp     hal_fdp_source.sv:313 control or-to-and             killed fdp_shapes
-39 fdp     hal_fdp_source.sv:170 data    one-to-zero           killed fdp_shapes
-40 fdp     hal_fdp_regs.sv:193   data    one-to-zero           killed fdp_registers_random
-41 hmb     hal_hmb_set.sv:362    control or-to-and             killed hmb_unit_reset_pulse
-42 hmb     hal_hmb_set.sv:465    control eq-to-ne              killed hmb_unit_reset
-43 hmb     hal_hmb_issue.sv:393  data    zero-to-one           waived none
-44 hmb     hal_hmb_regs.sv:65    data    zero-to-one           killed hmb_unit_reset_values
-45 dma     hal_dma_wr.sv:152     control and-to-or             killed dma_retire
-== ======= ===================== ======= ===================== ====== ======================
+The protection information changes reached the decoder, the PRP and SGL
+engines, the back-end port, the tag context, the admin configuration and
+``hal_pkg``, and the line of row 6 in ``hal_prp_walk`` was gone. The next
+draw took row 6 off the table, drew row 46 in its place (a control line of
+``hal_h2d_mover``) and drew rows 47 to 50 for ``hal_pi``, all four in
+``hal_pi_h2d``. The table was committed before any of them ran. The rows of
+``admin``, ``prp_sgl``, ``dma``, ``decode`` and ``fdp`` were then run with
+``python3 dv/mutants/run.py --unit prp_sgl --unit decode --unit dma --unit
+admin --unit fdp --jobs 3`` in the default simulator, which took 5 minutes 5
+seconds on a loaded machine. All 22 were reported killed, but rows 7 and 10
+were caught by ``prp_sgl_meta``, which also fails on the unchanged RTL in
+both simulators, as does its second seed. Both tests are listed in the known
+issues, so ``run.py`` no longer runs them. Rows 7 and 10 and the rows of
+``ctrl``, ``cq``, ``arb`` and ``hmb`` were then run with ``python3
+dv/mutants/run.py --id 7 --id 10 --unit ctrl --unit cq --unit arb --unit hmb
+--jobs 2``, in 3 minutes 8 seconds. Rows 7 and 10 were killed by
+``prp_sgl_abort_bound`` again, every other row was killed, and rows 22 and 43
+stay waived. Every test that killed a row in these two runs passed on the
+unchanged RTL in both simulators.
+
+``hal_pi`` has no unit testbench in this tree. Its tests are the top-level
+tests of ``hal_tb``, which ``run.py`` does not run, and the formal harness of
+its guard network. Rows 47 to 50 therefore have their test ``pending``, were
+not run, and ``pi`` is not in ``dv/mutants/enabled.list``. Once the unit has
+a ``tests.list`` of its own, the next draw fills in the test of each row, and
+the unit is enabled when its rows have been run against it.
+
+== ======= ====================== ======= ===================== ======= ======================
+id unit    file                   kind    operator              status  caught by
+== ======= ====================== ======= ===================== ======= ======================
+1  admin   hal_admin_cfg.sv:134   control eq-to-ne              killed  admin_admin
+2  admin   hal_power.sv:135       control or-to-and             killed  admin_power
+3  admin   hal_admin_mbx.sv:197   control zero-to-one           killed  admin_access_handshake
+4  admin   hal_admin_move.sv:174  data    zero-to-one           killed  admin_access_handshake
+5  admin   hal_admin_cmd.sv:223   data    plus-to-minus         killed  admin_admin
+7  prp_sgl hal_h2d_mover.sv:761   control invert-if             killed  prp_sgl_abort_bound
+8  prp_sgl hal_h2d_mover.sv:598   data    next-to-current       killed  prp_sgl_prp_sweep
+9  prp_sgl hal_h2d_mover.sv:830   data    zero-to-one           killed  prp_sgl_prp_sweep
+10 prp_sgl hal_h2d_mover.sv:755   data    one-to-zero           killed  prp_sgl_abort_bound
+12 ctrl    hal_ctrl.sv:531        control eq-to-ne              killed  ctrl_fatal
+13 ctrl    hal_ctrl.sv:497        data    zero-to-one           killed  ctrl_enable
+15 dma     hal_dma_rd.sv:449      control zero-to-one           killed  dma_reset
+17 dma     hal_be_dispatch.sv:102 data    zero-to-one           killed  be_port_random
+18 dma     hal_dma_wr.sv:232      data    zero-to-one           killed  dma_write_rate
+19 cq      hal_cq_list.sv:125     control and-to-or             killed  cq_stress
+20 cq      hal_cq_list.sv:119     control invert-if             killed  cq_stress
+22 cq      hal_msix.sv:339        data    zero-to-one           waived  none
+23 arb     hal_arb.sv:350         control or-to-and             killed  arb_pick_hold
+24 arb     hal_sq_fetch.sv:558    control zero-to-one           killed  sq_fetch_basic
+25 arb     hal_arb_fn.sv:322      data    minus-one-to-plus-one killed  arb_fn_weights
+26 arb     hal_arb.sv:457         data    minus-one-to-plus-one killed  arb_stress
+27 decode  hal_decode.sv:318      control ne-to-eq              killed  decode_random
+28 decode  hal_tag_join.sv:168    control or-to-and             killed  tags_traffic
+32 ctrl    hal_qstate.sv:182      data    one-to-zero           killed  ctrl_rst_mid_traffic
+33 cq      hal_cq_post.sv:133     data    plus-to-minus         killed  cq_stress
+34 decode  hal_decode.sv:154      data    zero-to-one           killed  decode_reset_handshake
+35 decode  hal_tag_quota.sv:75    data    next-to-current       killed  tags_traffic
+36 ctrl    hal_qstate.sv:445      control eq-to-ne              killed  ctrl_doorbell
+37 fdp     hal_fdp_source.sv:296  control invert-if             killed  fdp_shapes
+38 fdp     hal_fdp_source.sv:320  control or-to-and             killed  fdp_shapes
+39 fdp     hal_fdp_source.sv:173  data    one-to-zero           killed  fdp_shapes
+40 fdp     hal_fdp_regs.sv:201    data    one-to-zero           killed  fdp_registers_random
+41 hmb     hal_hmb_set.sv:362     control or-to-and             killed  hmb_unit_reset_pulse
+42 hmb     hal_hmb_set.sv:465     control eq-to-ne              killed  hmb_unit_reset
+43 hmb     hal_hmb_issue.sv:393   data    zero-to-one           waived  none
+44 hmb     hal_hmb_regs.sv:65     data    zero-to-one           killed  hmb_unit_reset_values
+45 dma     hal_dma_wr.sv:152      control and-to-or             killed  dma_retire
+46 prp_sgl hal_h2d_mover.sv:653   control and-to-or             killed  prp_sgl_prp_sweep
+47 pi      hal_pi_h2d.sv:200      control invert-if             not run pending
+48 pi      hal_pi_h2d.sv:343      control zero-to-one           not run pending
+49 pi      hal_pi_h2d.sv:298      data    zero-to-one           not run pending
+50 pi      hal_pi_h2d.sv:299      data    zero-to-one           not run pending
+== ======= ====================== ======= ===================== ======= ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
 test accepts any packet count up to the whole transfer. Both are caught by
