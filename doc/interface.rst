@@ -1019,8 +1019,11 @@ The block checks each block of a Read at its last beat and adds at most 4
 cycles to the read stream, at one beat per cycle. Metadata written to the
 host is gathered over consecutive blocks into writes that close after eight
 blocks, at a 512-byte host address boundary of the metadata buffer and at the
-end of the back-end packet, so every metadata write holds 8 to 64 bytes. The
-command's completion waits for these writes like data writes.
+end of the back-end packet. A metadata address that is not a multiple of 8
+can put one block's 8 bytes across a 512-byte boundary. The write then closes
+at the boundary inside those 8 bytes, and the next write starts with the rest,
+so a metadata write holds 1 to 64 bytes. The command's completion waits
+for these writes like data writes.
 
 When a check fails, the rest of the failing packet is taken from the back end
 and not written to the host, later packets of the command are taken and
