@@ -217,12 +217,22 @@ dv/mutants/run.py --id 7 --id 10 --unit ctrl --unit cq --unit arb --unit hmb
 stay waived. Every test that killed a row in these two runs passed on the
 unchanged RTL in both simulators.
 
-``hal_pi`` has no unit testbench in this tree. Its tests are the top-level
-tests of ``hal_tb``, which ``run.py`` does not run, and the formal harness of
-its guard network. Rows 47 to 50 therefore have their test ``pending``, were
-not run, and ``pi`` is not in ``dv/mutants/enabled.list``. Once the unit has
-a ``tests.list`` of its own, the next draw fills in the test of each row, and
-the unit is enabled when its rows have been run against it.
+The rows of ``hal_pi`` were drawn before the unit had a test list of its
+own, so their test was ``pending``. Once its unit testbench
+(``dv/unit/pi``) and 16 tests were in the tree, the next draw filled in
+``pi_unit_meta_poison`` for rows 47 and 49 and ``pi_unit_writes`` for rows 48
+and 50, and changed nothing else. The 16 tests passed in both simulators, and
+``python3 dv/mutants/run.py --unit pi --jobs 2`` in the default simulator
+killed all four rows in 8 seconds, after which ``pi`` was added to
+``dv/mutants/enabled.list``. Row 47 stores the metadata bytes of data beats
+and takes the guard of metadata beats, and the scoreboard saw wrong metadata
+and poison. Row 48 raises a protection error in the first cycle after
+reset, and the scoreboard saw an error for a tag that expected none. Rows 49
+and 50 mark every output beat as a metadata chunk or as not written, which
+the assertion ``out_clean_a`` of ``hal_pi_h2d`` and the scoreboard both
+catch. The rows of the other units were not run again after the unit
+testbench of ``hal_pi`` arrived, because no other unit's RTL or tests changed
+with it.
 
 == ======= ====================== ======= ===================== ======= ======================
 id unit    file                   kind    operator              status  caught by
@@ -265,10 +275,10 @@ id unit    file                   kind    operator              status  caught b
 44 hmb     hal_hmb_regs.sv:65     data    zero-to-one           killed  hmb_unit_reset_values
 45 dma     hal_dma_wr.sv:152      control and-to-or             killed  dma_retire
 46 prp_sgl hal_h2d_mover.sv:653   control and-to-or             killed  prp_sgl_prp_sweep
-47 pi      hal_pi_h2d.sv:200      control invert-if             not run pending
-48 pi      hal_pi_h2d.sv:343      control zero-to-one           not run pending
-49 pi      hal_pi_h2d.sv:298      data    zero-to-one           not run pending
-50 pi      hal_pi_h2d.sv:299      data    zero-to-one           not run pending
+47 pi      hal_pi_h2d.sv:200      control invert-if             killed  pi_unit_meta_poison
+48 pi      hal_pi_h2d.sv:343      control zero-to-one           killed  pi_unit_writes
+49 pi      hal_pi_h2d.sv:298      data    zero-to-one           killed  pi_unit_meta_poison
+50 pi      hal_pi_h2d.sv:299      data    zero-to-one           killed  pi_unit_writes
 == ======= ====================== ======= ===================== ======= ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
