@@ -234,6 +234,12 @@ catch. The rows of the other units were not run again after the unit
 testbench of ``hal_pi`` arrived, because no other unit's RTL or tests changed
 with it.
 
+The last run of every enabled unit, ``python3 dv/mutants/run.py --enabled
+--jobs 3`` in the default simulator with ``pi`` enabled, ended with 42 passed
+and 0 failed in 5 minutes 22 seconds on a loaded machine. Rows 22 and 43 are
+the two waived rows, and every other row was killed by the test in the
+table below. No run used ``--sim verilator``.
+
 == ======= ====================== ======= ===================== ======= ======================
 id unit    file                   kind    operator              status  caught by
 == ======= ====================== ======= ===================== ======= ======================
