@@ -226,13 +226,11 @@ and 50, and changed nothing else. The 16 tests passed in both simulators, and
 killed all four rows in 8 seconds, after which ``pi`` was added to
 ``dv/mutants/enabled.list``. Row 47 stores the metadata bytes of data beats
 and takes the guard of metadata beats, and the scoreboard saw wrong metadata
-and poison. Row 48 raises a protection error in the first cycle after
-reset, and the scoreboard saw an error for a tag that expected none. Rows 49
+and poison. Row 48 raises a protection error while rst_ni is low and up to
+the first clock after it, and the scoreboard saw an error for a tag that expected none. Rows 49
 and 50 mark every output beat as a metadata chunk or as not written, which
 the assertion ``out_clean_a`` of ``hal_pi_h2d`` and the scoreboard both
-catch. The rows of the other units were not run again after the unit
-testbench of ``hal_pi`` arrived, because no other unit's RTL or tests changed
-with it.
+catch.
 
 The last run of every enabled unit, ``python3 dv/mutants/run.py --enabled
 --jobs 3`` in the default simulator with ``pi`` enabled, ended with 42 passed
