@@ -218,19 +218,19 @@ stay waived. Every test that killed a row in these two runs passed on the
 unchanged RTL in both simulators.
 
 The rows of ``hal_pi`` were drawn before the unit had a test list of its
-own, so their test was ``pending``. Once its unit testbench
-(``dv/unit/pi``) and 16 tests were in the tree, the next draw filled in
-``pi_unit_meta_poison`` for rows 47 and 49 and ``pi_unit_writes`` for rows 48
-and 50, and changed nothing else. The 16 tests passed in both simulators, and
-``python3 dv/mutants/run.py --unit pi --jobs 2`` in the default simulator
-killed all four rows in 8 seconds, after which ``pi`` was added to
+own, so their test was ``pending``. Once its unit testbench (``dv/unit/pi``)
+and 16 tests were in the tree, the next draw filled in
+``pi_unit_meta_poison`` for rows 47 and 49 and ``pi_unit_writes`` for rows
+48 and 50, and changed nothing else. The 16 tests passed in both simulators,
+and ``python3 dv/mutants/run.py --unit pi --jobs 2`` in the default
+simulator killed all four rows in 8 seconds, after which ``pi`` was added to
 ``dv/mutants/enabled.list``. Row 47 stores the metadata bytes of data beats
 and takes the guard of metadata beats, and the scoreboard saw wrong metadata
-and poison. Row 48 raises a protection error while rst_ni is low and up to
-the first clock after it, and the scoreboard saw an error for a tag that expected none. Rows 49
-and 50 mark every output beat as a metadata chunk or as not written, which
-the assertion ``out_clean_a`` of ``hal_pi_h2d`` and the scoreboard both
-catch.
+and poison. Row 48 raises a protection error while ``rst_ni`` is low and up
+to the first clock after it, and the scoreboard saw an error for a tag that
+expected none. Rows 49 and 50 mark every output beat as a metadata chunk or
+as not written, which the assertion ``out_clean_a`` of ``hal_pi_h2d`` and
+the scoreboard both catch.
 
 The last run of every enabled unit, ``python3 dv/mutants/run.py --enabled
 --jobs 3`` in the default simulator with ``pi`` enabled, ended with 42 passed
