@@ -207,9 +207,11 @@ draw took row 6 off the table, drew row 46 in its place (a control line of
 ``python3 dv/mutants/run.py --unit prp_sgl --unit decode --unit dma --unit
 admin --unit fdp --jobs 3`` in the default simulator, which took 5 minutes 5
 seconds on a loaded machine. All 22 were reported killed, but rows 7 and 10
-were caught by ``prp_sgl_meta``, which also fails on the unchanged RTL in
-both simulators, as does its second seed. Both tests are listed in the known
-issues, so ``run.py`` no longer runs them. Rows 7 and 10 and the rows of
+were caught by ``prp_sgl_meta``, which then failed on the unchanged RTL in
+both simulators, as did its second seed, because the merged testbench gave the
+walker's descriptor tests metadata buffers that its own model of the metadata
+writes did not cover. Both tests were listed as known failures for that run,
+so ``run.py`` skipped them, and the testbench was fixed afterwards. Rows 7 and 10 and the rows of
 ``ctrl``, ``cq``, ``arb`` and ``hmb`` were then run with ``python3
 dv/mutants/run.py --id 7 --id 10 --unit ctrl --unit cq --unit arb --unit hmb
 --jobs 2``, in 3 minutes 8 seconds. Rows 7 and 10 were killed by

@@ -1285,7 +1285,8 @@ module tb_hal_prp_sgl;
       c = sgl_buffer(i, i % 2, 4096 * (1 + i), 2 + i, 3);
       c.meta = 1'b1;
       c.lbads = 4'd9;
-      launch(c, 8, -1, -1, meta_descriptor(walk_meta_bytes(c), 8'h70));
+      launch(.c(c), .mptr(meta_descriptor(walk_meta_bytes(c), 8'h70)),
+             .meta_addr(meta_buffer(int'(walk_meta_bytes(c)), 8)));
     end
     drain();
     // slots: one slot for function 13, which single blocks with metadata never hold
