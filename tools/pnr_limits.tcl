@@ -1,5 +1,5 @@
 # laypnr: pins over their slew, capacitance and fanout limits, counted per corner
-set limit_kinds {max_slew max_capacitance max_fanout}
+set ::limit_kinds {max_slew max_capacitance max_fanout}
 
 # Each kind and corner is written to a report of its own and every row is
 # counted. A line that is neither a heading nor a failing pin stops the run,
