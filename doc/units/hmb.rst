@@ -93,7 +93,10 @@ Translation
 The table keeps, for every entry, the start offset and a bias in 4 KiB
 granules, where the bias is BADD minus the start offset. The host page of an
 offset is then the bias of its descriptor plus the offset's granule, so the
-translation needs one add after the select.
+translation needs one add after the select. The add is split at the 28-bit
+width of the granule. The low half and its carry are registered, and the
+next stage adds the carry to the upper 24 bits of the bias. The pipeline
+takes one request per cycle.
 
 ===== ======================================================================
 stage work
@@ -104,8 +107,9 @@ stage work
       the entry count; the window, length and HSIZE checks
 3     the descriptor is the last entry whose start is at or below the
       offset, and its bias is selected by an and-or of the one-hot result
-4     host page = bias + granule
-5     issue stage, with the window hits of the request
+4     low 28 bits of the host page = bias + granule, with the carry out
+5     upper 24 bits of the host page = bias + carry
+6     issue stage, with the window hits of the request
 ===== ======================================================================
 
 A request is out of range when its length is 0 or above 512, when it crosses
