@@ -219,7 +219,7 @@ which is the rule the set sequence keeps. It disables the buffer at any
 time, and requests and the output ready are free. The reference keeps its
 own list of BADD, start and size, and the property is checked at the output
 register. Helper invariants on the table, the staging table and pipeline
-stages 2 and 3 make it inductive. ``tb_hmb_xlate_formal`` drives the same
+stages 2 to 4 make it inductive. ``tb_hmb_xlate_formal`` drives the same
 rules with sizes of 1 to 3 pages and offsets mostly inside the buffer.
 
 The RAM-backed queue is checked with sequence numbers in place of free data.
@@ -312,7 +312,7 @@ Results
      - ``DESCS`` 4, CC.MPS 0 to 4
      - smtbmc bitwuzla
      - proved by induction of depth 8
-     - 70 s
+     - 50 s
 
 Run times are wall-clock times of one run of ``formal/run_formal.py --jobs
 2``, the command of ``make formal`` limited to two proofs at a time, on a
@@ -323,8 +323,9 @@ heavily loaded. The other proofs, whose blocks did not change, were not run
 again then. The ``arb_staged`` times are from a run of those two proofs alone
 (``--only arb_staged``), and the ``be_merge`` time from a run of that proof
 alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
-proof alone (``--only hmb_xlate``). Runs of it on earlier versions of the
-translation took 25 s to 167 s, depending on the load of the machine. Earlier
+proof alone (``--only hmb_xlate``, with ``--jobs 1``), on the translation
+with its page add split over two stages. Runs of it on earlier versions of
+the translation took 25 s to 167 s, depending on the load of the machine. Earlier
 runs of single proofs on the same machine took up to twice as long under load.
 
 The flop queue, the two arbiters, the packet merge and the buffer

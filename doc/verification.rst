@@ -963,18 +963,22 @@ nine chunks. With the final buffer unit and the bound set to the chunks of
 such a move, all 23 pass in both simulators in the ``make test`` run of
 ``.ci/run``.
 
-The figures of the first run are below.
+The page add of the translation was later split over two stages, which
+adds one cycle to every buffer access. The 23 tests were then run again by
+``dv/run_tests.py`` in both simulators, together with the 18 buffer unit
+tests and ``formal_hmb_xlate``, and all passed. The figures of that run are
+below.
 
 ============================================ ============================ ===================
 measurement                                  simulator                    Verilator
 ============================================ ============================ ===================
-``perf_rand_read_hmb``, commands per 100     1.52                         1.53
+``perf_rand_read_hmb``, commands per 100     1.54                         1.53
 cycles (target at least 1)
-``hmb_latency_rate``, cycles added to a      12 worst, 12.0 mean          12 worst, 12.0 mean
+``hmb_latency_rate``, cycles added to a      13 worst, 13.0 mean          13 worst, 13.0 mean
 buffer read (limit 24)
-``hmb_latency_rate``, 512-byte reads alone,  57.6                         57.9
+``hmb_latency_rate``, 512-byte reads alone,  57.9                         57.6
 bytes per cycle
-``hmb_latency_rate``, 512-byte writes alone, 56.4                         56.3
+``hmb_latency_rate``, 512-byte writes alone, 56.2                         56.1
 bytes per cycle
 ============================================ ============================ ===================
 
