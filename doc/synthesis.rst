@@ -217,18 +217,26 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,094,053
-area                             266,802.1 um2
+cells                            1,095,856
+area                             267,027.9 um2
 RAM macros                       378
 RAM macro area                   102,807.8 um2
-worst setup slack                21.1 ps
-total negative setup slack       0 ps
-failing endpoints                0
+worst setup slack                -122.2 ps
+total negative setup slack       -276.0 ps
+failing endpoints                6
 ================================ ==============
 
-The worst path runs from ``s3_bias_q`` of the buffer's translation pipeline
-through the add of the page bias into its output register, through 50 cells.
-The placement RTL gave 1,013,111 cells and 40.0 ps, from ``partial_q`` of the
+The run misses the clock in two round-robin picks whose RTL did not change
+in this step. Five failing endpoints are in the MSI-X vector pick, from
+``u_msix.mask_q[0]`` through the 272 candidates into the pick's mask register
+(``u_msix.u_pick.mask_q[263]``, 41 cells), and one is in the pick of the
+completion join (``u_tag_ctx.u_join.u_pick.mask_q[1008]``, -6.4 ps). The
+run before it, whose RTL differed only in the buffer's translation, met the
+clock with 1,094,053 cells and 21.1 ps of worst slack, from ``s3_bias_q`` of
+the translation through the add of the page bias into its output register
+(50 cells). The add is now split over two stages, and no path of the
+translation is among the failing or the three worst paths. The placement RTL
+gave 1,013,111 cells and 40.0 ps, from ``partial_q`` of the
 device-to-host chunker, which is not among the three worst paths now. Two
 runs on earlier RTL of this tree missed the clock and were fixed in the RTL.
 The first (-208.8 ps) came from the buffer table's running sum of 42 bits,
@@ -459,8 +467,9 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 21.1 ps).
+Both runs passed in ``make gate-test`` with the netlist of the ``make synth``
+run of 21.1 ps described under Whole design. ``make gate-test`` has not been
+run on the netlist with the split page add.
 
 Parameters
 ~~~~~~~~~~
