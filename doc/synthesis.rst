@@ -89,6 +89,7 @@ hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
 hal_prp_sgl    203,381  -106.5       ``u_walk.stage_addr_q`` to ``u_walk.walk_q``
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    60,296   131.4        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
+hal_hmb        59,432   90.5         ``u_set.op_q`` to ``u_set.list_next_q``
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
@@ -207,6 +208,12 @@ gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
 ps, 38 failing endpoints), and the run before that met it with 157 ps.
 Their RTL did not change in either step. Inside ``hal_top`` the port is
 decoded from the state register of the function reset in ``hal_ctrl``.
+
+The row of ``hal_hmb`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_hmb=hmb"`` on the RTL whose translation splits the page
+add over two stages (11,094.8 um2). Its worst path is the list address of
+the set sequence (56 cells), and no path of the translation is among the
+three worst of the run.
 
 Whole design
 ------------
