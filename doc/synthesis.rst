@@ -211,9 +211,9 @@ decoded from the state register of the function reset in ``hal_ctrl``.
 
 The row of ``hal_hmb`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_hmb=hmb"`` on the RTL whose translation splits the page
-add over two stages (11,094.8 um2). Its worst path is the list address of
-the set sequence (56 cells), and no path of the translation is among the
-three worst of the run.
+add over two stages (11,094.8 um2). Its worst path is the increment that
+forms the address of the second list request (56 cells), and no path of the
+translation is among the three worst of the run.
 
 Whole design
 ------------
