@@ -308,8 +308,8 @@ Layout
 OpenROAD-flow-scripts (``$FLOW_HOME``, by default ``/opt/orfs/flow``) and then
 runs the synthesized netlist of ``hal_top`` in the simulator. The whole
 design, at over 900,000 cells, is far more than one run of the flow can take
-on the build machine, so only the units in the results table below are laid
-out. The target is not part of CI, and it reads the netlist that
+on the build machine, so only the units of ``PNR_UNITS`` are laid out, each
+on its own. The target is not part of CI, and it reads the netlist that
 ``make synth`` left in ``build/synth/top/hal_top/``.
 
 Every unit is run from the same two files: ``syn/config.mk``, which holds the
@@ -330,8 +330,9 @@ folder.
    as blocks
 #. timing of the routed design with extracted parasitics at the WC corner
    (slow cells, 0.63 V, 100 C) and the BC corner (fast cells, 0.77 V, 25 C),
-   a count of signal nets without wires, a wiring check and a design rule
-   check of the routed design
+   a count of signal nets without wires, a wiring check, a design rule
+   check of the routed design, and a count at each corner of the pins over
+   their maximum slew, capacitance and fanout limits
 #. an equivalence check of the routed netlist against a reference written
    from the unit's RTL with the same parameters, with the macros compared at
    their pins
@@ -340,7 +341,11 @@ folder.
 
 A unit passes when every signal net is routed, the router and the final
 check report no design rule violation, setup and hold slack are not negative
-at either corner, and the equivalence check ends with a proof.
+at either corner, no pin is over its maximum slew, capacitance or fanout
+limit at either corner, and the equivalence check ends with a proof. The
+limits are those of the cell and macro libraries of each corner. A limit
+count that is missing from the report, or a line of the timer's limit report
+that is neither a heading nor a failing pin, fails the unit.
 
 Inside ``hal_top`` every input of a unit is driven by a register of another
 unit on the same clock tree, so the minimum input delays count from the
@@ -381,60 +386,84 @@ Variable                    Value                    Reason
                                                      wide input ports feed registers and
                                                      macros directly, so hold is repaired
                                                      again at the ends that still miss it,
-                                                     with a cap of 60%
+                                                     with a cap of 60%. The hold buffers of
+                                                     ``hold_grt.tcl`` come after the flow's
+                                                     own limit repair of that step, so slew
+                                                     and capacitance are repaired once more
+                                                     behind them
+``SLEW_MARGIN``,            20 %                     the extracted detailed routes load a net
+``CAP_MARGIN``                                       more than the estimate that a limit
+                                                     repair works on, so every limit repair
+                                                     keeps a fifth of each limit in hand
 ``POST_DETAIL_ROUTE_TCL``   ``pnr_route_hold.tcl``   repairs on estimated wires can leave an
-                            (in ``tools/``)          end a few ps short of hold once it is
-                                                     routed, so hold is timed again on the
+                            (in ``tools/``)          end a few ps short of hold, or a pin
+                                                     over a limit, once it is routed, so hold
+                                                     and the limits are checked again on the
                                                      extracted routes and repaired there only
-                                                     where an end misses
+                                                     where an end misses or a pin is over
 =========================== ======================== ==============================================
 
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-report`` on the RTL of this tree. The
-units were laid out by ``make pnr-units`` into one ``PNR_DIR``, from
-checkouts whose RTL of each unit is that of this tree, as the RTL column
-shows, with ``PNR_JOBS`` 1 or 2 and ``PNR_CORES`` 3, beside other work on
-the build machine. Nine units of the first call stopped before their
-synthesis when the machine's disk was full. Their folders were removed and
-they were laid out by one more call of the target. Every unit passed in the
-run shown, no step was continued or run again by hand, and every signal net
-is routed with no wiring fault. Cells are the placed standard cells without
-taps and fillers, and slacks are in ps at 2,778 ps.
+The table is the output of ``make pnr-report`` with ``PNR_UNITS`` set to the
+ten units below, on the RTL of this tree. They were laid out by ``make
+pnr-units`` into one ``PNR_DIR`` with ``PNR_JOBS`` 2 and ``PNR_CORES`` 2,
+beside other work on the build machine, first ``hal_power`` alone and then
+the other nine in one call, with the limit counts and repair settings of this
+tree. Every unit passed at the first attempt, with no pin over a limit at
+either corner, no step was continued or run again by hand, and every signal
+net is routed with no wiring fault. Cells are the placed standard cells
+without taps and fillers, and slacks are in ps at 2,778 ps. The slew and
+capacitance limits are those of the libraries (320 ps of slew on the
+standard cells at both corners). The libraries and the constraints set no
+fanout limit, so the fanout columns are zero whatever the layout.
 
-============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Equivalence RTL  Target         Result
-============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
-hal_prp_sgl  none                     280,572 44     130.4    33.5    636.4    26.7    0   proved      same make pnr-units pass
-hal_tag_ctx  none                     275,496 136    158.6    50.2    692.0    24.9    0   proved      same make pnr-units pass
-hal_qstate   POOL_QUEUES=64 QUEUES=80 67,755  2      608.4    68.8    1,046.9  12.7    0   proved      same make pnr-units pass
-hal_dma      none                     144,642 77     130.4    42.1    637.9    15.2    0   proved      same make pnr-units pass
-hal_be_port  none                     71,485  16     269.2    36.3    691.5    11.9    0   proved      same make pnr-units pass
-hal_cq       none                     72,111  40     311.6    60.3    712.9    20.5    0   proved      same make pnr-units pass
-hal_features none                     69,867  none   1,059.3  64.0    1,520.6  29.7    0   proved      same make pnr-units pass
-hal_admin    none                     58,300  22     738.4    53.0    934.6    20.5    0   proved      same make pnr-units pass
-hal_msix     none                     48,958  9      752.1    69.0    936.7    16.1    0   proved      same make pnr-units pass
-hal_sq_fetch none                     43,506  16     553.4    71.7    868.6    34.1    0   proved      same make pnr-units pass
-hal_fdp      none                     37,951  none   1,247.2  57.2    1,586.2  30.7    0   proved      same make pnr-units pass
-hal_hmb      none                     69,639  12     431.1    46.7    824.5    25.8    0   proved      same make pnr-units pass
-hal_arb      none                     23,732  none   924.0    53.8    1,050.4  34.8    0   proved      same make pnr-units pass
-hal_ctrl     none                     19,687  none   865.6    62.0    1,399.4  34.0    0   proved      same make pnr-units pass
-hal_decode   none                     11,793  none   942.1    37.0    1,073.0  35.9    0   proved      same make pnr-units pass
-hal_power    none                     4,293   none   730.6    75.4    933.5    38.3    0   proved      same make pnr-units pass
-============ ======================== ======= ====== ======== ======= ======== ======= === =========== ==== ============== ======
+============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+Unit         Parameters               Cells  Macros Setup WC Hold WC Setup BC Hold BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
+============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+hal_qstate   POOL_QUEUES=64 QUEUES=80 67,622 2      594.7    71.6    1,049.5  16.4    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_cq       none                     71,831 40     314.2    52.2    709.1    20.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_features none                     69,474 none   1,037.6  58.9    1,506.3  32.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_msix     none                     48,930 9      745.9    69.0    933.2    18.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_sq_fetch none                     44,219 16     637.7    47.7    885.5    30.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_fdp      none                     37,936 none   1,241.6  51.2    1,585.1  31.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_hmb      none                     70,659 12     416.6    50.0    806.7    14.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_arb      none                     23,680 none   912.6    54.7    1,033.5  35.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_ctrl     none                     19,591 none   869.6    61.7    1,405.9  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_power    none                     4,293  none   730.6    75.4    933.5    38.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
+============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+
+``hal_prp_sgl``, ``hal_tag_ctx``, ``hal_dma``, ``hal_be_port``,
+``hal_decode`` and ``hal_admin`` have not been laid out on this tree with
+the limit counts, so their limits are unchecked and ``make pnr-report`` over
+every unit fails on them. Their earlier layouts, without the limit counts
+and margins, passed every other check, and the repair on the routes of
+``hal_tag_ctx`` then found 44 pins at or over their limits (43 of them slew)
+and mended them.
 
 Hold is timed once more after detailed routing, on the routes extracted with
 the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
 end misses at either corner, the router repairs the routed design. It adds
 hold buffers on the extracted parasitics with a margin of 0, mends the slew
-and load limits that it finds broken, routes the changed nets again with the
-options of the detailed route step and extracts again, and a round that
-leaves timing, limits or design rules worse is undone. A unit that meets
-hold on its routes is not changed. The log of the route step gives the worst
-hold slack of each corner before any repair (``route hold:``). In the runs
-of the table every unit met hold on its routes and no repair ran. Every unit
-repairs hold to 0 ps before routing.
+and load limits that it finds broken with the margins of ``SLEW_MARGIN`` and
+``CAP_MARGIN``, routes the changed nets again with the options of the
+detailed route step and extracts again, and a round that leaves timing,
+limits or design rules worse is undone. The pins over a maximum slew,
+capacitance or fanout limit are then counted at each corner. Where any pin
+is over, the router repairs the limits alone in the same way, without hold
+buffers, also on a unit that met hold and had no hold repair. A unit that
+meets hold and every limit on its routes is not changed. The log of the
+route step gives the worst hold slack and the limit counts of each corner
+before and after each repair (``route hold:`` and ``route limits:``). Every
+unit repairs hold to 0 ps before routing.
+
+In the runs of the table every unit met hold and every limit on its routes,
+so neither repair ran. The repair of limits alone was tried outside the make
+targets on the routed ``hal_power`` of an earlier run, with a slew limit of
+45 ps set on the whole design so that pins were over it. It brought 5,611
+pins over the limit at WC and 3,001 at BC down to 18 at WC and none at BC,
+and WC hold slack fell from 75.5 ps to 39.5 ps.
 
 The check was added for ``hal_tag_ctx``, whose earlier runs on the
 placement RTL repaired hold after the clock tree and after global routing to
@@ -451,8 +480,9 @@ a run with the check had 0.3 ps at WC and -1.2 ps at BC on its routes
 ``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
 (below). The clock trees of ``hal_tag_ctx`` and ``hal_prp_sgl`` reach their
 registers several hundred ps after the clock port at WC, against the sender
-latency of 240 ps, so their hold repairs add many buffers, and they have the
-smallest WC setup slack of the table together with ``hal_dma``.
+latency of 240 ps, so their hold repairs add many buffers, and in their
+earlier layouts they had the smallest WC setup slack of all units together
+with ``hal_dma`` (130.4 to 158.6 ps).
 
 Earlier layouts, on older RTL and with a minimum input delay of 0 from
 ``clk_i`` or a sender latency of 400 ps at both corners, showed where the
@@ -498,11 +528,13 @@ Results table
 ``PNR_DIR`` and writes one table to ``PNR_DIR/table.rst`` and to its output.
 It gives for each unit the parameters, the placed cells and macros, setup
 and hold slack at WC and BC, the design rule violations of the router and
-the final check, the equivalence result, whether the RTL is that of the
-tree, the make target of the run and the result. It fails when a unit has no run folder, when
-a run did not finish or failed, when a report section is missing or cannot
-be parsed, when a figure misses the pass condition above, or when the RTL
-differs. The RTL of a unit is the file of its top, the files of every
+the final check, the pins over their maximum slew, capacitance and fanout
+limits at WC and at BC, the equivalence result, whether the RTL is that of
+the tree, the make target of the run and the result. It fails when a unit
+has no run folder, when a run did not finish or failed, when a report
+section is missing or cannot be parsed, when a figure misses the pass
+condition above, or when the RTL differs. A unit over a limit is named in
+the output with the count of each kind and corner that is not zero. The RTL of a unit is the file of its top, the files of every
 ``hal_*`` module and package that it names, recursively, and the files that
 they include (one module or package per file, named after it), together with
 the unit's parameters. Each run records a hash of them when it starts, and
