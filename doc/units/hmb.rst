@@ -226,9 +226,9 @@ hmb_unit_reset_values  register values after reset, and HMNARE while HMNAR is cl
 
 The latency test measures the cycles from a read's acceptance to its first
 beat, less the responder's latency, with every ready high. In
-``hmb_unit_latency`` the unit added 7 cycles to a 64-byte read, against the
-specification's 24 for the block, and 64 reads of 512 bytes took 539 cycles
-for their 512 beats and 64 such writes 601 cycles in the simulator and 602
+``hmb_unit_latency`` the unit added 8 cycles to a 64-byte read, against the
+specification's 24 for the block, and 64 reads of 512 bytes took 540 cycles
+for their 512 beats and 64 such writes 601 cycles in the simulator and 615
 in Verilator, each run started from an idle unit and ended when the last
 answer was taken. The DMA of the block
 adds its own cycles, which only the top-level tests see.
