@@ -504,9 +504,10 @@ models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
-Both runs passed in ``make gate-test`` with the netlist of the ``make synth``
-run of 21.1 ps described under Whole design. ``make gate-test`` has not been
-run on the netlist with the split page add.
+Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
+run recorded under Whole design (worst slack -122.2 ps), and passed with
+that of the run of 21.1 ps before it. The gate-level runs have no delays, so
+the missed clock does not bear on them.
 
 Parameters
 ~~~~~~~~~~
