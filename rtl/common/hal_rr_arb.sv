@@ -27,25 +27,21 @@ module hal_rr_arb #(
     return level;
   endfunction
 
-  // prefix OR of the bits below each position
-  function automatic vector_t prefix_or_below(vector_t value);
-    return prefix_or(value) << 1;
-  endfunction
-
-  function automatic vector_t first_one(vector_t value);
-    return value & ~prefix_or_below(value);
-  endfunction
-
   // bits at or above the priority pointer
   vector_t mask_q;
   vector_t mask_d;
   vector_t masked;
+  vector_t masked_above;
+  vector_t plain_above;
   vector_t masked_grant;
   vector_t plain_grant;
 
+  // bits at and above the first request, with and without the pointer
   assign masked = request_i & mask_q;
-  assign masked_grant = first_one(masked);
-  assign plain_grant = first_one(request_i);
+  assign masked_above = prefix_or(masked);
+  assign plain_above = prefix_or(request_i);
+  assign masked_grant = masked & ~(masked_above << 1);
+  assign plain_grant = request_i & ~(plain_above << 1);
   assign grant_o = (|masked) ? masked_grant : plain_grant;
   assign grant_valid_o = |request_i;
 
@@ -70,8 +66,10 @@ module hal_rr_arb #(
     end
   end
 
-  // pointer moves one past the grant, an all-zero mask restarts at bit 0
-  assign mask_d = prefix_or_below(grant_o);
+  // Pointer moves one past the grant, and an all-zero mask restarts at bit 0.
+  // The mask is taken from the prefix of the request, not of the grant, so
+  // that a wide arbiter has one prefix network on its path to mask_q.
+  assign mask_d = (|masked) ? masked_above << 1 : plain_above << 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
