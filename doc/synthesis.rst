@@ -82,7 +82,7 @@ hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
 hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
 hal_tag_ctx    136,067  218.9        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
-hal_msix       40,249   99           ``bar_req_i`` to ``u_pick.mask_q``
+hal_msix       43,713   230.5        ``mask_q`` to ``owed_q``
 hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
 hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
 hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
@@ -208,6 +208,18 @@ gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
 ps, 38 failing endpoints), and the run before that met it with 157 ps.
 Their RTL did not change in either step. Inside ``hal_top`` the port is
 decoded from the state register of the function reset in ``hal_ctrl``.
+
+The row of ``hal_msix`` is from ``make synth-units`` with
+``SYNTH_UNITS="hal_msix=cq"`` on the RTL in which the round-robin arbiter
+``hal_rr_arb`` takes its next mask from the prefix OR of the requests rather
+than from a second prefix OR of the grant (8,407.7 um2). Its worst paths now
+run from the vector mask through the pick into the owed flags (42 to 45
+cells), and no path ends in the pick's mask among the three worst. The two
+forms of the arbiter were proved equal outside the make targets, with
+Yosys's equivalence commands on the registers matched by name, at 1, 2, 5,
+16, 272 and 1,024 requesters, and a copy with a planted fault in the mask
+failed that proof. The earlier row, 40,249 cells and 99 ps from
+``bar_req_i`` to ``u_pick.mask_q``, is from older RTL of the unit.
 
 The row of ``hal_hmb`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_hmb=hmb"`` on the RTL whose translation splits the page
