@@ -423,10 +423,16 @@ ten units below, on the RTL of this tree. They were laid out by ``make
 pnr-units`` into one ``PNR_DIR`` with ``PNR_JOBS`` 2 and ``PNR_CORES`` 2,
 beside other work on the build machine, first ``hal_power`` alone and then
 the other nine in one call, with the limit counts and repair settings of this
-tree. Every unit passed at the first attempt, with no pin over a limit at
-either corner, no step was continued or run again by hand, and every signal
-net is routed with no wiring fault. Cells are the placed standard cells
-without taps and fillers, and slacks are in ps at 2,778 ps. The slew and
+tree. The round-robin arbiter ``hal_rr_arb`` changed after that call, so
+``hal_cq``, ``hal_msix``, ``hal_sq_fetch`` and ``hal_ctrl``, whose RTL
+holds it, were laid out again in one more call, and their rows are from
+that call. Every unit passed at the first attempt of each call, with no pin
+over a limit at either corner, no step was continued or run again by hand,
+and every signal net is routed with no wiring fault. In the first call
+``hal_cq`` had 314.2 ps of WC setup slack, ``hal_msix`` 745.9 ps,
+``hal_sq_fetch`` 637.7 ps and ``hal_ctrl`` 869.6 ps, also with no pin over
+a limit. Cells are the placed standard cells without taps and fillers, and
+slacks are in ps at 2,778 ps. The slew and
 capacitance limits are those of the libraries (320 ps of slew on the
 standard cells at both corners). The libraries and the constraints set no
 fanout limit, so the fanout columns are zero whatever the layout.
@@ -435,14 +441,14 @@ fanout limit, so the fanout columns are zero whatever the layout.
 Unit         Parameters               Cells  Macros Setup WC Hold WC Setup BC Hold BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
 ============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 hal_qstate   POOL_QUEUES=64 QUEUES=80 67,622 2      594.7    71.6    1,049.5  16.4    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_cq       none                     71,831 40     314.2    52.2    709.1    20.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_cq       none                     72,632 40     163.6    63.5    638.2    18.7    0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_features none                     69,474 none   1,037.6  58.9    1,506.3  32.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_msix     none                     48,930 9      745.9    69.0    933.2    18.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_sq_fetch none                     44,219 16     637.7    47.7    885.5    30.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_msix     none                     47,764 9      737.2    71.2    926.3    19.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_sq_fetch none                     43,483 16     607.2    56.3    920.5    29.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_fdp      none                     37,936 none   1,241.6  51.2    1,585.1  31.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_hmb      none                     70,659 12     416.6    50.0    806.7    14.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_arb      none                     23,680 none   912.6    54.7    1,033.5  35.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_ctrl     none                     19,591 none   869.6    61.7    1,405.9  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_ctrl     none                     19,400 none   844.3    63.7    1,392.0  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_power    none                     4,293  none   730.6    75.4    933.5    38.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
 ============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 
