@@ -236,36 +236,42 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,095,856
-area                             267,027.9 um2
+cells                            1,094,223
+area                             266,662.7 um2
 RAM macros                       378
 RAM macro area                   102,807.8 um2
-worst setup slack                -122.2 ps
-total negative setup slack       -276.0 ps
-failing endpoints                6
+worst setup slack                11.0 ps
+total negative setup slack       0 ps
+failing endpoints                0
 ================================ ==============
 
-The run misses the clock in two round-robin picks whose RTL did not change
-in this step. Five failing endpoints are in the MSI-X vector pick, from
-``u_msix.mask_q[0]`` through the 272 candidates into the pick's mask register
-(``u_msix.u_pick.mask_q[263]``, 41 cells), and one is in the pick of the
-completion join (``u_tag_ctx.u_join.u_pick.mask_q[1008]``, -6.4 ps). The
-run before it, whose RTL differed only in the buffer's translation, met the
-clock with 1,094,053 cells and 21.1 ps of worst slack, from ``s3_bias_q`` of
-the translation through the add of the page bias into its output register
-(50 cells). The add is now split over two stages, and no path of the
-translation is among the failing or the three worst paths. The placement RTL
-gave 1,013,111 cells and 40.0 ps, from ``partial_q`` of the
-device-to-host chunker, which is not among the three worst paths now. Two
-runs on earlier RTL of this tree missed the clock and were fixed in the RTL.
-The first (-208.8 ps) came from the buffer table's running sum of 42 bits,
-which now saturates one bit above the largest buffer and needs an adder of
-29 bits. The second (-65.3 ps) came from the new delivery of the fetch unit,
-which took a block's fields through an encoded index after the function
-round robin and now takes them through an and-or tree straight from the
-one-hot grant. The worst paths of ``make synth`` move between runs by 100 ps
-or more, also where the RTL on a path has not changed, so the margin stays
-listed in ``known_issues.list``.
+The worst path runs in the PRP walker, from ``u_walk.stage_addr_q`` to
+``u_walk.walk_q`` (53 cells). The two runs before it differed from this RTL
+only in the buffer's translation and the round-robin arbiter. The first, with
+the page add in one stage at the end of the translation, met the clock with
+1,094,053 cells and 21.1 ps of worst slack, from ``s3_bias_q`` of the
+translation through the add of the page bias into its output register (50
+cells). The add is now split over two stages. The second had the split add and
+the round-robin arbiter with its mask taken from the prefix OR of the grant,
+and missed the clock by 122.2 ps (tns -276.0 ps, 1,095,856 cells). Five of its
+six failing endpoints were in the MSI-X vector pick, from ``u_msix.mask_q[0]``
+through the 272 candidates into the pick's mask register
+(``u_msix.u_pick.mask_q[263]``, 41 cells), and one in the pick of the
+completion join (``u_tag_ctx.u_join.u_pick.mask_q[1008]``, -6.4 ps).
+``hal_rr_arb`` now takes the next mask from the prefix OR of the requests that
+also forms the grant, so the second prefix network is gone from that path. No
+path of the translation or of a round-robin pick is among the three worst of
+the run in the table. The placement RTL gave 1,013,111 cells and 40.0 ps, from
+``partial_q`` of the device-to-host chunker, which is not among the three
+worst paths now. Two runs on earlier RTL of this tree missed the clock and
+were fixed in the RTL. The first (-208.8 ps) came from the buffer table's
+running sum of 42 bits, which now saturates one bit above the largest buffer
+and needs an adder of 29 bits. The second (-65.3 ps) came from the new
+delivery of the fetch unit, which took a block's fields through an encoded
+index after the function round robin and now takes them through an and-or tree
+straight from the one-hot grant. The worst paths of ``make synth`` move
+between runs by 100 ps or more, also where the RTL on a path has not changed,
+so the margin stays listed in ``known_issues.list``.
 
 Two paths that failed in earlier runs now have a register stage of their
 own. The host-to-device mover works out the chunk length and next cursor in
@@ -312,6 +318,10 @@ unless stated.
   part and registers the list entry count and the PRP2 choice once per move,
   and it registers its staging shift, lane range, last row and beat count in
   the cycle before their use.
+- The buffer's translation adds the low 28 bits of the host page and their
+  carry in one stage and the upper 24 bits in the next, which adds one cycle
+  to every buffer access (13 cycles in ``hmb_latency_rate``, against the
+  specification's 24).
 
 Layout
 ------
@@ -523,9 +533,8 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack -122.2 ps), and passed with
-that of the run of 21.1 ps before it. The gate-level runs have no delays, so
-the missed clock does not bear on them.
+run recorded under Whole design (worst slack 11.0 ps). They also passed with
+the netlists of the two runs before it (21.1 ps and -122.2 ps).
 
 Parameters
 ~~~~~~~~~~
