@@ -325,7 +325,12 @@ again then. The ``arb_staged`` times are from a run of those two proofs alone
 alone (``--only be_merge``). The ``hmb_xlate`` time is from a run of that
 proof alone (``--only hmb_xlate``, with ``--jobs 1``), on the translation
 with its page add split over two stages. Runs of it on earlier versions of
-the translation took 25 s to 167 s, depending on the load of the machine. Earlier
+the translation took 25 s to 167 s, depending on the load of the machine.
+After ``hal_rr_arb`` took its next mask from the prefix OR of the requests,
+the seven proofs that read it (``arb_4``, ``arb_5``, ``arb_staged_5``,
+``arb_staged_8``, ``cq_post``, ``sq_fetch`` and ``tag_ctx``) were run again
+by ``formal/run_formal.py --only`` with ``--jobs 2``, and all passed, in
+0.7 s to 116.8 s. The times in the table are from the earlier runs. Earlier
 runs of single proofs on the same machine took up to twice as long under load.
 
 The flop queue, the two arbiters, the packet merge and the buffer
