@@ -124,6 +124,15 @@ while the simulator is event-driven and runs the whole of
 ``thermal_smart_counters`` in about 125 s. An earlier profile found 37% of the
 run time in the bit-by-bit loops of ``hal_rr_arb``, which was then rewritten
 to form its prefix OR and grant index a word at a time, with the same logic.
+Its next mask was later taken from the prefix OR of the requests instead of
+a second prefix OR of the grant, for the clock. After that change the tests
+whose names start with ``common_rr_arb``, ``cq_``, ``msix_``, ``decode_``,
+``tags_``, ``ctrl_``, ``arb_`` and ``sq_fetch_`` (88 tests, with the
+top-level tests of those names), and the unit tests of ``dv/unit/dma``,
+``dv/unit/prp_sgl`` and ``dv/unit/admin`` (64 tests), were run by
+``dv/run_tests.py`` in both simulators, and all passed. These are the unit
+tests of every unit that holds the arbiter. The rest of the suite was not
+run on it.
 
 The present profile was taken on the build that ``make test`` made before its
 run-time library was compiled at ``-O2``, running ``thermal_smart_counters``
