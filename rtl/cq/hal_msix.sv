@@ -309,6 +309,7 @@ module hal_msix
   // per-vector state: mask, owed message, owning function
   logic [NUM_VECTORS-1:0] mask_q;
   logic [NUM_VECTORS-1:0] owed_q;
+  logic [NUM_VECTORS-1:0] pick_grant;
   logic [NUM_VECTORS-1:0] open_q;
   logic mask_write;
   logic pick_load;
@@ -454,7 +455,6 @@ module hal_msix
   logic [NUM_VECTORS-1:0] candidate;
   // only the grant index is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_VECTORS-1:0] pick_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pick_any;
   logic send_valid_q;
