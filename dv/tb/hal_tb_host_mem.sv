@@ -102,6 +102,7 @@ module hal_tb_host_mem
   int unsigned max_writes_outstanding;
 
   longint unsigned bme_clear_cycle[NUM_FN];
+  longint unsigned bme_set_cycle[NUM_FN];
   int bme_late[NUM_FN][2];
   logic [NUM_FN-1:0] bme_q;
   // first cycle of the address request on each channel; AXI does not let a
@@ -179,6 +180,29 @@ module hal_tb_host_mem
     end
   endfunction
 
+  // The read address is rounded down to 64 bytes, so an end beat can hold
+  // bytes of a buffer that the request did not ask for. A data buffer that
+  // shares such a beat with another buffer counts as read only when the read
+  // runs on into it from that beat.
+  function automatic bit data_requested(hal_tb_region region, hal_tb_region found[$], u64 first, int beat,
+                                        int beats);
+    bit shared = 0;
+    foreach (found[i]) if (found[i] != region) shared = 1;
+    if (!shared || (beat > 0 && beat < beats - 1)) return 1;
+    if (region.base <= first && region.base + region.size > first + 63) return 1;
+    if (beat == 0 && beats > 1 && region.base + region.size > first + 64) return 1;
+    if (beat == beats - 1 && beats > 1 && region.base < first) return 1;
+    return 0;
+  endfunction
+
+  // A read raised while bus master enable is clear is answered inside the
+  // block and never reaches this port, so a command that saw bus master
+  // enable clear may lose its metadata read here and still read its data.
+  function automatic bit bme_low_since(int fn, hal_tb_cmd cmd);
+    if (cmd == null) return 0;
+    return !bme_q[fn] || bme_clear_cycle[fn] >= cmd.submit_cycle || bme_set_cycle[fn] > cmd.submit_cycle;
+  endfunction
+
   // every beat of a read must fall on a buffer the host handed out
   function automatic void check_read(u64 addr, int beats, int fn, output bit plain);
     hal_tb_region found[$];
@@ -205,7 +229,10 @@ module hal_tb_host_mem
           if (region.fn == fn) begin
             ok = 1;
             region.fetch_count++;
-            if (region.kind != RG_LIST) model.pi.note_read(region, first, first + 63);
+            if (region.kind == RG_META ||
+                (region.kind == RG_FROM_HOST && data_requested(region, found, first, b, beats) &&
+                 !bme_low_since(fn, region.cmd)))
+              model.pi.note_read(region, first, first + 63);
           end
         end else if (region.kind == RG_HMB || region.kind == RG_HMB_LIST) begin
           if (region.fn == fn && region.active) begin
@@ -421,6 +448,8 @@ module hal_tb_host_mem
       if (bme_q[f] && !bme_i[f]) begin
         bme_clear_cycle[f] = cycle;
         bme_late[f] = '{0, 0};
+      end else if (!bme_q[f] && bme_i[f]) begin
+        bme_set_cycle[f] = cycle;
       end
     bme_q = bme_i;
 
