@@ -1128,7 +1128,13 @@ metadata buffer              the buffer is a host memory region of its command o
                              completion; a command without metadata points MPTR at unmapped
                              memory, so any access to it is reported
 metadata ahead of data       no host read of a Write's data that holds a byte of block 8j is
-                             issued before the reads of the metadata of blocks 8j to 8j + 7
+                             issued before the reads of the metadata of blocks 8j to 8j + 7.
+                             The read address is rounded down to 64 bytes, so a data byte in
+                             the first or last beat of a read counts only when no other
+                             buffer shares that beat or the read runs on into the byte's
+                             buffer. A command whose function saw bus master enable clear is
+                             not checked, because its metadata read may have been answered
+                             inside the block.
 metadata write shape         every metadata write holds 8 to 64 bytes in one run, on whole
                              blocks of the buffer, inside one 512-byte host window
 ============================ ===============================================================
