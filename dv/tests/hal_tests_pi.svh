@@ -309,33 +309,36 @@
       run_pi("PRP read of the same blocks", pi_cmd(OPC_IO_READ, 20, 7, type1, PRCHK_ALL),
              STATUS_SUCCESS);
 
+      // reads use blocks written with success above, because every failed
+      // write leaves its blocks unknown to the model
       for (int d = 0; d < 2; d++) begin
         logic [7:0] opcode = d ? OPC_IO_READ : OPC_IO_WRITE;
-        cmd = described(opcode, 30, type1);
+        u64 slba = d ? 20 : 30;
+        cmd = described(opcode, slba, type1);
         set_descriptor(cmd, {SGL_TYPE_SEGMENT, SGL_SUBTYPE_ADDRESS}, 64);
         run_pi("metadata descriptor a segment", cmd, status_generic(SC_SGL_TYPE_INVALID));
         data_untouched("metadata descriptor a segment", cmd);
-        cmd = described(opcode, 30, type1);
+        cmd = described(opcode, slba, type1);
         set_descriptor(cmd, {SGL_TYPE_DATA_BLOCK, 4'h1}, 64);
         run_pi("metadata descriptor subtype 1", cmd, status_generic(SC_SGL_TYPE_INVALID));
-        cmd = described(opcode, 30, type1);
+        cmd = described(opcode, slba, type1);
         set_descriptor(cmd, {SGL_TYPE_DATA_BLOCK, SGL_SUBTYPE_ADDRESS}, 63);
         run_pi("metadata data block one byte short", cmd, status_generic(SC_METADATA_SGL_LENGTH_INVALID));
         data_untouched("metadata data block short", cmd);
-        cmd = described(opcode, 30, type1);
+        cmd = described(opcode, slba, type1);
         set_descriptor(cmd, {SGL_TYPE_DATA_BLOCK, SGL_SUBTYPE_ADDRESS}, 65);
         run_pi("metadata data block one byte long", cmd, STATUS_SUCCESS);
-        cmd = described(opcode, 30, type1);
+        cmd = described(opcode, slba, type1);
         host_memory.read_error_lines[cmd.sqe.mptr >> 6] = 1;
         host.expect_io(cmd);
         run_pi("metadata descriptor read error", cmd, status_generic(SC_DATA_TRANSFER_ERROR));
         data_untouched("metadata descriptor read error", cmd);
 
         // the metadata descriptor is checked ahead of the data list
-        cmd = described(opcode, 40, type1);
+        cmd = described(opcode, slba + 10 * (1 - d), type1);
         short_data_list(cmd);
         run_pi("data list short", cmd, status_generic(SC_DATA_SGL_LENGTH_INVALID));
-        cmd = described(opcode, 40, type1);
+        cmd = described(opcode, slba + 10 * (1 - d), type1);
         short_data_list(cmd);
         set_descriptor(cmd, {SGL_TYPE_DATA_BLOCK, SGL_SUBTYPE_ADDRESS}, 8);
         run_pi("data list and metadata data block short", cmd,
