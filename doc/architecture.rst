@@ -239,7 +239,8 @@ data in the pipeline is zero, its count of outstanding host writes is zero,
 and, for a host-to-device command, its last chunk has been sent or discarded
 and it has left its function's write-data list (``h2d_done``). The status is
 Data Transfer Error when any data error was reported for the tag, otherwise
-the back end's status.
+the status of the tag's first protection error, otherwise the back end's
+status.
 
 ================== ============================================================
 event              meaning

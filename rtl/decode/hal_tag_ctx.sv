@@ -34,7 +34,7 @@ module hal_tag_ctx
     output hal_ctx_be_t   be_ctx_o,
     input  logic          walk_ctx_rd_valid_i,
     input  tag_t          walk_ctx_rd_tag_i,
-    output hal_ctx_data_t walk_ctx_o,
+    output hal_ctx_walk_t walk_ctx_o,
     input  logic          h2d_ctx_rd_valid_i,
     input  tag_t          h2d_ctx_rd_tag_i,
     output hal_ctx_data_t h2d_ctx_o,
@@ -70,6 +70,8 @@ module hal_tag_ctx
     input tag_t        wr_done_tag_i,
     input logic        h2d_done_valid_i,
     input tag_t        h2d_done_tag_i,
+    input logic        pi_err_valid_i,
+    input hal_pi_err_t pi_err_i,
 
     // completions to post and freed tags
     output logic         cpl_valid_o,
@@ -226,8 +228,13 @@ module hal_tag_ctx
       .write_data_i   (ctx_wr_i.be)
   );
 
+  // the walker reads the metadata descriptor at mptr
+  hal_ctx_walk_t walk_ctx_wr;
+
+  assign walk_ctx_wr = '{data: ctx_wr_i.data, mptr: ctx_wr_i.be.pi.mptr};
+
   hal_ram_1r1w #(
-      .WIDTH($bits(hal_ctx_data_t)),
+      .WIDTH($bits(hal_ctx_walk_t)),
       .DEPTH(NUM_TAGS)
   ) u_ctx_walk (
       .clk_i          (clk_i),
@@ -236,7 +243,7 @@ module hal_tag_ctx
       .read_data_o    (walk_ctx_o),
       .write_enable_i (ctx_wr_valid_i),
       .write_address_i(ctx_wr_tag_i),
-      .write_data_i   (ctx_wr_i.data)
+      .write_data_i   (walk_ctx_wr)
   );
 
   hal_ram_1r1w #(
@@ -292,6 +299,8 @@ module hal_tag_ctx
       .wr_done_tag_i       (wr_done_tag_i),
       .h2d_done_valid_i    (h2d_done_valid_i),
       .h2d_done_tag_i      (h2d_done_tag_i),
+      .pi_err_valid_i      (pi_err_valid_i),
+      .pi_err_i            (pi_err_i),
       .join_valid_o        (join_valid),
       .join_ready_i        (join_ready),
       .join_o              (join_cpl)
@@ -427,6 +436,7 @@ module hal_tag_ctx
   `HAL_ASSERT(wr_issue_held_a, event_ok(wr_issue_valid_i, wr_issue_tag_i))
   `HAL_ASSERT(wr_done_held_a, event_ok(wr_done_valid_i, wr_done_tag_i))
   `HAL_ASSERT(h2d_done_held_a, event_ok(h2d_done_valid_i, h2d_done_tag_i))
+  `HAL_ASSERT(pi_err_held_a, event_ok(pi_err_valid_i, pi_err_i.tag))
   `HAL_ASSERT(no_tag_lost_a, tags_ready_q |-> 32'($countones(held_q)
                              ) + 32'(free_list_count) == TAGS)
   `HAL_COVER(free_list_empty_c, tags_ready_q && !free_list_out_valid)

@@ -11,7 +11,7 @@ module hal_prp_sgl
     input  hal_tag_msg_t               walk_i,
     output logic                       walk_ctx_rd_valid_o,
     output tag_t                       walk_ctx_rd_tag_o,
-    input  hal_ctx_data_t              walk_ctx_i,
+    input  hal_ctx_walk_t              walk_ctx_i,
     output logic                       h2d_ctx_rd_valid_o,
     output tag_t                       h2d_ctx_rd_tag_o,
     input  hal_ctx_data_t              h2d_ctx_i,
@@ -23,7 +23,7 @@ module hal_prp_sgl
     // walk results
     output logic         disp_valid_o,
     input  logic         disp_ready_i,
-    output hal_tag_msg_t disp_o,
+    output hal_disp_t    disp_o,
     output logic         walk_cpl_valid_o,
     input  logic         walk_cpl_ready_i,
     output hal_cpl_req_t walk_cpl_o,
@@ -66,7 +66,7 @@ module hal_prp_sgl
 
     // back-end port
     input  logic                           h2d_start_valid_i,
-    input  hal_tag_msg_t                   h2d_start_i,
+    input  hal_h2d_start_t                 h2d_start_i,
     input  logic                           h2d_abort_valid_i,
     input  tag_t                           h2d_abort_tag_i,
     input  logic                           credit_valid_i,
@@ -77,6 +77,9 @@ module hal_prp_sgl
     input  logic                           rd_beat_valid_i,
     output logic                           rd_beat_ready_o,
     input  hal_be_beat_t                   rd_beat_i,
+    input  logic                           meta_wr_valid_i,
+    output logic                           meta_wr_ready_o,
+    input  hal_pi_meta_wr_t                meta_wr_i,
     output logic         [     NUM_FN-1:0] fn_h2d_busy_o,
 
     // join events
@@ -314,6 +317,9 @@ module hal_prp_sgl
       .rd_beat_valid_i      (rd_beat_valid_i),
       .rd_beat_ready_o      (rd_beat_ready_o),
       .rd_beat_i            (rd_beat_i),
+      .meta_wr_valid_i      (meta_wr_valid_i),
+      .meta_wr_ready_o      (meta_wr_ready_o),
+      .meta_wr_i            (meta_wr_i),
       .ctx_rd_valid_o       (d2h_ctx_rd_valid_o),
       .ctx_rd_tag_o         (d2h_ctx_rd_tag_o),
       .ctx_i                (d2h_ctx_i),
@@ -355,7 +361,7 @@ module hal_prp_sgl
       .move_done_error_o(move_done_error_o),
       .ctx_rd_valid_o   (admin_ctx_valid),
       .ctx_rd_tag_o     (admin_ctx_tag),
-      .ctx_i            (walk_ctx_i),
+      .ctx_i            (walk_ctx_i.data),
       .buf_rd_valid_o   (buf_rd_valid_o),
       .buf_rd_row_o     (buf_rd_row_o),
       .buf_rd_data_i    (buf_rd_data_i),

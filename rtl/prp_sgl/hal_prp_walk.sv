@@ -15,7 +15,7 @@ module hal_prp_walk
     input  logic          ctx_blocked_i,
     output logic          ctx_rd_valid_o,
     output tag_t          ctx_rd_tag_o,
-    input  hal_ctx_data_t ctx_i,
+    input  hal_ctx_walk_t ctx_i,
 
     // segment slots
     input  logic [        NUM_FN-1:0] alloc_allowed_i,
@@ -43,7 +43,7 @@ module hal_prp_walk
     // results
     output logic         disp_valid_o,
     input  logic         disp_ready_i,
-    output hal_tag_msg_t disp_o,
+    output hal_disp_t    disp_o,
     output logic         cpl_valid_o,
     input  logic         cpl_ready_i,
     output hal_cpl_req_t cpl_o
@@ -60,7 +60,7 @@ module hal_prp_walk
     logic [CHUNK_LEN_W-1:0] length;
   } list_read_t;
 
-  localparam int unsigned ChunkShift = $clog2(CHUNK_BYTES);
+  localparam int unsigned MetaShift = $clog2(PI_BYTES);
   localparam logic [SEG_NUM_W:0] MaxEntries = (SEG_NUM_W + 1)'(SEGS_PER_SLOT);
 
   walk_t walk_q[NUM_WALKS];
@@ -86,9 +86,8 @@ module hal_prp_walk
   fn_t start_fn;
   logic [NUM_FN-1:0] start_request;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the arbiters' index outputs are used instead of their one-hot grants
+  // the arbiter's index output is used instead of its one-hot grant
   logic [NUM_FN-1:0] start_grant;
-  walk_mask_t read_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic start_any;
   logic cooldown_q;
@@ -98,7 +97,7 @@ module hal_prp_walk
   walk_idx_t init_walk_q;
   logic setup_valid_q;
   walk_idx_t setup_walk_q;
-  hal_ctx_data_t ctx_q;
+  hal_ctx_walk_t ctx_q;
 
   assign walk_ready_o  = 1'b1;
   assign reuse_valid_o = walk_valid_i;
@@ -172,118 +171,47 @@ module hal_prp_walk
     end
   end
 
-  // list read issue, a pick stage then an issue stage
+  // list read issue
   walk_mask_t read_request;
-  walk_idx_t read_walk;
-  logic read_any;
+  walk_t [NUM_WALKS-1:0] walk_table;
   logic pick;
+  walk_idx_t read_walk;
   logic issue;
-  logic stage_valid_q;
-  walk_idx_t stage_walk_q;
-  fn_t stage_fn_q;
-  haddr_t stage_addr_q;
-  logic [31:0] stage_left_q;
-  logic [CHUNK_LEN_W:0] to_boundary;
-  logic reaches_boundary;
-  logic [CHUNK_LEN_W-1:0] issue_length;
-  logic [HOST_ADDR_W-ChunkShift-1:0] next_block;
-  haddr_t next_read_addr;
-  logic [31:0] next_read_left;
-  logic req_valid_q;
-  hal_dma_rd_req_t req_q;
-  logic reads_ready;
-  list_read_t reads_head;
+  walk_idx_t issue_walk;
+  logic issue_meta;
+  haddr_t issue_next_addr;
+  logic [31:0] issue_next_left;
   logic reads_valid;
   logic reads_pop;
-  logic [$clog2(NUM_WALKS+1)-1:0] reads_count;
+  list_read_t reads_head;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WALKS; w++) begin
       read_request[w] = walk_q[w].state == WalkRead && !quiesce_q[walk_q[w].fn];
+      walk_table[w] = walk_q[w];
     end
   end
 
-  hal_rr_arb #(
-      .N(NUM_WALKS)
-  ) u_read_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (read_request),
-      .advance_i    (pick),
-      .grant_o      (read_grant),
-      .grant_index_o(read_walk),
-      .grant_valid_o(read_any)
-  );
-
-  // The picked walk moves to WalkIssue and its address is copied, so that
-  // the read length and the next address are worked out from registers.
-  assign issue = stage_valid_q && (!req_valid_q || rd_req_ready_i) && reads_ready;
-  assign pick  = read_any && (!stage_valid_q || issue);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-    end else if (pick) begin
-      stage_valid_q <= 1'b1;
-    end else if (issue) begin
-      stage_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick) begin
-      stage_walk_q <= read_walk;
-      stage_fn_q   <= walk_q[read_walk].fn;
-      stage_addr_q <= walk_q[read_walk].read_addr;
-      stage_left_q <= walk_q[read_walk].read_left;
-    end
-  end
-
-  // a read that reaches the boundary leaves the address on it
-  assign to_boundary = (CHUNK_LEN_W + 1)'(CHUNK_BYTES) -
-      (CHUNK_LEN_W + 1)'(stage_addr_q[ChunkShift-1:0]);
-  assign reaches_boundary = stage_left_q >= 32'(to_boundary);
-  assign issue_length = reaches_boundary ? CHUNK_LEN_W'(to_boundary) : CHUNK_LEN_W'(stage_left_q);
-  assign next_block = stage_addr_q[HOST_ADDR_W-1:ChunkShift] + (HOST_ADDR_W - ChunkShift)'(1);
-  assign next_read_addr = reaches_boundary ? {next_block, ChunkShift'(0)} :
-      {stage_addr_q[HOST_ADDR_W-1:ChunkShift], stage_addr_q[ChunkShift-1:0] + stage_left_q[ChunkShift-1:0]};
-  assign next_read_left = reaches_boundary ? stage_left_q - 32'(to_boundary) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (issue) begin
-      req_valid_q <= 1'b1;
-    end else if (rd_req_ready_i) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      req_q.addr <= stage_addr_q;
-      req_q.length <= issue_length;
-      req_q.fn <= stage_fn_q;
-    end
-  end
-
-  assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o = req_q;
-
-  hal_fifo #(
-      .data_t(list_read_t),
-      .DEPTH (NUM_WALKS)
-  ) u_reads (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(issue),
-      .in_ready_o(reads_ready),
-      .in_data_i('{walk: stage_walk_q, lane: stage_addr_q[LANE_W-1:0], length: issue_length}),
-      .out_valid_o(reads_valid),
-      .out_ready_i(reads_pop),
-      .out_data_o(reads_head),
-      .count_o(reads_count)
+  hal_prp_walk_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .request_i     (read_request),
+      .walks_i       (walk_table),
+      .pick_o        (pick),
+      .pick_walk_o   (read_walk),
+      .issue_o       (issue),
+      .issue_walk_o  (issue_walk),
+      .issue_meta_o  (issue_meta),
+      .next_addr_o   (issue_next_addr),
+      .next_left_o   (issue_next_left),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .read_valid_o  (reads_valid),
+      .read_pop_i    (reads_pop),
+      .read_walk_o   (reads_head.walk),
+      .read_lane_o   (reads_head.lane),
+      .read_length_o (reads_head.length)
   );
 
   // list data, one entry or descriptor per cycle
@@ -300,12 +228,18 @@ module hal_prp_walk
   logic [CHUNK_LEN_W-1:0] consumed;
   logic [LANE_W:0] lane_end;
   logic beat_error;
+  logic beat_ready;
+  logic port_valid;
+  hal_dma_rd_beat_t port_beat;
+  logic [1:0] port_count;
   logic beat_valid_q;
   logic beat_error_q;
   logic beat_last_q;
   beat_data_t beat_data_q;
-  logic [HOST_DATA_W/64-1:0][63:0] beat_qwords;
-  logic [HOST_DATA_W/128-1:0][127:0] beat_descriptors;
+  logic beat_take;
+  beat_data_t beat_data_d;
+  logic [LANE_W-1:0] entry_lane_d;
+  logic [127:0] window_q;
   logic [63:0] prp_entry;
   hal_sgl_desc_t descriptor;
   logic store;
@@ -315,34 +249,65 @@ module hal_prp_walk
   logic read_end;
   logic beat_end;
 
-  // list beats are registered at the port, so that the entry rules start from flops
-  assign beat_error = rd_beat_i.resp != DMA_OK;
-  assign rd_beat_ready_o = !beat_valid_q || beat_end;
+  // Two beats are buffered at the port, so that its ready comes from a
+  // register and not from the entry rules.
+  hal_fifo #(
+      .data_t(hal_dma_rd_beat_t),
+      .DEPTH (2)
+  ) u_beats (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_beat_valid_i),
+      .in_ready_o (rd_beat_ready_o),
+      .in_data_i  (rd_beat_i),
+      .out_valid_o(port_valid),
+      .out_ready_i(beat_ready),
+      .out_data_o (port_beat),
+      .count_o    (port_count)
+  );
 
+  assign beat_error = port_beat.resp != DMA_OK;
+  assign beat_ready = !beat_valid_q || beat_end;
+
+  // the beat in use, behind the port buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-    end else if (rd_beat_ready_o) begin
-      beat_valid_q <= rd_beat_valid_i;
+    end else if (beat_ready) begin
+      beat_valid_q <= port_valid;
     end
   end
 
+  assign beat_take = port_valid && beat_ready;
+  assign beat_data_d = beat_take ? port_beat.data : beat_data_q;
+
   always_ff @(posedge clk_i) begin
-    if (rd_beat_valid_i && rd_beat_ready_o) begin
-      beat_data_q  <= rd_beat_i.data;
-      beat_last_q  <= rd_beat_i.last;
+    if (beat_take) begin
+      beat_data_q  <= port_beat.data;
+      beat_last_q  <= port_beat.last;
       beat_error_q <= beat_error;
     end
   end
 
+  // The 16 bytes at the entry's lane are selected from the next beat and
+  // lane and registered, so that the entry rules start from flops and the
+  // lane select is off the path through the rules. The window always holds
+  // the bytes at entry_lane_q of beat_data_q.
+  always_ff @(posedge clk_i) begin
+    logic [HOST_DATA_W/64-1:0][63:0] qwords;
+    logic [LANE_W-4:0] index;
+    qwords = beat_data_d;
+    index = entry_lane_d[LANE_W-1:3];
+    window_q <= {qwords[index+(LANE_W-3)'(1)], qwords[index]};
+  end
+
   assign sgl = current_q.form == FORM_SGL_WALK;
-  assign entry_bytes = sgl ? 5'd16 : 5'd8;
+  assign entry_bytes = (sgl || current_q.meta_read) ? 5'd16 : 5'd8;
   assign skip_beat = beat_error_q || current_q.error != '0 || current_q.finished ||
       quiesce_q[current_q.fn];
-  assign beat_qwords = beat_data_q;
-  assign beat_descriptors = beat_data_q;
-  assign prp_entry = beat_qwords[entry_lane_q[LANE_W-1:3]];
-  assign descriptor = beat_descriptors[entry_lane_q[LANE_W-1:4]];
+  assign prp_entry = window_q[63:0];
+  assign descriptor = window_q;
   assign lane_end = (LANE_W + 1)'(HOST_STRB_W);
 
   always_comb begin
@@ -377,21 +342,31 @@ module hal_prp_walk
       (read_end || (LANE_W + 1)'(entry_lane_q) + (LANE_W + 1)'(consumed) == lane_end);
   assign reads_pop = !entry_valid_q && reads_valid;
 
+  always_comb begin
+    entry_lane_d = entry_lane_q;
+    if (reads_pop) begin
+      entry_lane_d = reads_head.lane;
+    end else if (advance) begin
+      entry_lane_d = entry_lane_q + LANE_W'(consumed);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
       entry_walk_q  <= '0;
       entry_lane_q  <= '0;
       entry_left_q  <= '0;
-    end else if (reads_pop) begin
-      entry_valid_q <= 1'b1;
-      entry_walk_q  <= reads_head.walk;
-      entry_lane_q  <= reads_head.lane;
-      entry_left_q  <= reads_head.length;
-    end else if (advance) begin
-      entry_valid_q <= !read_end;
-      entry_lane_q  <= entry_lane_q + LANE_W'(consumed);
-      entry_left_q  <= entry_left_q - consumed;
+    end else begin
+      entry_lane_q <= entry_lane_d;
+      if (reads_pop) begin
+        entry_valid_q <= 1'b1;
+        entry_walk_q  <= reads_head.walk;
+        entry_left_q  <= reads_head.length;
+      end else if (advance) begin
+        entry_valid_q <= !read_end;
+        entry_left_q  <= entry_left_q - consumed;
+      end
     end
   end
 
@@ -420,6 +395,14 @@ module hal_prp_walk
       closed.state = WalkDone;
     end else if (current_q.error != '0 || current_q.finished) begin
       closed.state = WalkDone;
+    end else if (current_q.meta_read) begin
+      closed.meta_read = 1'b0;
+      if (current_q.data_done) begin
+        closed.state = WalkDone;
+        closed.error = current_q.data_error;
+      end else begin
+        closed.state = WalkRead;
+      end
     end else if (current_q.read_left != '0) begin
       closed.state = WalkRead;
     end else begin
@@ -441,19 +424,19 @@ module hal_prp_walk
     logic [SEG_LEN_W:0] rounded;
     logic [SEG_LEN_W:0] entries;
 
-    first = {ctx_q.dptr2, ctx_q.dptr1};
-    page = page_bytes(ctx_q.mps);
-    rest = ctx_q.length - first_segment(ctx_q).length;
+    first = {ctx_q.data.dptr2, ctx_q.data.dptr1};
+    page = page_bytes(ctx_q.data.mps);
+    rest = ctx_q.data.length - first_segment(ctx_q.data).length;
     rounded = (SEG_LEN_W + 1)'(rest) + (SEG_LEN_W + 1)'(page) - (SEG_LEN_W + 1)'(1);
-    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_q.mps));
-    list_entries = (page - page_offset(ctx_q.dptr2[PAGE_W-1:0], ctx_q.mps)) >> 3;
+    entries = rounded >> (MIN_PAGE_SHIFT + 32'(ctx_q.data.mps));
+    list_entries = (page - page_offset(ctx_q.data.dptr2[PAGE_W-1:0], ctx_q.data.mps)) >> 3;
 
     initial_walk = walk_q[setup_walk_q];
-    initial_walk.form = ctx_q.form;
-    initial_walk.mps = ctx_q.mps;
+    initial_walk.form = ctx_q.data.form;
+    initial_walk.mps = ctx_q.data.mps;
     initial_walk.error = '0;
     initial_walk.finished = 1'b0;
-    initial_walk.remaining = ctx_q.length;
+    initial_walk.remaining = ctx_q.data.length;
     initial_walk.stored = '0;
     initial_walk.descriptors = '0;
     initial_walk.read_addr = '0;
@@ -462,17 +445,24 @@ module hal_prp_walk
     initial_walk.page_entries_left = list_entries;
     initial_walk.segment_left = '0;
     initial_walk.last_segment = 1'b0;
+    initial_walk.has_slot = walk_q[setup_walk_q].has_slot && slot_form(ctx_q.data.form);
+    initial_walk.meta_read = 1'b0;
+    initial_walk.meta_valid = 1'b0;
+    initial_walk.meta_addr = '0;
+    initial_walk.meta_length = (ctx_q.data.length >> ctx_q.data.lbads) << MetaShift;
+    initial_walk.data_done = 1'b0;
+    initial_walk.data_error = '0;
     initial_walk.state = WalkRead;
 
     if (quiesce_q[initial_walk.fn]) begin
       initial_walk.error = SC_INTERNAL_ERROR;
       initial_walk.state = WalkDone;
-    end else if (ctx_q.form == FORM_PRP_LIST) begin
-      initial_walk.read_addr = ctx_q.dptr2;
+    end else if (ctx_q.data.form == FORM_PRP_LIST) begin
+      initial_walk.read_addr = ctx_q.data.dptr2;
       initial_walk.entries_left = (SEG_NUM_W + 1)'(entries);
       initial_walk.read_left = (32'(entries) < 32'(list_entries)) ? 32'(entries) << 3 :
           32'(list_entries) << 3;
-      if (ctx_q.dptr2[2:0] != '0) begin
+      if (ctx_q.data.dptr2[2:0] != '0) begin
         initial_walk.error = SC_PRP_OFFSET_INVALID;
         initial_walk.state = WalkDone;
       end else if (entries > (SEG_LEN_W + 1)'(SEGS_PER_SLOT)) begin
@@ -481,7 +471,7 @@ module hal_prp_walk
       end else if (entries == '0) begin
         initial_walk.state = WalkDone;
       end
-    end else if (ctx_q.form == FORM_SGL_WALK) begin
+    end else if (ctx_q.data.form == FORM_SGL_WALK) begin
       initial_walk.read_addr = first.address;
       initial_walk.read_left = first.length;
       initial_walk.segment_left = first.length;
@@ -493,11 +483,21 @@ module hal_prp_walk
       end else if (first.length == '0 || first.length[3:0] != '0 || first.address[3:0] != '0) begin
         initial_walk.error = SC_INVALID_SGL_SEGMENT;
         initial_walk.state = WalkDone;
-      end else if (ctx_q.length == '0) begin
+      end else if (ctx_q.data.length == '0) begin
         initial_walk.state = WalkDone;
       end
     end else begin
       initial_walk.state = WalkDone;
+    end
+
+    // the metadata descriptor is read and checked ahead of the data walk
+    if (ctx_q.data.meta_walk && !quiesce_q[initial_walk.fn]) begin
+      initial_walk.data_done = initial_walk.state == WalkDone;
+      initial_walk.data_error = initial_walk.error;
+      initial_walk.error = '0;
+      initial_walk.meta_read = 1'b1;
+      initial_walk.meta_addr = ctx_q.mptr;
+      initial_walk.state = WalkRead;
     end
   end
 
@@ -527,17 +527,25 @@ module hal_prp_walk
     end
   end
 
+  // A walk that needs no slot (an sgl data block with a metadata descriptor)
+  // took one at its start, before its context was read, and returns it at
+  // setup. A retirement waits a cycle for the free port.
+  logic setup_free;
+
+  assign setup_free = setup_valid_q && walk_q[setup_walk_q].has_slot && !slot_form(ctx_q.data.form);
+
   assign retiring = walk_q[retire_walk];
-  assign retire_any = done_walks != '0;
+  assign retire_any = done_walks != '0 && !setup_free;
   assign retire_code = (retiring.error == '0 && quiesce_q[retiring.fn]) ? SC_INTERNAL_ERROR :
       retiring.error;
   assign retire_error = retire_code != '0;
   assign retire = retire_any && (retire_error ? cpl_ready : disp_ready);
-  assign free_valid_o = retire && retiring.has_slot && (retire_error || !slot_form(retiring.form));
-  assign free_slot_o = retiring.slot;
+  assign free_valid_o = setup_free ||
+      (retire && retiring.has_slot && (retire_error || !slot_form(retiring.form)));
+  assign free_slot_o = setup_free ? walk_q[setup_walk_q].slot : retiring.slot;
 
   hal_fifo #(
-      .data_t(hal_tag_msg_t),
+      .data_t(hal_disp_t),
       .DEPTH (2)
   ) u_disp (
       .clk_i      (clk_i),
@@ -545,7 +553,12 @@ module hal_prp_walk
       .flush_i    (1'b0),
       .in_valid_i (retire && !retire_error),
       .in_ready_o (disp_ready),
-      .in_data_i  ('{tag: retiring.tag, fn: retiring.fn}),
+      .in_data_i  ('{
+          tag: retiring.tag,
+          fn: retiring.fn,
+          meta_valid: retiring.meta_valid,
+          meta_addr: retiring.meta_addr
+      }),
       .out_valid_o(disp_valid_o),
       .out_ready_i(disp_ready_i),
       .out_data_o (disp_o),
@@ -591,9 +604,11 @@ module hal_prp_walk
     end
 
     if (issue) begin
-      walk_d[stage_walk_q].state = WalkWait;
-      walk_d[stage_walk_q].read_addr = next_read_addr;
-      walk_d[stage_walk_q].read_left = next_read_left;
+      walk_d[issue_walk].state = WalkWait;
+      if (!issue_meta) begin
+        walk_d[issue_walk].read_addr = issue_next_addr;
+        walk_d[issue_walk].read_left = issue_next_left;
+      end
     end
 
     // a quiesced walk that waits for no data ends at once
@@ -632,18 +647,23 @@ module hal_prp_walk
   `HAL_ASSERT(
       req_boundary_a,
       rd_req_valid_o |-> 32'(rd_req_o.addr[8:0]) + 32'(rd_req_o.length) <= CHUNK_BYTES && rd_req_o.length != '0)
-  `HAL_ASSERT(beat_expected_a, rd_beat_valid_i |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(beat_expected_a, rd_beat_valid_i || port_valid |-> entry_valid_q || reads_valid)
+  `HAL_ASSERT(port_count_a, port_count <= 2'd2)
   `HAL_ASSERT(beat_held_a, beat_valid_q |-> entry_valid_q || reads_valid)
   `HAL_ASSERT(beat_last_a, beat_end |-> beat_last_q == read_end)
   `HAL_ASSERT(stored_range_a, seg_write_valid_o |-> current_q.stored < MaxEntries)
   `HAL_ASSERT(start_slot_a, alloc_valid_o |-> alloc_allowed_i[alloc_fn_o])
-  `HAL_ASSERT(stage_walk_a, stage_valid_q |-> walk_q[stage_walk_q].state == WalkIssue)
   `HAL_ASSERT(current_walk_a,
               entry_valid_q || wb_valid_q |-> walk_q[entry_walk_q].state == WalkWait)
   `HAL_ASSERT(pop_other_walk_a, reads_pop && wb_valid_q |-> reads_head.walk != entry_walk_q)
   `HAL_ASSERT(setup_walk_a, setup_valid_q |-> walk_q[setup_walk_q].state == WalkInit)
-  `HAL_ASSERT(reads_bound_a, 32'(reads_count) <= NUM_WALKS)
   `HAL_ASSERT(results_bound_a, disp_count <= 2'd2 && cpl_count <= 2'd2)
+  `HAL_ASSERT(window_a, entry_valid_q && beat_valid_q |->
+                       window_q[63:0] == beat_data_q[64*entry_lane_q[LANE_W-1:3]+:64])
+  `HAL_ASSERT(meta_dispatch_a, disp_valid_o && !disp_o.meta_valid |-> disp_o.meta_addr == '0)
+  `HAL_ASSERT(setup_free_slot_a, setup_free |-> !slot_form(ctx_q.data.form) && ctx_q.data.meta_walk)
   `HAL_COVER(all_walks_busy_c, idle_walks == '0)
+  `HAL_COVER(meta_block_walk_c, retire && !retire_error && retiring.meta_valid &&
+                                retiring.form == FORM_SGL_BLOCK)
 
 endmodule

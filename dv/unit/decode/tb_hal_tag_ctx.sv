@@ -33,7 +33,7 @@ module tb_hal_tag_ctx;
   tag_t [4:0] rd_tag;
   hal_ctx_cpl_t cpl_ctx;
   hal_ctx_be_t be_ctx;
-  hal_ctx_data_t walk_ctx;
+  hal_ctx_walk_t walk_ctx;
   hal_ctx_data_t h2d_ctx;
   hal_ctx_data_t d2h_ctx;
   logic [2:0] source_valid;
@@ -52,6 +52,8 @@ module tb_hal_tag_ctx;
   localparam int EventPorts = 7;
   logic [EventPorts-1:0] event_valid;
   tag_t [EventPorts-1:0] event_tag;
+  logic pi_err_valid;
+  hal_pi_err_t pi_err;
   logic cpl_valid;
   logic cpl_ready;
   hal_cpl_req_t cpl;
@@ -116,6 +118,8 @@ module tb_hal_tag_ctx;
       .wr_done_tag_i       (event_tag[EventDone]),
       .h2d_done_valid_i    (event_valid[EventH2d]),
       .h2d_done_tag_i      (event_tag[EventH2d]),
+      .pi_err_valid_i      (pi_err_valid),
+      .pi_err_i            (pi_err),
       .cpl_valid_o         (cpl_valid),
       .cpl_ready_i         (cpl_ready),
       .cpl_o               (cpl),
@@ -159,9 +163,14 @@ module tb_hal_tag_ctx;
   bit h2d_left[NUM_TAGS];
   bit error_left[NUM_TAGS];
   bit error_seen[NUM_TAGS];
+  int pi_left[NUM_TAGS];
+  bit pi_seen[NUM_TAGS];
+  logic [7:0] pi_first[NUM_TAGS];
   hal_status_t be_status[NUM_TAGS];
   logic [31:0] be_dw0[NUM_TAGS];
   longint last_event_cycle[NUM_TAGS];
+  longint offer_cycle[NUM_TAGS];
+  longint cpl_cycle[NUM_TAGS];
   int join_tags[$];
 
   // queues between the stand-ins
@@ -278,7 +287,17 @@ module tb_hal_tag_ctx;
     ctx.be.cdw11 = $urandom;
     ctx.be.cdw12 = $urandom;
     ctx.be.cdw13 = $urandom;
+    ctx.be.cdw14 = $urandom;
+    ctx.be.cdw15 = $urandom;
+    ctx.be.pi.meta = chance(50);
+    ctx.be.pi.meta_host = ctx.be.pi.meta && chance(70);
+    ctx.be.pi.pi_type = hal_pi_type_e'(ctx.be.pi.meta ? $urandom % 4 : 0);
+    ctx.be.pi.lbads = chance(50) ? 4'd9 : 4'd12;
+    ctx.be.pi.mptr = ctx.be.pi.meta_host ? {$urandom, $urandom} : '0;
     ctx.data.fn = fn_t'(fn);
+    ctx.data.meta = ctx.be.pi.meta_host;
+    ctx.data.meta_walk = ctx.be.pi.meta_host && chance(50);
+    ctx.data.lbads = ctx.be.pi.lbads;
     ctx.data.mps = 4'($urandom % 5);
     ctx.data.dptr1 = {$urandom, $urandom};
     ctx.data.dptr2 = {$urandom, $urandom};
@@ -326,6 +345,8 @@ module tb_hal_tag_ctx;
     h2d_left[t] = tag_ctx[t].data.dir == DIR_H2D && tag_ctx[t].data.length != 0;
     error_left[t] = chance(20);
     error_seen[t] = 0;
+    pi_left[t] = chance(25) ? 1 + int'($urandom % 2) : 0;
+    pi_seen[t] = 0;
     be_status[t] = random_status();
     be_dw0[t] = $urandom;
     join_active[t] = 1;
@@ -385,6 +406,24 @@ module tb_hal_tag_ctx;
     endcase
   endtask
 
+  // the guard, application tag and reference tag check errors
+  function automatic logic [7:0] random_pi_sc();
+    return 8'h82 + 8'($urandom % 3);
+  endfunction
+
+  task automatic send_pi(int t, logic [7:0] sc);
+    pi_err_valid = 1'b1;
+    pi_err = '{tag: tag_t'(t), sc: sc};
+    last_event_cycle[t] = cycle;
+    if (pi_left[t] != 0) begin
+      pi_left[t]--;
+    end
+    if (!pi_seen[t]) begin
+      pi_seen[t]  = 1;
+      pi_first[t] = sc;
+    end
+  endtask
+
   // back-end completion after the last read packet was accepted
   function automatic bit be_eligible(int t);
     return be_left[t] && inc_left[t] == 0;
@@ -395,9 +434,22 @@ module tb_hal_tag_ctx;
     int start;
     event_valid = '0;
     be_cpl_valid = 1'b0;
+    pi_err_valid = 1'b0;
     count = join_tags.size();
     if (count == 0) begin
       return;
+    end
+    // a protection error before or beside the last other event of its tag
+    if (chance(event_percent)) begin
+      start = int'($urandom % count);
+      for (int i = 0; i < count; i++) begin
+        int t;
+        t = join_tags[(start+i)%count];
+        if (pi_left[t] != 0 && completing_left(t)) begin
+          send_pi(t, random_pi_sc());
+          break;
+        end
+      end
     end
     for (int port = 0; port < EventPorts; port++) begin
       if (chance(event_percent)) begin
@@ -578,7 +630,7 @@ module tb_hal_tag_ctx;
         case (port)
           0: match = cpl_ctx === tag_ctx[t].cpl;
           1: match = be_ctx === tag_ctx[t].be;
-          2: match = walk_ctx === tag_ctx[t].data;
+          2: match = walk_ctx.data === tag_ctx[t].data && walk_ctx.mptr === tag_ctx[t].be.pi.mptr;
           3: match = h2d_ctx === tag_ctx[t].data;
           default: match = d2h_ctx === tag_ctx[t].data;
         endcase
@@ -720,7 +772,13 @@ module tb_hal_tag_ctx;
           fail($sformatf("completion for tag %0d that is free or already completed", t));
         end else if (tag_route[t] == ROUTE_JOIN) begin
           hal_status_t status;
-          status = error_seen[t] ? status_generic(SC_DATA_TRANSFER_ERROR) : be_status[t];
+          if (error_seen[t]) begin
+            status = status_generic(SC_DATA_TRANSFER_ERROR);
+          end else if (pi_seen[t]) begin
+            status = status_media(pi_first[t]);
+          end else begin
+            status = be_status[t];
+          end
           if (!join_active[t] || completing_left(t)) begin
             fail($sformatf("joined completion of tag %0d before its last event", t));
           end else if (cpl.status !== status || cpl.dw0 !== be_dw0[t]) begin
@@ -741,6 +799,7 @@ module tb_hal_tag_ctx;
         end
         expect_pending[t] = 0;
         completed[t] = 1;
+        cpl_cycle[t] = cycle;
         completions++;
         completions_by_route[tag_route[t]]++;
         free_queue.push_back(t);
@@ -770,6 +829,8 @@ module tb_hal_tag_ctx;
     be_cpl = '0;
     event_valid = '0;
     event_tag = '0;
+    pi_err_valid = 1'b0;
+    pi_err = '0;
     cpl_ready = 1'b0;
     free_valid = 1'b0;
     free_tag = '0;
@@ -1084,6 +1145,8 @@ module tb_hal_tag_ctx;
     h2d_left[t] = 0;
     error_left[t] = 0;
     error_seen[t] = 0;
+    pi_left[t] = 0;
+    pi_seen[t] = 0;
     be_status[t] = random_status();
     be_dw0[t] = $urandom;
     join_active[t] = 1;
@@ -1205,6 +1268,62 @@ module tb_hal_tag_ctx;
     drain_all();
   endtask
 
+  // Protection errors against the back end's status and data transfer
+  // errors. The back end completes the tag in step 1, so step 2 is the cycle
+  // of the pick. Bit s of pi_steps sends a protection error in step s with
+  // status code 82h + s, and an error_mode of 1 or 2 sends a DMA or back-end
+  // data error in error_step.
+  task automatic directed_pi(int pi_steps, int error_mode, int error_step, bit be_failed);
+    int t;
+    start_join_tag(0, t);
+    be_left[t] = 1;
+    be_status[t] = be_failed ? status_generic(SC_INTERNAL_ERROR) : STATUS_SUCCESS;
+    for (int step = 0; step < 3; step++) begin
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      pi_err_valid = 1'b0;
+      if (step == 1) send_be(t);
+      if (pi_steps[step]) send_pi(t, 8'h82 + 8'(step));
+      if (error_mode != 0 && step == error_step) begin
+        error_left[t] = 1;
+        send_event(error_mode == 1 ? EventDmaError : EventBeError, t);
+      end
+      @(negedge clk);
+    end
+    event_valid  = '0;
+    be_cpl_valid = 1'b0;
+    pi_err_valid = 1'b0;
+    finish_join_tag(t);
+  endtask
+
+  // join: protection status precedence, then random traffic with it
+  task automatic test_join_pi();
+    int cases;
+    set_routes(0, 0, 0, 100);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    cases = 0;
+    for (int pi_steps = 0; pi_steps < 8; pi_steps++) begin
+      for (int error = 0; error < 7; error++) begin
+        for (int be_failed = 0; be_failed < 2; be_failed++) begin
+          directed_pi(pi_steps, error == 0 ? 0 : 1 + (error - 1) / 3, (error - 1) % 3, 1'(be_failed));
+          cases++;
+        end
+      end
+    end
+    $display("protection cases: %0d", cases);
+    traffic_on = 1;
+    set_routes(20, 10, 10, 60);
+    set_rates(100, 0, 100, 80, 100, 60, 100);
+    run_cycles(20000);
+    drain_all();
+  endtask
+
   // merge rate: every source busy and the completion engine always ready
   task automatic test_merge_rate();
     longint start;
@@ -1230,6 +1349,199 @@ module tb_hal_tag_ctx;
     drain_all();
   endtask
 
+  // tags for the source change test, with no data, written by hand
+  task automatic allocate_plain(route_e route, int count, ref int pool[$]);
+    @(negedge clk);
+    reserve_valid = 1'b1;
+    reserve = '{sq: '0, fn: '0, count: PICK_CNT_W'(count)};
+    held[0] += count;
+    sq_count[0] += count;
+    reserved[key_of(0, 0)] += count;
+    reserved_total += count;
+    @(negedge clk);
+    reserve_valid = 1'b0;
+    tag_ready = 1'b1;
+    repeat (count) @(negedge clk);
+    tag_ready = 1'b0;
+    while (ctx_queue.size() != 0) begin
+      int t;
+      t = ctx_queue.pop_front();
+      void'(ctx_due.pop_front());
+      tag_route[t] = route;
+      tag_ctx[t].data.dir = DIR_NONE;
+      tag_ctx[t].data.length = '0;
+      tag_ctx[t].data.form = FORM_NONE;
+      tag_ctx[t].be.dir = DIR_NONE;
+      tag_ctx[t].be.length = '0;
+      ctx_wr_valid = 1'b1;
+      ctx_wr_tag = tag_t'(t);
+      ctx_wr = tag_ctx[t];
+      write_cycle[t] = cycle;
+      if (route == ROUTE_JOIN) begin
+        packets_of[t] = 0;
+        writes_of[t] = 0;
+        inc_left[t] = 0;
+        dec_left[t] = 0;
+        issue_left[t] = 0;
+        done_left[t] = 0;
+        data_open[t] = 0;
+        write_open[t] = 0;
+        be_left[t] = 1;
+        h2d_left[t] = 0;
+        error_left[t] = 0;
+        error_seen[t] = 0;
+        pi_left[t] = 0;
+        pi_seen[t] = 0;
+        be_status[t] = random_status();
+        be_dw0[t] = $urandom;
+        join_active[t] = 1;
+      end
+      pool.push_back(t);
+      @(negedge clk);
+    end
+    ctx_wr_valid = 1'b0;
+  endtask
+
+  // One slot every two cycles, as the decoder routes entries. A decoder slot
+  // offers its completion in the slot's first cycle and, like the decoder,
+  // waits while it is not taken. A back-end slot completes its tag at the
+  // join so that the joined completion is valid offset cycles after the
+  // slot's first cycle. Runs of each kind are 1 to 4 slots long, and the
+  // first and last slots are decoder slots.
+  task automatic merge_switch_pass(int offset, int slots);
+    route_e kind[$];
+    int slot_tag[$];
+    int offers[longint];
+    int dec_pool[$];
+    int join_pool[$];
+    int dec_count;
+    int join_count;
+    int stalls;
+    int late;
+    int step;
+    longint first;
+    longint last;
+    longint stop;
+
+    kind.push_back(ROUTE_DECODE);
+    while (kind.size() < slots - 1) begin
+      route_e next;
+      int run;
+      next = kind[kind.size()-1] == ROUTE_DECODE ? ROUTE_JOIN : ROUTE_DECODE;
+      run  = 1 + int'($urandom % 4);
+      for (int i = 0; i < run && kind.size() < slots - 1; i++) begin
+        kind.push_back(next);
+      end
+    end
+    kind.push_back(ROUTE_DECODE);
+    dec_count  = 0;
+    join_count = 0;
+    foreach (kind[i]) begin
+      if (kind[i] == ROUTE_DECODE) begin
+        dec_count++;
+      end else begin
+        join_count++;
+      end
+    end
+
+    while (dec_pool.size() < dec_count) begin
+      allocate_plain(ROUTE_DECODE, dec_count - dec_pool.size() > 8 ? 8 : dec_count - dec_pool.size(),
+                     dec_pool);
+    end
+    while (join_pool.size() < join_count) begin
+      allocate_plain(ROUTE_JOIN, join_count - join_pool.size() > 8 ? 8 :
+                     join_count - join_pool.size(), join_pool);
+    end
+    foreach (kind[i]) begin
+      slot_tag.push_back(kind[i] == ROUTE_DECODE ? dec_pool.pop_front() : join_pool.pop_front());
+    end
+    repeat (10) @(negedge clk);
+
+    // a joined completion is valid two cycles after its back-end completion
+    cpl_ready = 1'b1;
+    stalls = 0;
+    step = 0;
+    while (step < 2 * slots) begin
+      int slot;
+      @(negedge clk);
+      be_cpl_valid = 1'b0;
+      if (source_valid[ROUTE_DECODE]) begin
+        stalls++;
+        continue;
+      end
+      slot = step + 2 - offset;
+      if (slot >= 0 && slot % 2 == 0 && slot / 2 < slots && kind[slot/2] == ROUTE_JOIN) begin
+        int t;
+        t = slot_tag[slot/2];
+        send_be(t);
+        offer_cycle[t] = cycle + longint'(2);
+      end
+      if (step % 2 == 0 && kind[step/2] == ROUTE_DECODE) begin
+        int t;
+        t = slot_tag[step/2];
+        source_valid[ROUTE_DECODE] = 1'b1;
+        source_cpl[ROUTE_DECODE] = '{tag: tag_t'(t), status: random_status(), dw0: $urandom};
+        offer_cycle[t] = cycle;
+      end
+      step++;
+    end
+    @(negedge clk);
+    be_cpl_valid = 1'b0;
+
+    stop = cycle + 100;
+    while (cycle < stop && !completed[slot_tag[slots-1]]) begin
+      @(posedge clk);
+    end
+    run_cycles(10);
+
+    // every completion leaves two cycles after it is offered, or three when
+    // another one was offered in the same cycle
+    late = 0;
+    foreach (slot_tag[i]) begin
+      offers[offer_cycle[slot_tag[i]]]++;
+    end
+    foreach (slot_tag[i]) begin
+      int t;
+      t = slot_tag[i];
+      if (!completed[t]) begin
+        fail($sformatf("slot %0d (tag %0d) never completed", i, t));
+      end else if (cpl_cycle[t] - offer_cycle[t] > longint'(1 + offers[offer_cycle[t]])) begin
+        late++;
+      end
+    end
+    first = cpl_cycle[slot_tag[0]];
+    last  = cpl_cycle[slot_tag[slots-1]];
+    $display("merge switch, offset %0d: %0d slots (%0d decoder, %0d back end) in %0d cycles, %0.4f per cycle, %0d decoder stalls, %0d late",
+             offset, slots, dec_count, join_count, last - first,
+             real'(slots - 1) / real'(last - first), stalls, late);
+    if (2 * (slots - 1) < int'(last - first)) begin
+      fail($sformatf("offset %0d: %0d completions in %0d cycles, below one every 2 cycles",
+                     offset, slots - 1, last - first));
+    end
+    if (late != 0) begin
+      fail($sformatf("offset %0d: %0d completions left more than 2 cycles after their offer",
+                     offset, late));
+    end
+  endtask
+
+  // merge across changes of source between the decoder and the join
+  task automatic test_merge_switch();
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    run_cycles(10);
+    for (int offset = 0; offset < 4; offset++) begin
+      merge_switch_pass(offset, 400);
+      traffic_on = 1;
+      drain_all();
+      traffic_on = 0;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1249,8 +1561,10 @@ module tb_hal_tag_ctx;
       "quota": test_quota();
       "quota_raise": test_quota_raise();
       "join_orders": test_join_orders();
+      "join_pi": test_join_pi();
       "traffic": test_traffic();
       "merge_rate": test_merge_rate();
+      "merge_switch": test_merge_switch();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,

@@ -51,7 +51,7 @@ module tb_hal_be_port;
   hal_tag_msg_t dec_disp;
   logic walk_disp_valid;
   logic walk_disp_ready;
-  hal_tag_msg_t walk_disp;
+  hal_disp_t walk_disp;
   logic ctx_rd_valid;
   tag_t ctx_rd_tag;
   hal_ctx_be_t ctx;
@@ -91,7 +91,11 @@ module tb_hal_be_port;
   logic data_err_valid;
   tag_t data_err_tag;
   logic h2d_start_valid;
-  hal_tag_msg_t h2d_start;
+  hal_h2d_start_t h2d_start;
+  logic pi_cmd_valid;
+  hal_pi_cmd_t pi_cmd;
+  logic rd_err_valid;
+  tag_t rd_err_tag;
   logic h2d_abort_valid;
   tag_t h2d_abort_tag;
   logic h2d_done_valid;
@@ -169,6 +173,10 @@ module tb_hal_be_port;
       .rd_beat_valid_o  (rd_beat_valid),
       .rd_beat_ready_i  (rd_beat_ready),
       .rd_beat_o        (rd_beat),
+      .pi_cmd_valid_o   (pi_cmd_valid),
+      .pi_cmd_o         (pi_cmd),
+      .rd_err_valid_i   (rd_err_valid),
+      .rd_err_tag_i     (rd_err_tag),
       .abort_valid_i    (abort_valid),
       .abort_ready_o    (abort_ready),
       .abort_fn_i       (abort_fn),
@@ -223,6 +231,15 @@ module tb_hal_be_port;
   int tag_packets_at_cpl[NUM_TAGS];
   int tag_strays[NUM_TAGS];
   bit tag_h2d_started[NUM_TAGS];
+  // protection fields: metadata address, command fields sent, failed reads
+  haddr_t tag_meta_addr[NUM_TAGS];
+  bit pi_cmd_seen[NUM_TAGS];
+  bit check_failed[NUM_TAGS];
+  longint unsigned last_beat_at[NUM_TAGS];
+  int rd_err_percent;
+  int rd_errs_sent;
+  int silent_drops;
+  int pi_cmds_seen;
   longint unsigned tag_dispatched_at[NUM_TAGS];
   int tag_free[$];
   int issued;
@@ -242,6 +259,13 @@ module tb_hal_be_port;
     c.cdw10 = $urandom();
     c.cdw11 = $urandom();
     c.cdw13 = $urandom();
+    c.cdw14 = $urandom();
+    c.cdw15 = $urandom();
+    c.pi.meta = chance(50);
+    c.pi.meta_host = c.pi.meta && chance(70);
+    c.pi.pi_type = hal_pi_type_e'($urandom_range(3));
+    c.pi.lbads = chance(50) ? 4'(LBADS_512) : 4'(LBADS_4K);
+    c.pi.mptr = {$urandom(), $urandom()};
     nlb = $urandom_range(max_nlb);
     c.cdw12 = {$urandom_range(65535) & 32'hffff_0000} | 32'(nlb);
     kind = $urandom_range(99);
@@ -471,6 +495,41 @@ module tb_hal_be_port;
     sends_of_kind[kind].push_back('{at: cycle, fn: f});
   endtask
 
+  // protection fields of every send, from the context and the walker
+  function automatic hal_pi_cmd_t expect_pi_cmd(int t);
+    hal_pi_cmd_t want;
+    hal_ctx_be_t c;
+    c = ctx_memory[t];
+    want = '0;
+    want.tag = tag_t'(t);
+    want.fn = fn_t'(tag_fn[t]);
+    if (c.opcode == OPC_IO_READ || c.opcode == OPC_IO_WRITE || c.opcode == OPC_IO_WRITE_ZEROES) begin
+      want.meta = c.pi.meta;
+      want.meta_host = c.pi.meta_host;
+      want.pi_type = c.pi.pi_type;
+    end
+    want.prinfo = hal_prinfo_t'(c.cdw12[29:26]);
+    want.lbads = c.pi.lbads;
+    want.ilbrt = c.cdw14;
+    want.lbat = c.cdw15[15:0];
+    want.lbatm = c.cdw15[31:16];
+    want.meta_addr = tag_meta_addr[t];
+    return want;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && pi_cmd_valid) begin
+      int t;
+      t = int'(pi_cmd.tag);
+      pi_cmds_seen++;
+      if (tag_state[t] != Queued || pi_cmd_seen[t] || pi_cmd != expect_pi_cmd(t)) begin
+        $error("protection fields of tag %0d state %0d differ from its context", t, tag_state[t]);
+        errors++;
+      end
+      pi_cmd_seen[t] = 1'b1;
+    end
+  end
+
   // dispatch sources
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -483,7 +542,7 @@ module tb_hal_be_port;
         hal_tag_msg_t message;
         valid   = source == 0 ? dec_disp_valid : walk_disp_valid;
         ready   = source == 0 ? dec_disp_ready : walk_disp_ready;
-        message = source == 0 ? dec_disp : walk_disp;
+        message = source == 0 ? dec_disp : '{tag: walk_disp.tag, fn: walk_disp.fn};
         if (valid && ready) begin
           int t;
           t = int'(message.tag);
@@ -536,13 +595,22 @@ module tb_hal_be_port;
             tag_data_events[t] = 0;
             tag_strays[t] = 0;
             tag_h2d_started[t] = 1'b0;
+            pi_cmd_seen[t] = 1'b0;
+            check_failed[t] = 1'b0;
+            tag_meta_addr[t] = ctx_memory[t].pi.mptr;
             issued++;
             if (source == 0) begin
               dec_disp_valid <= 1'b1;
               dec_disp <= '{tag: tag_t'(t), fn: fn_t'(f)};
             end else begin
+              bit meta_valid;
+              haddr_t meta_addr;
+              // the walker's address wins over MPTR when it read one
+              meta_valid = chance(50);
+              meta_addr = {$urandom(), $urandom()};
+              if (meta_valid) tag_meta_addr[t] = meta_addr;
               walk_disp_valid <= 1'b1;
-              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f)};
+              walk_disp <= '{tag: tag_t'(t), fn: fn_t'(f), meta_valid: meta_valid, meta_addr: meta_addr};
             end
           end else if (source == 0) begin
             dec_disp_valid <= 1'b0;
@@ -622,6 +690,7 @@ module tb_hal_be_port;
 
   // bookkeeping of one beat taken from the merged read stream
   task automatic take_read_beat(hal_be_beat_t b, bit first);
+    last_beat_at[b.tag] = cycle;
     if (first) begin
       tag_packets[b.tag]++;
       first_beat_tag = int'(b.tag);
@@ -656,7 +725,15 @@ module tb_hal_be_port;
           if (current_drop) fdp_drops++;
           else fdp_forwards++;
         end
-        if (current_drop) begin
+        if (!current_drop && check_failed[t]) begin
+          // dropped after a failed check, with no data event of its own
+          silent_drops++;
+          tag_data_events[t]++;
+          first_beat_pending = 1'b0;
+          pending_beats.delete();
+          pending_open = 1'b1;
+          current_drop = 1;
+        end else if (current_drop) begin
           expected_drops++;
           // the rest of a tag's data goes after one of its packets is dropped
           tag_error[t]   = 1'b1;
@@ -720,7 +797,8 @@ module tb_hal_be_port;
           if (tag_state[t] != Queued || f != tag_fn[t] || be_cmd.opcode != c.opcode ||
               be_cmd.nsid != c.nsid || be_cmd.length != c.length || be_cmd.cdw10 != c.cdw10 ||
               be_cmd.cdw11 != c.cdw11 || be_cmd.cdw12 != c.cdw12 || be_cmd.cdw13 != c.cdw13 ||
-              be_cmd.place != c.place || tag_job[t] ||
+              be_cmd.place != c.place || tag_job[t] || be_cmd.cdw14 != c.cdw14 ||
+              be_cmd.cdw15 != c.cdw15 || !pi_cmd_seen[t] ||
               be_cmd.slba != (lba ? {c.cdw11, c.cdw10} : 64'd0) ||
               be_cmd.nlb != (lba ? c.cdw12[15:0] : 16'd0)) begin
             $error("command of tag %0d state %0d differs from its context", t, tag_state[t]);
@@ -786,7 +864,11 @@ module tb_hal_be_port;
             tag: be_rd_tid,
             offset: be_rd_tuser.offset,
             poison: 1'b0,
-            last: be_rd_tlast
+            last: be_rd_tlast,
+            meta_valid: be_rd_tuser.meta_valid,
+            meta: be_rd_tuser.meta,
+            meta_chunk: 1'b0,
+            no_write: 1'b0
         };
         take_read_beat(b, packet_beat == 0);
         packet_beat++;
@@ -805,7 +887,8 @@ module tb_hal_be_port;
             packet_beat = 0;
           end else begin
             foreach (backend_tags[i]) begin
-              if (data_left[backend_tags[i]] != 0) candidates.push_back(backend_tags[i]);
+              if (data_left[backend_tags[i]] != 0 && cycle > last_beat_at[backend_tags[i]] + 6)
+                candidates.push_back(backend_tags[i]);
             end
             if (candidates.size() != 0) begin
               int t;
@@ -826,7 +909,15 @@ module tb_hal_be_port;
           for (int i = 0; i < 16; i++) be_rd_tdata[i*32+:32] <= $urandom();
           be_rd_tkeep <= packet_beat == packet.beats - 1 ? {$urandom(), $urandom()} | 64'h1 : '1;
           be_rd_tid   <= TAG_W'(packet.tag);
-          be_rd_tuser <= '{offset: XFER_OFF_W'(packet.offset)};
+          be_rd_tuser.offset <= XFER_OFF_W'(packet.offset);
+          // metadata in TUSER goes through unchanged
+          if (chance(30)) begin
+            be_rd_tuser.meta_valid <= 1'b1;
+            be_rd_tuser.meta <= {$urandom(), $urandom()};
+          end else begin
+            be_rd_tuser.meta_valid <= 1'b0;
+            be_rd_tuser.meta <= '0;
+          end
           be_rd_tlast <= packet_beat == packet.beats - 1;
         end else begin
           be_rd_tvalid <= 1'b0;
@@ -969,7 +1060,7 @@ module tb_hal_be_port;
         t = int'(h2d_start.tag);
         if (tag_drop_start_due[t]) begin
           // a host-to-device command dropped by a reset gets its start too
-          if (int'(h2d_start.fn) != tag_fn[t]) begin
+          if (int'(h2d_start.fn) != tag_fn[t] || h2d_start.meta_addr != tag_meta_addr[t]) begin
             $error("h2d start of dropped tag %0d with the wrong function", t);
             errors++;
           end
@@ -978,7 +1069,7 @@ module tb_hal_be_port;
           discards.push_back(t);
         end else begin
           if (!tag_h2d[t] || tag_h2d_started[t] || int'(h2d_start.fn) != tag_fn[t] ||
-              tag_state[t] < AtBackEnd) begin
+              tag_state[t] < AtBackEnd || h2d_start.meta_addr != tag_meta_addr[t]) begin
             $error("unexpected h2d start for tag %0d", t);
             errors++;
           end
@@ -1029,6 +1120,28 @@ module tb_hal_be_port;
         end
         tag_state[t] = Completed;
         completed++;
+      end
+    end
+  end
+
+  // failed read checks, for reads at the back end with no packet near
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_err_valid <= 1'b0;
+    end else begin
+      rd_err_valid <= 1'b0;
+      if (backend_tags.size() != 0 && chance(rd_err_percent)) begin
+        int t;
+        t = backend_tags[$urandom_range(backend_tags.size() - 1)];
+        if (tag_read[t] && tag_state[t] == AtBackEnd && !check_failed[t] &&
+            !(packet_active && packet.tag == t) && !first_beat_pending &&
+            cycle > last_beat_at[t] + 6 && !stray_waiting(t)) begin
+          check_failed[t] = 1'b1;
+          last_beat_at[t] = cycle;
+          rd_errs_sent++;
+          rd_err_valid <= 1'b1;
+          rd_err_tag <= tag_t'(t);
+        end
       end
     end
   end
@@ -1186,6 +1299,7 @@ module tb_hal_be_port;
         end
         if (be_wr_tdata != want.data || be_wr_tkeep != want.keep || be_wr_tid != want.tag ||
             be_wr_tuser.poison != want.poison || be_wr_tuser.offset != want.offset ||
+            be_wr_tuser.meta_valid != want.meta_valid || be_wr_tuser.meta != want.meta ||
             be_wr_tlast != want.last) begin
           $error("write stream beat of tag %0d differs", want.tag);
           errors++;
@@ -1260,6 +1374,8 @@ module tb_hal_be_port;
           wr_beat.offset <= XFER_OFF_W'($urandom());
           wr_beat.poison <= chance(10);
           wr_beat.last <= wr_left == 1;
+          wr_beat.meta_valid <= chance(30);
+          wr_beat.meta <= {$urandom(), $urandom()};
           wr_beat_update <= 1'b0;
           wr_beat_final <= 1'b0;
         end else begin
@@ -1314,7 +1430,7 @@ module tb_hal_be_port;
     t = int'(fdp_job.tag);
     f = tag_fn[t];
     c = ctx_memory[t];
-    if (tag_state[t] != Queued || !tag_job[t] || int'(fdp_job.fn) != f ||
+    if (tag_state[t] != Queued || !tag_job[t] || int'(fdp_job.fn) != f || !pi_cmd_seen[t] ||
         fdp_job.length != c.length || fdp_job.copy != c.fdp) begin
       $error("status job of tag %0d state %0d differs from its context", t, tag_state[t]);
       errors++;
@@ -1649,6 +1765,12 @@ module tb_hal_be_port;
     probe_latency_max = 0;
     probe_count = 0;
     rd_limit = '0;
+    rd_err_tag = '0;
+    rd_err_percent = 0;
+    rd_errs_sent = 0;
+    silent_drops = 0;
+    pi_cmds_seen = 0;
+    for (int t = 0; t < NUM_TAGS; t++) last_beat_at[t] = 0;
     job_percent = 0;
     update_percent = 0;
     update_fn = -1;
@@ -1709,6 +1831,14 @@ module tb_hal_be_port;
       "reset": begin
         toggle_bme = 1'b1;
         reset_at   = 4000;
+      end
+      "rd_err": begin
+        // failed read checks from hal_pi drop later packets without a data error
+        commands_total = 800;
+        read_percent = 100;
+        max_nlb = 63;
+        error_percent = 5;
+        rd_err_percent = 1;
       end
       "bme_resume": begin
         // long reads of two functions whose bus master enable toggles mid-stream
@@ -1860,6 +1990,16 @@ module tb_hal_be_port;
     end
     $display("read packets: %0d forwarded, %0d dropped, %0d after a lost packet", inc_events,
              err_events, resumed_after_loss);
+    $display("protection: %0d command fields, %0d failed reads, %0d packets dropped after them",
+             pi_cmds_seen, rd_errs_sent, silent_drops);
+    if (pi_cmds_seen == 0) begin
+      $error("no protection fields sent");
+      errors++;
+    end
+    if (scenario == "rd_err" && silent_drops == 0) begin
+      $error("no packet dropped after a failed read check");
+      errors++;
+    end
     if (scenario == "bme_resume" && resumed_after_loss == 0) begin
       $error("no packet arrived after its tag lost one with bus master enable set again");
       errors++;
