@@ -1127,8 +1127,10 @@ metadata buffer              the buffer is a host memory region of its command o
                              may read it and a Read may write it, and it is removed at the
                              completion; a command without metadata points MPTR at unmapped
                              memory, so any access to it is reported
-metadata ahead of data       no host read of a Write's data that holds a byte of block 8j is
-                             issued before the reads of the metadata of blocks 8j to 8j + 7
+metadata ahead of data       no host read of a line that holds data of block 8j of a Write,
+                             and no other buffer, comes before the reads of the metadata of
+                             blocks 8j to 8j + 7 (a shared line may be read for its other
+                             buffer, so it is not judged)
 metadata write shape         every metadata write holds 8 to 64 bytes in one run, on whole
                              blocks of the buffer, inside one 512-byte host window
 ============================ ===============================================================

@@ -205,7 +205,10 @@ module hal_tb_host_mem
           if (region.fn == fn) begin
             ok = 1;
             region.fetch_count++;
-            if (region.kind != RG_LIST) model.pi.note_read(region, first, first + 63);
+            // a line shared with a list or another buffer may be read for
+            // the other one, so only a line of this buffer alone counts
+            if (region.kind == RG_META || (region.kind == RG_FROM_HOST && found.size() == 1))
+              model.pi.note_read(region, first, first + 63);
           end
         end else if (region.kind == RG_HMB || region.kind == RG_HMB_LIST) begin
           if (region.fn == fn && region.active) begin

@@ -525,7 +525,7 @@
           cmd = list_cmd(0, 3, OPC_IO_WRITE, slba + 50, nlb, nsid, shape(length, 9, 3, 3));
           pi_check.apply(cmd, prinfo, slba[31:0] + 50, 16'h1234, 16'hFFFF, !pract);
           run_pi("write, odd data blocks", cmd, STATUS_SUCCESS);
-          cmd = list_cmd(0, 4, OPC_IO_WRITE, slba + 70, nlb, nsid, shape(length, 5, 0, 0));
+          cmd = list_cmd(0, 4, OPC_IO_WRITE, slba + 70, nlb, nsid, shape(length, 5, 1, 0));
           pi_check.apply(cmd, 4'b0100, slba[31:0] + 70, 16'h1234, 16'hFFFF);
           if (cmd.meta_host) pi_check.spoil(cmd, nlb, PI_FIELD_GUARD);
           run_pi("write, odd data blocks, last guard wrong", cmd, status_media(SC_GUARD_CHECK));
