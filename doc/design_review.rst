@@ -405,8 +405,13 @@ shown with its failing case and fixed in the plan.
        boundary and at the packet's end.
      - ``pi_long_packets``
 
-The tests in the last column were written before the RTL of ``hal_pi`` was
-merged, and were run only against the design without it.
+The tests in the last column were written from the specification before
+the RTL of ``hal_pi`` was merged. On the merged design ``pi_prp_offset``,
+``pi_read_packet_fail``, ``pi_sgl_odd`` and ``pi_flr_inflight`` pass in both
+simulators. ``pi_long_packets`` fails in both, not on the packet lengths of
+PI5, which raise no error, but on a metadata buffer 4 bytes off an 8-byte
+boundary, whose gathered write crosses a 512-byte host boundary. It is a
+listed known issue.
 
 Protocol model
 --------------

@@ -1233,9 +1233,46 @@ to the host write address of the first data line. Four commands on a PI
 namespace are compared with four on the namespace of the same block size
 without metadata.
 
-The tests were written before the protection information RTL was merged. On
-the RTL without it they compile and run in both simulators and fail at the
-first PI check.
+The tests were written before the protection information RTL was merged,
+and on the design without it they ran in both simulators and failed at the
+first PI check. On the merged design (``hal_pi`` and the decoder, walker,
+mover, chunker and join changes) ``dv/run_tests.py`` ran the 23 tests of
+``dv/tests/pi.list`` in both simulators. 22 pass in both. ``pi_long_packets``
+fails in both and is listed in ``known_issues.list``: with the metadata buffer
+at 1FCh or 104h in its page, which check 17 allows, an 8-byte entry straddles
+a 512-byte boundary, and the gathered metadata write is issued across the
+boundary while four assertions of the design fire. Its cases with the buffer
+at 0, 1F0h and FF8h raise no error.
+
+============================================ ============================ ===================
+measurement                                  simulator                    Verilator
+============================================ ============================ ===================
+``perf_pi_seq_write_512``, bytes per cycle   55.3                         55.3
+(target at least 40)
+``perf_pi_seq_write_4k``, bytes per cycle    56.6                         56.6
+(target at least 40)
+``perf_pi_rand_read_512``, commands per 100  1.44                         1.43
+cycles (target at least 1)
+``perf_pi_rand_read_4k``, commands per 100   1.48                         1.51
+cycles (target at least 1)
+``pi_stream_latency``, write stream, cycles  19.00 and 19.00, 0 added     19.00 and 19.00, 0
+without metadata and with PI, 512-byte and                                added
+4 KiB blocks (target at most 4 added)
+``pi_stream_latency``, read stream, cycles   20.00 and 20.25 (512 bytes), 20.00 and 21.00 (512
+without metadata and with PI (target at      20.00 and 20.00 (4 KiB)      bytes), 20.00 and
+most 4 added)                                                             20.00 (4 KiB)
+``pi_vf_reset_latency``, QD1 read latency of -2.8% and -4.4%              -2.7% and -3.8%
+functions 0 and 1 during the FLR (target at
+most +25%)
+============================================ ============================ ===================
+
+``pi_stream_latency`` compares two namespaces of one design, so it cannot see
+cycles that the PI path adds to every command. The same test run on the
+design before ``hal_pi`` was merged gave 15 cycles for the write stream and
+16 for the read stream, so the PI changes added 4 cycles to the write stream
+and 4 to 5 cycles to the read stream of a PI Read of 512-byte blocks. That
+comparison spans every unit changed by the merge, not ``hal_pi`` alone, and
+is listed as a weakness.
 
 Runs
 ----
