@@ -1266,6 +1266,16 @@ functions 0 and 1 during the FLR (target at
 most +25%)
 ============================================ ============================ ===================
 
+``random_mixed`` with PI commands in its mix fails on the merged design on
+seed 1 in both simulators and on seed 2 in Verilator, and both are listed in
+``known_issues.list``. Writes with PRACT set reach the back end with a guard
+that is not the CRC of their data, Writes with good host PI fail with End-to-end
+Guard Check Error, metadata writes cross 512-byte boundaries as in
+``pi_long_packets``, assertions of ``hal_pi`` and ``hal_be_port`` fire, and in
+the simulator one Write on a namespace without metadata never completes. The
+directed tests, which run one function's PI traffic at a time or two
+functions', show none of the first two.
+
 ``pi_stream_latency`` compares two namespaces of one design, so it cannot see
 cycles that the PI path adds to every command. The same test run on the
 design before ``hal_pi`` was merged gave 15 cycles for the write stream and
