@@ -1267,8 +1267,8 @@ most +25%)
 ============================================ ============================ ===================
 
 ``random_mixed`` with PI commands in its mix fails on the merged design on
-seed 1 in both simulators and on seed 2 in Verilator, and both are listed in
-``known_issues.list``. Writes with PRACT set reach the back end with a guard
+every seed: seed 1 in both simulators, and all eight seeds in Verilator. Each
+is listed in ``known_issues.list``. Writes with PRACT set reach the back end with a guard
 that is not the CRC of their data, Writes with good host PI fail with End-to-end
 Guard Check Error, metadata writes cross 512-byte boundaries as in
 ``pi_long_packets``, assertions of ``hal_pi`` and ``hal_be_port`` fire, and in
