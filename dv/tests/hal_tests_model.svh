@@ -217,12 +217,15 @@
       host.random_list_pct = 25;
       fdp_setup();
       host.random_placed_pct = 30;
-      host.random_pi_pct = 25;
-      for (int t = 0; t < 4; t++) begin
-        fw.namespace((t == 0) ? 10 : 2 * t, 64'h10_0000, LBADS_512, 1, 1, t);
-        fw.namespace((t == 0) ? 11 : 2 * t + 1, 64'h4_0000, LBADS_4K, 1, 1, t);
+      // protection information among the traffic, on the random_pi runs
+      if ($test$plusargs("pi_mix")) begin
+        host.random_pi_pct = 25;
+        for (int t = 0; t < 4; t++) begin
+          fw.namespace((t == 0) ? 10 : 2 * t, 64'h10_0000, LBADS_512, 1, 1, t);
+          fw.namespace((t == 0) ? 11 : 2 * t + 1, 64'h4_0000, LBADS_4K, 1, 1, t);
+        end
+        for (int f = 0; f < NUM_FN; f++) fw.attach(f, 16'h0CFF);
       end
-      for (int f = 0; f < NUM_FN; f++) fw.attach(f, 16'h0CFF);
       host.random_status_pct = 3;
       host.random_update_pct = 3;
       be.ruh_gap_pct = $urandom_range(30);
