@@ -453,9 +453,7 @@ module hal_msix
 
   // message candidates, claimed by the pick
   logic [NUM_VECTORS-1:0] candidate;
-  // only the grant index is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_VECTORS-1:0] allowed_q;
   logic pick_any;
   logic send_valid_q;
   logic check_valid_q;
@@ -464,8 +462,8 @@ module hal_msix
   logic [$clog2(EventDepth+1)-1:0] event_count;
   logic message_room;
 
-  // the pick sees a quiesce one cycle late for timing, and a message it takes
-  // in that cycle is dropped at the check
+  // the pick sees a quiesce two cycles late for timing, and a message it takes
+  // in those cycles is dropped at the check
   logic [NUM_VECTORS-1:0] quiesced_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,7 +474,18 @@ module hal_msix
     end
   end
 
-  assign candidate = owed_q & open_q & ~mask_q & ~clear_vectors_q & ~quiesced_q;
+  // The mask, function and reset terms reach the pick one cycle late, so
+  // that only the owed bits lie in front of its prefix network. A message
+  // picked on a stale term is sent back or dropped at the check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowed_q <= '0;
+    end else begin
+      allowed_q <= open_q & ~mask_q & ~clear_vectors_q & ~quiesced_q;
+    end
+  end
+
+  assign candidate = owed_q & allowed_q;
 
   hal_rr_arb #(
       .N(NUM_VECTORS)
