@@ -180,6 +180,8 @@ pi_unit_meta_poison     metadata beats with poison
 pi_unit_fn_clear        a function cleared between writes, then a write with the
                         same tag and no done in between
 pi_unit_reset           reset in mid-traffic, then traffic from the clean state
+pi_unit_latency         every output ready, the cycles from a data beat taken at
+                        an input to the same beat at its output, at most 4
 ======================= =========================================================
 
 The proof ``pi_guard`` (see the formal proofs) compares the guard network

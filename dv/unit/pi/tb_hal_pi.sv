@@ -120,6 +120,32 @@ module tb_hal_pi;
     end
   end
 
+  // cycles from a data beat taken at an input to the same beat at its
+  // output; the streams keep their order and metadata beats never leave
+  longint h2d_taken[$];
+  longint d2h_taken[$];
+  longint h2d_latency_max;
+  longint d2h_latency_max;
+
+  always @(posedge clk) begin
+    longint taken;
+    if (!rst_n) begin
+      h2d_taken.delete();
+      d2h_taken.delete();
+    end else begin
+      if (h2d_valid && h2d_ready && !h2d_in.meta_chunk) h2d_taken.push_back(cycle);
+      if (d2h_valid && d2h_ready) d2h_taken.push_back(cycle);
+      if (h2d_out_valid && h2d_out_ready && h2d_taken.size() != 0) begin
+        taken = h2d_taken.pop_front();
+        if (cycle - taken > h2d_latency_max) h2d_latency_max = cycle - taken;
+      end
+      if (d2h_out_valid && d2h_out_ready && d2h_taken.size() != 0) begin
+        taken = d2h_taken.pop_front();
+        if (cycle - taken > d2h_latency_max) d2h_latency_max = cycle - taken;
+      end
+    end
+  end
+
   `include "tb_hal_pi_model.svh"
   `include "tb_hal_pi_score.svh"
   `include "tb_hal_pi_drivers.svh"

@@ -91,8 +91,29 @@
         "meta_poison": test_meta_poison();
         "fn_clear": test_fn_clear();
         "reset": test_reset();
+        "latency": test_latency();
         default: $fatal(1, "unknown test %s", name);
       endcase
+    endtask
+
+    // with every output ready, a beat leaves at most 4 cycles after it was
+    // taken, in both directions, and no input is refused
+    task test_latency();
+      h2d_ready_percent = 100;
+      d2h_ready_percent = 100;
+      meta_ready_percent = 100;
+      valid_percent = 100;
+      corrupt_percent = 0;
+      h2d_latency_max = 0;
+      d2h_latency_max = 0;
+      both();
+      drain();
+      $display("measure: cycles added, host to device %0d, device to host %0d", h2d_latency_max,
+               d2h_latency_max);
+      check("host-to-device beats seen", h2d_latency_max > 0, 1);
+      check("device-to-host beats seen", d2h_latency_max > 0, 1);
+      check("host-to-device cycles added within 4", h2d_latency_max <= 4, 1);
+      check("device-to-host cycles added within 4", d2h_latency_max <= 4, 1);
     endtask
 
     task test_writes();
