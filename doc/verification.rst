@@ -1252,7 +1252,237 @@ test                             stimulus and expected result                   
 ``pi_vf_reset_latency``          ``vf_reset_latency`` (its FLR part) with namespace 1    requirements
                                  formatted with PI type 1 and every command carrying PI
                                  fields and metadata
-``random_mixed``                 gains namespaces 3 to 8, 11 and 12, and moves a quarter requirements
+``random_pi_seed1`` to ``4``     ``random_mixed`` with ``+pi_mix``, which gains          requirements
+                                 namespaces 3 to 8, 11 and 12, and moves a quarter
+                                 of its Reads, Writes and Write Zeroes to them with
+                                 random PRINFO, LBAT, LBATM, an ILBRT that fails check
+                                 19 one time in 16, and the metadata descriptor on some
+                                 SGL commands
+================================ ======================================================= =================
+
+============================================ ============================ ==============
+measurement                                  test                         target
+============================================ ============================ ==============
+bytes per cycle of sequential 128 KiB        ``perf_pi_seq_write_512``,   at least 40
+Writes, 400-cycle host read latency, PI      ``perf_pi_seq_write_4k``
+type 1, PRACT clear, every check on
+commands per 100 cycles, random 4 KiB        ``perf_pi_rand_read_512``,   at least 1
+Reads on 64 SQs, 2,000-cycle back end, PI    ``perf_pi_rand_read_4k``
+type 1, PRACT clear, every check on
+cycles added to each stream, against the     ``pi_stream_latency``        at most 4
+namespace without metadata
+FLR of a function during PI traffic: QD1     ``pi_vf_reset_latency``      at most +25%
+4 KiB Read latency of the other functions
+============================================ ============================ ==============
+
+``pi_stream_latency`` measures one command at a time with a fixed 100-cycle
+host and back end. For the write stream it counts from the host read beat
+that brings the first data line to the first beat on the back-end write
+stream, and for the read stream from the first beat taken from the back end
+to the host write address of the first data line. Four commands on a PI
+namespace are compared with four on the namespace of the same block size
+without metadata.
+
+The tests were written before the protection information RTL was merged,
+and on the design without it they ran in both simulators and failed at the
+first PI check. On the merged design, before the metadata gather closed at
+512-byte host boundaries inside an entry, ``pi_long_packets`` failed in both
+simulators: with the metadata buffer at 1FCh or 104h in its page, which
+check 17 allows, an 8-byte entry straddles a 512-byte boundary and the
+gathered write crossed it. The random test with PI traffic then also failed
+on every seed, with wrong generated guards, good host PI refused with 82h and
+assertions of ``hal_pi`` firing. On the RTL with the fixes of the unit
+testbench of ``hal_pi`` (the count of its done pass-through and the gather at
+512-byte boundaries), both pass in both simulators, as do ``random_pi_seed1``
+to ``4``, and the host port check of the metadata order judges only the bytes
+that a read really asked for (see the check table above).
+
+============================================ ============================ ===================
+measurement                                  simulator                    Verilator
+============================================ ============================ ===================
+``perf_rand_read_hmb``, commands per 100     1.54                         1.53
+cycles (target at least 1)
+``hmb_latency_rate``, cycles added to a      13 worst, 13.0 mean          13 worst, 13.0 mean
+buffer read (limit 24)
+``hmb_latency_rate``, 512-byte reads alone,  57.9                         57.6
+bytes per cycle
+``hmb_latency_rate``, 512-byte writes alone, 56.2                         56.1
+bytes per cycle
+============================================ ============================ ===================
+
+The five tests added later (``hmb_zero_length``, ``hmb_drop_unit_scope``,
+``hmb_set_ready_wait``, ``hmb_status_at_issue`` and ``hmb_wdata_early`` on
+three seeds) were run with the rest of ``dv/tests/hmb.list`` by
+``dv/run_tests.py`` in both simulators, and all 60 runs passed. The other
+tests of ``make test`` were not run with them. The figures that they print
+are below, as the simulator and Verilator gave them.
+
+============================================ ============================ ===================
+measurement                                  simulator                    Verilator
+============================================ ============================ ===================
+``hmb_status_at_issue``, cycles from the     1 to 11                      1 to 3
+last served to the first restricted request
+around a closure, over four rounds
+``hmb_status_at_issue``, cycles from the     48 to 102                    50 to 73
+first restricted request to ``pm_req_o``
+``hmb_status_at_issue``, cycles from the     3                            3 to 4
+first served request after a stay to the
+acknowledge that ends it
+``hmb_drop_unit_scope``, cycles from the     29 and 26                    30 and 26
+list read's last beat to the end of the
+controller reset and of the FLR
+``hmb_wdata_early``, cycles with a write     6,112, 9,748 and 13,603      5,984, 7,319 and
+beat on the port before its request was                                   9,372
+taken, seeds 1 to 3
+============================================ ============================ ===================
+
+``fdp_wait_order`` cannot see the dispatch queue, so it judges from the
+ports. Updates are taken in the order of their back-end commands, and since
+every row is taken, each dispatch uses the row of one completion. Status
+reads are taken in the order their data starts, which is the order of their
+jobs. A function counts as waiting at a turn when it has commands fetched
+over 128 cycles earlier that have not been served, at least one for an
+update and at least five for a status read, which leaves room for the jobs
+already queued and the one being served. The gap between two turns of a function that
+waited all along must not exceed the four functions of the test.
+
+End-to-end protection information
+---------------------------------
+
+The tests of protection information are in ``dv/tests/pi.list``. They use
+the namespaces that ``boot`` sets up (1 and 2, without metadata) and eight
+more that each test formats: nsid 3 to 8 hold PI type 1, 2 and 3 and nsid 11
+and 12 hold metadata without PI, each pair with 512-byte and 4 KiB blocks.
+Namespaces 9 and 10 stay invalid, because the random tests use nsid 9 as an
+invalid namespace.
+Firmware writes the rows through ``FW_NS_FORMAT`` and the model takes the
+same values.
+
+The PI part of the reference model (``dv/tb/hal_tb_pi_model.svh``) computes
+the guard bytewise, from a table built bit by bit from polynomial 8BB7h, and
+every test checks that the guard of the bytes 31h to 39h is D0DBh. It keeps
+the metadata of every block written since reset, and a block never written
+holds formatted PI: the CRC of the data pattern of ``hal_tb_media``,
+application tag 0000h and its LBA as reference tag. Decode checks 17 to 19
+and the metadata descriptor at MPTR are added to the model's decode checks in
+the specification's order, ahead of the data walk. For a Read or Write that
+passes them, the model gives the first failing block in data order and its
+status, and the metadata that each block carries to the back end (a Write:
+generated PI with PRACT set on a PI namespace, otherwise the host's
+metadata) or to the host (a Read: the stored metadata with any requested
+fault). A Read of a block whose data or metadata is unknown after a failed
+or dropped write is allowed any status.
+
+Write Zeroes moves no metadata, so the testbench back end forms it. It
+stores PI with guard 0000h, LBAT and the reference tag of the PI type when
+PRACT is set, all ones (a block that is never checked) when PRACT is clear,
+and zero on a namespace without PI. The model holds the same rule. This is
+the testbench's back end, not a rule of the block.
+
+============================ ===============================================================
+check                        how
+============================ ===============================================================
+metadata at the back end     ``meta_valid`` is set on exactly the beats that hold a block's
+                             last byte on a namespace with metadata, in both directions, and
+                             ``meta`` is zero on every other beat; the metadata stored for
+                             each block of a successful Write equals the model's
+back-end command             every Read, Write and Write Zeroes reaches ``be_cmd_o`` with the
+                             CDW12, CDW14 and CDW15 of its submission entry
+metadata at the host         after a successful Read the metadata buffer holds the model's
+                             metadata of every block and received exactly (NLB + 1) x 8 bytes
+failed Read                  no metadata byte of the failing block or a later one and no data
+                             byte after the failing block differs from the fill pattern
+                             written into the buffers before submission
+failed Write                 the first poisoned packet of the command holds the failing
+                             block's last byte, and no packet without poison follows it; after
+                             a metadata read error it holds the first byte of the group
+metadata buffer              the buffer is a host memory region of its command only: a Write
+                             may read it and a Read may write it, and it is removed at the
+                             completion; a command without metadata points MPTR at unmapped
+                             memory, so any access to it is reported
+metadata ahead of data       no host read of a Write's data that holds a byte of block 8j is
+                             issued before the reads of the metadata of blocks 8j to 8j + 7.
+                             The read address is rounded down to 64 bytes, so a data byte in
+                             the first or last beat of a read counts only when no other
+                             buffer shares that beat or the read runs on into the byte's
+                             buffer. A command whose function saw bus master enable clear is
+                             not checked, because its metadata read may have been answered
+                             inside the block.
+metadata write shape         every metadata write holds at most 64 bytes in one run, starts and
+                             ends on whole blocks of the buffer or at a 512-byte host boundary,
+                             and stays inside one 512-byte host window
+============================ ===============================================================
+
+The buffer check cannot tell two commands of one function apart, because the
+host port carries the function and not the command. Buffers of different
+commands never share a page, so an access that strays from one command's
+buffer into another's would have to cross at least one unmapped page.
+
+================================ ======================================================= =================
+test                             stimulus and expected result                            covers
+================================ ======================================================= =================
+``pi_prinfo_matrix``             every PRINFO value on PI type 1, 2 and 3 at 512-byte    interface spec
+                                 and 4 KiB blocks: a Write, a Read with the same PRINFO
+                                 and a Read with PRACT inverted, all successful
+``pi_fail_positions``            guard, application tag and reference tag each wrong in  interface spec
+                                 the first, a middle and the last block of a 128 KiB
+                                 Read (returned by the back end) and Write (in the host
+                                 buffer), on type 1 with 512-byte and type 2 with 4 KiB
+                                 blocks
+``pi_escapes``                   application tag FFFFh on types 1 and 2, both tags all   interface spec
+                                 ones on type 3, in both directions; on type 3 the
+                                 application tag alone does not escape, and neither
+                                 ILBRT nor the reference tag is checked
+``pi_ilbrt_check``               check 19 on Read, Write and Write Zeroes, with PRACT    interface spec
+                                 set and with ILBRT differing in bit 31; not raised
+                                 without the reference tag check, on type 2 or without
+                                 PI
+``pi_mptr_checks``               checks 17 and 18 at every misalignment, on PI and on    interface spec
+                                 metadata without PI with PRACT set; PRACT set on PI and
+                                 a namespace without metadata leave MPTR unused
+``pi_meta_sgl``                  PSDT 10b with a data block at aligned and odd           interface spec
+                                 addresses; a segment, subtype 1, a block one byte short
+                                 and one byte long, and a read error at the descriptor;
+                                 the descriptor's error wins over a short data list
+``pi_read_errors``               host read errors of either metadata group, of metadata  interface spec
+                                 and data together and of data alone in a 16-block
+                                 Write: Data Transfer Error and poison from the right
+                                 packet
+``pi_type0_meta``                metadata without PI under any PRINFO moves unchecked    interface spec
+                                 both ways
+``pi_write_zeroes``              Write Zeroes on every PI type with PRACT set and clear, interface spec
+                                 then Reads with its application tag and another
+``pi_prp_offset``                16 blocks of 512 bytes and of 4 KiB at PRP1 offset      PI1
+                                 100h, checked and generated, and a wrong guard in
+                                 blocks 7, 8 and 15
+``pi_read_packet_fail``          32-block Reads in 4 KiB packets failing in block 2, 7,  PI2
+                                 8 and 31, then 24 Reads of two functions on 512-byte
+                                 and 4 KiB blocks in packets interleaved with other
+                                 tags, failing ones among them, then 200 random
+                                 commands of function 1
+``pi_sgl_odd``                   SGL data blocks at odd addresses and lists of blocks    PI3
+                                 of odd lengths, PRACT set and clear, and a wrong last
+                                 guard
+``pi_flr_inflight``              FLR of function 3 with 128 KiB PI Writes in flight,     PI4
+                                 then Writes and Reads of that function; RUH Updates of
+                                 1 KiB that complete early beside PI Writes
+``pi_long_packets``              128 KiB Reads of 512-byte blocks in packets of 8 KiB    PI5
+                                 and of 128 KiB, with the metadata buffer at offsets 0,
+                                 1F0h, 1FCh and FF8h, and a failing block 200
+``pi_ns_format``                 format rows with and without metadata and PI; a PI      interface spec
+                                 type without metadata is rejected with
+                                 ``CFG_ERROR_NS_FORMAT`` and leaves the row as it was
+``pi_reset_access``              a format row written at once after ``rst_ni``, and PI   requirements
+                                 Writes and Reads at once after an FLR that stopped a
+                                 128 KiB PI Write
+``pi_status_precedence``         Reads and Writes with a back-end error status, a        interface spec
+                                 failing block and a host data error in turn: Data
+                                 Transfer Error over the PI status over the back end's
+``pi_vf_reset_latency``          ``vf_reset_latency`` (its FLR part) with namespace 1    requirements
+                                 formatted with PI type 1 and every command carrying PI
+                                 fields and metadata
+``random_pi_seed1`` to ``4``     ``random_mixed`` with ``+pi_mix``, which gains          requirements
+                                 namespaces 3 to 8, 11 and 12, and moves a quarter
                                  of its Reads, Writes and Write Zeroes to them with
                                  random PRINFO, LBAT, LBATM, an ILBRT that fails check
                                  19 one time in 16, and the metadata descriptor on some
@@ -1314,16 +1544,6 @@ most 4 added)                                                             20.00 
 functions 0 and 1 during the FLR (target at
 most +25%)
 ============================================ ============================ ===================
-
-``random_mixed`` with PI commands in its mix fails on the merged design on
-every seed: seed 1 in both simulators, and all eight seeds in Verilator. Each
-is listed in ``known_issues.list``. Writes with PRACT set reach the back end with a guard
-that is not the CRC of their data, Writes with good host PI fail with End-to-end
-Guard Check Error, metadata writes cross 512-byte boundaries as in
-``pi_long_packets``, assertions of ``hal_pi`` and ``hal_be_port`` fire, and in
-the simulator one Write on a namespace without metadata never completes. The
-directed tests, which run one function's PI traffic at a time or two
-functions', show none of the first two.
 
 ``pi_stream_latency`` compares two namespaces of one design, so it cannot see
 cycles that the PI path adds to every command. The same test run on the
