@@ -407,11 +407,11 @@ shown with its failing case and fixed in the plan.
 
 The tests in the last column were written from the specification before
 the RTL of ``hal_pi`` was merged. On the merged design ``pi_prp_offset``,
-``pi_read_packet_fail``, ``pi_sgl_odd`` and ``pi_flr_inflight`` pass in both
-simulators. ``pi_long_packets`` fails in both, not on the packet lengths of
-PI5, which raise no error, but on a metadata buffer 4 bytes off an 8-byte
-boundary, whose gathered write crosses a 512-byte host boundary. It is a
-listed known issue.
+``pi_read_packet_fail``, ``pi_sgl_odd`` and ``pi_flr_inflight`` passed in
+both simulators, and ``pi_long_packets`` failed on a metadata buffer 4 bytes
+off an 8-byte boundary, whose gathered write crossed a 512-byte host
+boundary. The gather now closes at the boundary inside the entry, and
+``pi_long_packets`` passes in both simulators.
 
 Protocol model
 --------------
