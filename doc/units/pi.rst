@@ -147,7 +147,8 @@ value D0DBh of the string "123456789". The host-to-device driver cuts each
 write into chunks at random lengths, at 100h past every 512 bytes or at
 512 bytes, sends each metadata group cut at 512-byte host boundaries ahead of
 the first chunk that needs it, interleaves the writes of up to eight
-functions by chunk, and pulses ``h2d_done`` after a write's last beat. The
+functions by chunk, and pulses ``h2d_done`` after a write's last beat or,
+as the mover does, in the cycle in which that beat is taken. The
 device-to-host driver sends packets of 512 bytes to 4 KiB of interleaved
 tags, often with the tag's next packet straight behind. The model predicts
 every output beat, every metadata write with its address, length and bytes,
@@ -177,6 +178,8 @@ pi_unit_fail_packets    read failures inside packets and at their ends, with the
                         tag's next packet straight behind
 pi_unit_backpressure    outputs taken one cycle in four, metadata writes less
 pi_unit_meta_poison     metadata beats with poison
+pi_unit_done_with_beat  writes of eight functions back to back with a stalled
+                        output, each done in the cycle of its last beat
 pi_unit_fn_clear        a function cleared between writes, then a write with the
                         same tag and no done in between
 pi_unit_reset           reset in mid-traffic, then traffic from the clean state

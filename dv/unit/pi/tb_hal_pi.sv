@@ -13,6 +13,9 @@ module tb_hal_pi;
   hal_be_beat_t h2d_in;
   logic h2d_done_valid;
   tag_t h2d_done_tag;
+  logic h2d_done_with_beat;
+  logic done_in_valid;
+  tag_t done_in_tag;
   logic h2d_out_valid;
   logic h2d_out_ready;
   hal_be_beat_t h2d_out;
@@ -42,8 +45,8 @@ module tb_hal_pi;
       .h2d_valid_i     (h2d_valid),
       .h2d_ready_o     (h2d_ready),
       .h2d_i           (h2d_in),
-      .h2d_done_valid_i(h2d_done_valid),
-      .h2d_done_tag_i  (h2d_done_tag),
+      .h2d_done_valid_i(done_in_valid),
+      .h2d_done_tag_i  (done_in_tag),
       .h2d_valid_o     (h2d_out_valid),
       .h2d_ready_i     (h2d_out_ready),
       .h2d_o           (h2d_out),
@@ -145,6 +148,10 @@ module tb_hal_pi;
       end
     end
   end
+
+  // the mover gives a write's done in the cycle its last beat is taken
+  assign done_in_valid = h2d_done_valid || (h2d_valid && h2d_ready && h2d_done_with_beat);
+  assign done_in_tag = h2d_done_with_beat ? h2d_in.tag : h2d_done_tag;
 
   `include "tb_hal_pi_model.svh"
   `include "tb_hal_pi_score.svh"

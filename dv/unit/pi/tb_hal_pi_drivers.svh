@@ -30,6 +30,8 @@
     int force_type;
     int force_prchk;
     int force_pract;
+    // a write's done rides on its last beat instead of following it
+    bit done_with_beat;
 
     semaphore table_lock;
     tag_t write_tags[$];
@@ -104,10 +106,11 @@
       idle(2);
     endtask
 
-    task send_h2d(hal_be_beat_t beat);
+    task send_h2d(hal_be_beat_t beat, bit done = 1'b0);
       while (!chance(valid_percent)) @(negedge clk);
       h2d_valid = 1'b1;
       h2d_in = beat;
+      h2d_done_with_beat = done;
       forever begin
         #1;
         if (h2d_ready) break;
@@ -115,6 +118,7 @@
       end
       @(negedge clk);
       h2d_valid = 1'b0;
+      h2d_done_with_beat = 1'b0;
     endtask
 
     task send_d2h(hal_be_beat_t beat);
@@ -188,10 +192,12 @@
       pi_command c;
       int start;
       int stop;
+      bit final_chunk;
       c = w.cmd;
       start = (w.next_chunk == 0) ? 0 : w.cuts[w.next_chunk-1];
       stop = w.cuts[w.next_chunk];
       w.next_chunk++;
+      final_chunk = w.next_chunk == w.cuts.size();
       if (c.meta_host()) begin
         int last_block;
         last_block = (stop - 1) >> c.lbads;
@@ -245,7 +251,12 @@
         end
         exp_h2d.push_back(expected);
         h2d_inside[c.tag] = h2d_inside.exists(c.tag) ? h2d_inside[c.tag] + 1 : 1;
-        send_h2d(beat);
+        if (done_with_beat && final_chunk && beat.last) begin
+          exp_done.push_back(c.tag);
+          send_h2d(beat, 1'b1);
+        end else begin
+          send_h2d(beat);
+        end
       end
     endtask
 
@@ -293,7 +304,7 @@
           w = active[index];
           send_chunk(w);
           if (w.next_chunk == w.cuts.size()) begin
-            pulse_done(w.cmd.tag);
+            if (!done_with_beat) pulse_done(w.cmd.tag);
             fn_active[w.cmd.fn] = 1'b0;
             release_write_tag(w.cmd.tag);
             active.delete(index);

@@ -20,6 +20,7 @@
       force_type = -1;
       force_prchk = -1;
       force_pract = -1;
+      done_with_beat = 1'b0;
       h2d_ready_percent = 80;
       d2h_ready_percent = 80;
       meta_ready_percent = 70;
@@ -28,6 +29,7 @@
       cmd = '0;
       h2d_valid = 1'b0;
       h2d_in = '0;
+      h2d_done_with_beat = 1'b0;
       d2h_valid = 1'b0;
       d2h_in = '0;
       fn_clear = '0;
@@ -92,6 +94,7 @@
         "fn_clear": test_fn_clear();
         "reset": test_reset();
         "latency": test_latency();
+        "done_with_beat": test_done_with_beat();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -271,6 +274,29 @@
       both();
     endtask
 
+    // the mover's order: writes of eight functions interleaved by chunk with
+    // no gap, metadata beats between data beats, each done in the cycle of
+    // its last beat, a stalled output and tags used again soon
+    task test_done_with_beat();
+      done_with_beat = 1'b1;
+      h2d_ready_percent = 40;
+      valid_percent = 100;
+      fn_count = 8;
+      meta_percent = 100;
+      pi_percent = 90;
+      pract_percent = 50;
+      corrupt_percent = 1;
+      block4k_percent = 50;
+      max_blocks_512 = 40;
+      max_blocks_4k = 6;
+      write_count = 60;
+      run_writes(write_count);
+      h2d_ready_percent = 90;
+      cut_style = 1;
+      write_count = 30;
+      run_writes(write_count);
+    endtask
+
     task test_meta_poison();
       meta_poison_percent = 20;
       meta_percent = 100;
@@ -327,6 +353,7 @@
       rst_n = 1'b0;
       cmd_valid = 1'b0;
       h2d_valid = 1'b0;
+      h2d_done_with_beat = 1'b0;
       d2h_valid = 1'b0;
       done_send.delete();
       idle(3);
