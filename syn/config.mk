@@ -30,6 +30,13 @@ export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/common
 export VERILOG_DEFINES      = -DSYNTHESIS
 export SDC_FILE             = $(PROJECT_DIR)/syn/constraints.sdc
 
+# hal_pi's guard network indexes constant GF(2) matrices, about 25 Kbit of
+# them, which synthesis folds into XOR trees; raise the memory limit so that
+# the flow does not refuse them as memories
+ifeq ($(DESIGN_NAME),hal_pi)
+  export SYNTH_MEMORY_MAX_BITS = 32768
+endif
+
 # RAM macros, kept as black boxes in synthesis
 MACROS := $(basename $(notdir $(shell grep -v '^\#' $(PROJECT_DIR)/rtl/macros.f)))
 export SYNTH_BLACKBOXES = $(MACROS)
