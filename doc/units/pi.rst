@@ -91,10 +91,14 @@ write. After a metadata or data beat with poison, no block of the write is
 checked, because its command ends with Data Transfer Error anyway.
 
 ``h2d_done`` is queued with the number of beats that had entered the engine,
-and it leaves one cycle after the last of those beats has left, metadata
-beats counted when stage 3 drops them. ``fn_h2d_busy_o`` is high while a
-beat of the function is in a stage register, stage 1 taking the function
-from the table read, so it follows the mover's busy flag without a gap.
+including a beat taken in the same cycle, because the mover gives a write's
+done with its last beat. It leaves one cycle after the last of those beats
+has left. Metadata beats count as retired when stage 3 drops them, so a
+cycle can retire two beats. With four stage registers a queued done waits
+for at most 5 beats, which ``done_wait_a`` checks. ``fn_h2d_busy_o`` is high
+while a beat of the function is in a stage register, stage 1 taking the
+function from the table read, so it follows the mover's busy flag without a
+gap.
 
 Device to host
 --------------
