@@ -238,65 +238,39 @@ include the RAM macros.
 ================================ ==============
 Measure                          Value
 ================================ ==============
-
-The run misses the clock in two round-robin picks whose RTL did not change
-in this step. Five failing endpoints are in the MSI-X vector pick, from
-``u_msix.mask_q[0]`` through the 272 candidates into the pick's mask register
-(``u_msix.u_pick.mask_q[263]``, 41 cells), and one is in the pick of the
-completion join (``u_tag_ctx.u_join.u_pick.mask_q[1008]``, -6.4 ps). The
-run before it, whose RTL differed only in the buffer's translation, met the
-clock with 1,094,053 cells and 21.1 ps of worst slack, from ``s3_bias_q`` of
-the translation through the add of the page bias into its output register
-(50 cells). The add is now split over two stages, and no path of the
-translation is among the failing or the three worst paths. The placement RTL
-gave 1,013,111 cells and 40.0 ps, from ``partial_q`` of the
-device-to-host chunker, which is not among the three worst paths now. Two
-runs on earlier RTL of this tree missed the clock and were fixed in the RTL.
-The first (-208.8 ps) came from the buffer table's running sum of 42 bits,
-which now saturates one bit above the largest buffer and needs an adder of
-29 bits. The second (-65.3 ps) came from the new delivery of the fetch unit,
-which took a block's fields through an encoded index after the function
-round robin and now takes them through an and-or tree straight from the
-one-hot grant. The worst paths of ``make synth`` move between runs by 100 ps
-or more, also where the RTL on a path has not changed, so the margin stays
-listed in ``known_issues.list``.
-=======
-cells                            1,094,223
-area                             266,662.7 um2
-RAM macros                       378
-RAM macro area                   102,807.8 um2
-worst setup slack                11.0 ps
+cells                            1,234,913
+area                             318,030.4 um2
+RAM macros                       486
+RAM macro area                   131,757.0 um2
+worst setup slack                2.7 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs in the PRP walker, from ``u_walk.stage_addr_q`` to
-``u_walk.walk_q`` (53 cells). The two runs before it differed from this RTL
-only in the buffer's translation and the round-robin arbiter. The first, with
-the page add in one stage at the end of the translation, met the clock with
-1,094,053 cells and 21.1 ps of worst slack, from ``s3_bias_q`` of the
-translation through the add of the page bias into its output register (50
-cells). The add is now split over two stages. The second had the split add and
-the round-robin arbiter with its mask taken from the prefix OR of the grant,
-and missed the clock by 122.2 ps (tns -276.0 ps, 1,095,856 cells). Five of its
-six failing endpoints were in the MSI-X vector pick, from ``u_msix.mask_q[0]``
-through the 272 candidates into the pick's mask register
-(``u_msix.u_pick.mask_q[263]``, 41 cells), and one in the pick of the
-completion join (``u_tag_ctx.u_join.u_pick.mask_q[1008]``, -6.4 ps).
-``hal_rr_arb`` now takes the next mask from the prefix OR of the requests that
-also forms the grant, so the second prefix network is gone from that path. No
-path of the translation or of a round-robin pick is among the three worst of
-the run in the table. The placement RTL gave 1,013,111 cells and 40.0 ps, from
-``partial_q`` of the device-to-host chunker, which is not among the three
-worst paths now. Two runs on earlier RTL of this tree missed the clock and
-were fixed in the RTL. The first (-208.8 ps) came from the buffer table's
-running sum of 42 bits, which now saturates one bit above the largest buffer
-and needs an adder of 29 bits. The second (-65.3 ps) came from the new
-delivery of the fetch unit, which took a block's fields through an encoded
-index after the function round robin and now takes them through an and-or tree
-straight from the one-hot grant. The worst paths of ``make synth`` move
-between runs by 100 ps or more, also where the RTL on a path has not changed,
-so the margin stays listed in ``known_issues.list``.
+The worst path runs in the host-to-device mover, from ``u_h2d.stage_q``
+through the metadata read-ahead arithmetic into ``u_h2d.meta_step_q`` (45
+cells). The next two (15.8 ps) run from the buffer's list entry address into
+the running sum of its descriptor table (``u_table.stage_bias_q``). No path
+of the buffer's translation is among them: its page add is split over two
+stages, where the run before the split met the clock with 21.1 ps from
+``s3_bias_q`` through the add into the translation's output register (50
+cells).
+
+Three runs on the protection information RTL came before this one. The
+first missed the clock by 15.1 ps in the MSI-X vector pick, from
+``u_msix.mask_q[0]`` into ``owed_q`` (48 cells), where the owed bit was
+cleared through the pick's decoded index. The second, with the owed bit
+cleared from the one-hot grant, missed by 14.6 ps from ``u_msix.mask_q[0]``
+into the pick's own mask register (42 cells, tns -195.4 ps, 20 endpoints in
+``u_msix``, one of -4.8 ps in ``u_tag_ctx.u_join``). The mask, function and
+reset terms of the pick are now registered, so only the owed bits lie in
+front of its prefix network, and no path of the pick is among the three
+worst. Before that, on the RTL without protection information, a run with
+the split page add missed by 122.2 ps in the same two picks, which
+``hal_rr_arb`` fixed by taking its next mask from the prefix OR of the
+requests that also forms the grant (11.0 ps). The worst paths of ``make
+synth`` move between runs by 100 ps or more, also where the RTL on a path
+has not changed, so the margin stays listed in ``known_issues.list``.
 
 Two paths that failed in earlier runs now have a register stage of their
 own. The host-to-device mover works out the chunk length and next cursor in
