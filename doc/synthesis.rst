@@ -532,8 +532,9 @@ testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
 every register unknown, holds the reset for 16 cycles, and then checks for
 64 cycles that no valid, ready, interrupt, done or request output is unknown.
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 11.0 ps). They also passed with
-the netlists of the two runs before it (21.1 ps and -122.2 ps).
+run recorded under Whole design (worst slack 2.7 ps). They also passed with
+the netlists of the runs on the RTL before protection information (21.1 ps,
+-122.2 ps and 11.0 ps).
 
 Parameters
 ~~~~~~~~~~
