@@ -416,6 +416,11 @@ Variable                    Value                    Reason
 ``CAP_MARGIN``                                       more than the estimate that a limit
                                                      repair works on, so every limit repair
                                                      keeps a fifth of each limit in hand
+``SYNTH_MEMORY_MAX_BITS``   32768, ``hal_pi`` only   the guard network of ``hal_pi`` indexes
+                                                     about 25 Kbit of constant matrices, which
+                                                     synthesis folds into XOR trees, and the
+                                                     flow's limit of 4,096 bits would refuse
+                                                     them as a memory
 ``POST_DETAIL_ROUTE_TCL``   ``pnr_route_hold.tcl``   repairs on estimated wires can leave an
                             (in ``tools/``)          end a few ps short of hold, or a pin
                                                      over a limit, once it is routed, so hold
@@ -427,47 +432,45 @@ Variable                    Value                    Reason
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-report`` with ``PNR_UNITS`` set to the
-ten units below, on the RTL of this tree. They were laid out by ``make
-pnr-units`` into one ``PNR_DIR`` with ``PNR_JOBS`` 2 and ``PNR_CORES`` 2,
-beside other work on the build machine, first ``hal_power`` alone and then
-the other nine in one call, with the limit counts and repair settings of this
-tree. The round-robin arbiter ``hal_rr_arb`` changed after that call, so
-``hal_cq``, ``hal_msix``, ``hal_sq_fetch`` and ``hal_ctrl``, whose RTL
-holds it, were laid out again in one more call, and their rows are from
-that call. Every unit passed at the first attempt of each call, with no pin
-over a limit at either corner, no step was continued or run again by hand,
-and every signal net is routed with no wiring fault. In the first call
-``hal_cq`` had 314.2 ps of WC setup slack, ``hal_msix`` 745.9 ps,
-``hal_sq_fetch`` 637.7 ps and ``hal_ctrl`` 869.6 ps, also with no pin over
-a limit. Cells are the placed standard cells without taps and fillers, and
-slacks are in ps at 2,778 ps. The slew and
-capacitance limits are those of the libraries (320 ps of slew on the
-standard cells at both corners). The libraries and the constraints set no
-fanout limit, so the fanout columns are zero whatever the layout.
+The table is the output of ``make pnr-report`` over all 17 units, on the RTL
+of this tree, which reports every unit's RTL as the same as the one laid out.
+The units were laid out by ``make pnr-units`` into one ``PNR_DIR``, beside
+other work on the build machine, in four calls: 14 units with ``PNR_JOBS`` 2
+and ``PNR_CORES`` 3, ``hal_prp_sgl`` and ``hal_be_port`` with 2 and 2, and
+``hal_pi`` and ``hal_msix`` alone with 2 cores each, because ``hal_msix``
+changed after the first call started and the first attempt of ``hal_pi``
+stopped in synthesis on the memory limit of the flow (see the settings
+above). ``hal_msix`` of the first call was not completed, because its folder
+was taken by the later call. Every unit passed at its first completed
+attempt, with no pin over a limit at either corner, and every signal net is
+routed with no wiring fault. No step was continued or run again by hand.
+Cells are the placed standard cells without taps and fillers, and slacks are
+in ps at 2,778 ps. The slew and capacitance limits are those of the
+libraries (320 ps of slew on the standard cells at both corners). The
+libraries and the constraints set no fanout limit, so the fanout columns are
+zero whatever the layout.
 
-============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-Unit         Parameters               Cells  Macros Setup WC Hold WC Setup BC Hold BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
-============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-hal_qstate   POOL_QUEUES=64 QUEUES=80 67,622 2      594.7    71.6    1,049.5  16.4    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_cq       none                     72,632 40     163.6    63.5    638.2    18.7    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_features none                     69,474 none   1,037.6  58.9    1,506.3  32.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_msix     none                     47,764 9      737.2    71.2    926.3    19.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_sq_fetch none                     43,483 16     607.2    56.3    920.5    29.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_fdp      none                     37,936 none   1,241.6  51.2    1,585.1  31.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_hmb      none                     70,659 12     416.6    50.0    806.7    14.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_arb      none                     23,680 none   912.6    54.7    1,033.5  35.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_ctrl     none                     19,400 none   844.3    63.7    1,392.0  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_power    none                     4,293  none   730.6    75.4    933.5    38.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
-============ ======================== ====== ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-
-``hal_prp_sgl``, ``hal_tag_ctx``, ``hal_dma``, ``hal_be_port``,
-``hal_decode`` and ``hal_admin`` have not been laid out on this tree with
-the limit counts, so their limits are unchecked and ``make pnr-report`` over
-every unit fails on them. Their earlier layouts, without the limit counts
-and margins, passed every other check, and the repair on the routes of
-``hal_tag_ctx`` then found 44 pins at or over their limits (43 of them slew)
-and mended them.
+============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
+============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+hal_prp_sgl  none                     307,995 56     238.9    32.8    669.1    26.8    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_tag_ctx  none                     300,771 168    5.3      11.3    784.2    13.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_qstate   POOL_QUEUES=64 QUEUES=80 67,622  2      594.7    71.6    1,049.5  16.4    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_dma      none                     142,835 77     144.0    44.0    642.8    10.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_be_port  none                     99,633  32     127.7    60.6    631.4    33.2    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_cq       none                     72,632  40     163.6    63.5    638.2    18.7    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_features none                     69,474  none   1,037.6  58.9    1,506.3  32.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_admin    none                     58,150  22     714.7    62.2    916.4    16.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_msix     none                     47,599  9      790.2    59.9    946.7    17.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_sq_fetch none                     43,483  16     607.2    56.3    920.5    29.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_fdp      none                     37,898  none   1,185.0  56.8    1,549.3  29.1    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_hmb      none                     70,659  12     416.6    50.0    806.7    14.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_pi       none                     140,699 48     640.1    47.4    917.9    24.1    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_arb      none                     23,680  none   912.6    54.7    1,033.5  35.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_ctrl     none                     19,400  none   844.3    63.7    1,392.0  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_decode   none                     12,554  none   908.6    43.0    1,071.7  35.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_power    none                     4,293   none   730.6    75.4    933.5    38.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
+============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 
 Hold is timed once more after detailed routing, on the routes extracted with
 the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
@@ -485,8 +488,10 @@ route step gives the worst hold slack and the limit counts of each corner
 before and after each repair (``route hold:`` and ``route limits:``). Every
 unit repairs hold to 0 ps before routing.
 
-In the runs of the table every unit met hold and every limit on its routes,
-so neither repair ran. The repair of limits alone was tried outside the make
+In the runs of the table every unit met every limit on its routes, and every
+unit but ``hal_tag_ctx`` met hold there. ``hal_tag_ctx`` missed hold by 1.1
+ps at WC on its routes and was repaired to 11.3 ps, with no pin over a limit
+after the repair. The repair of limits alone was tried outside the make
 targets on the routed ``hal_power`` of an earlier run, with a slew limit of
 45 ps set on the whole design so that pins were over it. It brought 5,611
 pins over the limit at WC and 3,001 at BC down to 18 at WC and none at BC,
