@@ -69,8 +69,16 @@ read by registers, so the unit results are pessimistic at the unit borders.
 Results
 -------
 
-Measured by ``make synth-units`` on the RTL of this tree. Slack is the worst
-setup slack of the netlist at 2,778 ps.
+Measured by ``make synth-units``. Slack is the worst setup slack of the
+netlist at 2,778 ps. The row of ``hal_decode`` is from the RTL of this tree,
+and that of ``hal_pi`` from its RTL before one assertion changed, which
+synthesis does not read. The rows of ``hal_prp_sgl``, ``hal_tag_ctx``,
+``hal_be_port``, ``hal_admin`` and ``hal_msix`` are from their RTL before
+the protection information changes and before the MSI-X pick registered its
+terms, and were not measured again on this tree, because its last run of
+``make synth-units`` was stopped to leave the machine to the layout runs.
+Every unit of this tree is timed inside ``hal_top`` by ``make synth`` (see
+Whole design) and on its own layout (see Layout).
 
 ============== ======== ============ =============================================
 Unit           Cells    Slack (ps)   Worst path
@@ -79,7 +87,7 @@ hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
 hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
 hal_arb        20,525   327.0        ``u_fn.sel_fn_q`` to ``u_fn.sel_class_credit_q``
 hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
-hal_decode     8,147    584.5        ``cc_mps_i`` to ``s2_seg0_q``
+hal_decode     8,771    567.6        see the unit's synthesis report
 hal_tag_ctx    143,198  265.7        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
 hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_msix       43,713   230.5        ``mask_q`` to ``owed_q``
@@ -90,6 +98,7 @@ hal_prp_sgl    203,381  -106.5       ``u_walk.stage_addr_q`` to ``u_walk.walk_q`
 hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
 hal_be_port    60,296   131.4        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
 hal_hmb        59,432   90.5         ``u_set.op_q`` to ``u_set.list_next_q``
+hal_pi         114,642  89.9         see the unit's synthesis report
 ============== ======== ============ =============================================
 
 The device-to-host chunker updates its segment cursor from registers, and
