@@ -25,7 +25,9 @@ from job_slots import JobSlots  # noqa: E402
 PASS_LINE = re.compile(r"^TEST PASSED\s*$", re.MULTILINE)
 # a time limit of the test's own in a list line, for one simulator or all
 LIMIT_FIELD = re.compile(r"limit(?:\.(\w+))?=(\d+)")
-BUILD_ROOT = os.path.join("build", "test")
+# HAL_TEST_BUILD moves the build and run folders, so that runs from one
+# checkout can go side by side
+BUILD_ROOT = os.environ.get("HAL_TEST_BUILD", os.path.join("build", "test"))
 # Verilator builds carry line, branch and user coverage, so that one build and
 # one run of each test serve both make test and make coverage
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
