@@ -661,6 +661,8 @@ module hal_tb;
   `include "hal_tests_flood.svh"
   `include "hal_tests_pi.svh"
   `include "hal_tests_pi_perf.svh"
+  `include "hal_tests_walk_rules.svh"
+  `include "hal_tests_order.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -682,6 +684,8 @@ module hal_tb;
     if (test == null) test = select_flood_test(name);
     if (test == null) test = select_pi_test(name);
     if (test == null) test = select_pi_perf_test(name);
+    if (test == null) test = select_walk_rules_test(name);
+    if (test == null) test = select_order_test(name);
     return test;
   endfunction
 
