@@ -424,7 +424,8 @@ Resets
 
 ``rst_ni`` clears the configuration, the rows, the lost-event count, the
 status memory, the event queue and the translation table, and
-``be_ruh_ready_o`` is low in reset and for the two cycles after it. A reset
+``be_ruh_ready_o`` is low in reset and for the cycles after it that the
+interface specification gives under Reclaim unit handle status. A reset
 of one function needs no step of its own. The quiesce already waits until
 the function holds no tag, ``hal_fdp`` completes every job it holds, and the
 merge drops their data while the function is quiesced. An update command is

@@ -17,13 +17,23 @@ Clock and reset
 
 Every port is synchronous to ``clk_i`` (360 MHz). ``rst_ni`` is an
 asynchronous active-low reset whose release is synchronized inside the block.
-While the block is in reset, and for two cycles after ``rst_ni`` rises, every
-ready and valid output is low and no port accepts a transfer. After reset all
+While the block is in reset, and for three cycles after ``rst_ni`` rises, every
+ready and valid output is low and no port accepts a transfer. The block holds
+every ready low at the first three rising edges of ``clk_i`` after ``rst_ni``
+rises and can take its first transfer at the fourth. After reset all
 functions are disabled, all queues are deleted, every MSI-X vector is masked,
 the firmware configuration has its reset values, and the free list fills
 itself in 1,024 cycles (``FW_TAGS_READY`` reads 1 when done). A command
-fetched before then waits for its tag. A BAR or firmware access in the first
-cycle after reset is accepted normally.
+fetched before then waits for its tag. A BAR or firmware access presented in
+the first cycle after that window is accepted normally, with the latency of
+every later access.
+
+The block forgets every host transaction, back-end command, read packet and
+power request that is outstanding when ``rst_ni`` falls, and after reset it
+reuses the same AXI IDs and tags. The host bridge, the back end and the power
+manager must therefore be reset with the block, or must drop everything
+outstanding with it. ``pm_req_o`` falls in reset without an acknowledge, and
+the block leaves reset in PS0.
 
 Ports
 -----
@@ -34,8 +44,10 @@ BAR slave
 AXI4-Lite, 32-bit data, 18-bit address. Address bits 17:14 select the
 function and bits 13:0 the offset in that function's 16 KiB BAR0 window.
 Accesses must be 32-bit aligned. Write and read address and data may arrive
-in any order. The slave accepts one write every two cycles sustained. BRESP and
-RRESP are always OKAY.
+in any order. The slave accepts one register or doorbell write every two
+cycles sustained, and one MSI-X table or PBA write every four cycles, because
+each of those waits for the response of the previous one. BRESP and RRESP are
+always OKAY.
 
 ================== === ============================================
 signal             dir description
@@ -50,9 +62,24 @@ s_bar_r*           out valid, ready (in), data[31:0], resp[1:0]
 Firmware slave
 ~~~~~~~~~~~~~~
 
-AXI4-Lite, 32-bit data, 16-bit address, with the same rules as the BAR slave.
-The firmware slave completes every register access in the same number of
-cycles, the first access after reset included.
+AXI4-Lite, 32-bit data, 16-bit address. Accesses must be 32-bit aligned,
+address and data may arrive in any order, and BRESP and RRESP are always OKAY.
+The slave serves one access at a time. It answers an access three to six
+cycles after the access is presented, by region as below, or later for the
+mailbox buffer while a move holds it, so back-to-back writes go one every 5 to
+7 cycles. One address takes the same number of cycles on every access, the
+first after reset included.
+
+================================================================ ======
+region                                                           cycles
+================================================================ ======
+unmapped addresses                                               3
+features, power, placement, buffer, mailbox, move and event      4
+registers
+other registers (0000h to 07FFh), mailbox buffer reads           5
+mailbox buffer writes                                            6
+================================================================ ======
+
 The register map is given under `Firmware interface`_. ``fw_irq_o`` is a level
 interrupt, high while the mailbox command FIFO is non-empty and its enable is
 set, or the event FIFO is non-empty and its enable is set.
@@ -393,11 +420,17 @@ operations. I/O Management Receive and Send with MO 0h pass with no transfer
 and complete with success from the decoder. The page size is 4 KiB << CC.MPS. The first segment
 is PRP1 up to the end of its page. A PRP list starts at PRP2 and may begin
 at a nonzero offset in its page. The last entry of a full list page points to
-the next list page. Every list entry must be page aligned. During the list
-walk, a misaligned entry gives Invalid PRP Offset and a list read error gives
-Data Transfer Error. An SGL walk follows segment and last-segment
-descriptors. More than 32 data blocks give Invalid Number of SGL Descriptors,
-a bit bucket, an unknown descriptor or any descriptor with a subtype other
+the next list page. Every list entry, the pointer to the next list page
+included, must be page aligned. Only PRP2 itself, when it points to a list,
+needs no more than 8-byte alignment. During the list walk, a misaligned entry
+gives Invalid PRP Offset, no list is read at a misaligned pointer, and a list
+read error gives Data Transfer Error. An SGL walk follows segment and
+last-segment descriptors. SGL data blocks may start at any byte address. The
+walk ends at the data block that reaches the transfer length, and later
+descriptors are neither read nor checked. Data blocks of zero length do not
+count towards the limit of 32 data blocks. A 33rd data block of nonzero
+length, or a 65th descriptor, gives Invalid Number of SGL Descriptors, a bit
+bucket, an unknown descriptor or any descriptor with a subtype other
 than 0 gives SGL Descriptor Type Invalid, and a data-block total shorter than
 the transfer gives Data SGL Length Invalid.
 Walk errors complete the command before it reaches the back end.
@@ -414,7 +447,8 @@ Completion
 A command completes when the back end has completed it, none of its data is
 left inside the block, every host write of its data has been acknowledged,
 and all its host-to-device data has been sent or discarded. The CQ entry
-holds DW0 (the back end's DW0 for I/O, the feature value or 0 for admin),
+holds DW0 (the back end's DW0 for I/O, 0 for an I/O command that fails
+decode or its data pointer walk, and the feature value or 0 for admin),
 the SQ head (the landed head of its SQ when the entry is posted), SQ ID, CID,
 phase and status. The status is Data Transfer Error when any of the
 command's host data or metadata transfers failed, otherwise the status of a
@@ -499,11 +533,19 @@ Features
 Get Features takes FID in CDW10 bits 7:0 and SEL in bits 10:8. SEL 0 returns
 the current value, 1 the default, 2 the saved value (the default when nothing
 is saved) and 3 the capabilities: bit 0 saveable, bit 1 namespace specific,
-bit 2 changeable. SEL 4 to 7 fail with Invalid Field in Command. Set Features
-takes the value in CDW11 and SV in CDW10 bit 31. With SV set the saved value
-is updated as well and ``EVT_FEATURE_SAVE`` (arg0 = FID) is raised so that
-firmware can persist it. A controller reset or FLR reloads the current value
-from the saved value, or from the default when nothing is saved.
+bit 2 changeable. SEL 3 returns the capabilities whatever CDW11 holds. SEL 4
+to 7 fail with Invalid Field in Command. Set Features takes the value in CDW11
+and SV in CDW10 bit 31. With SV set the saved value is updated as well and
+``EVT_FEATURE_SAVE`` (arg0 = FID) is raised so that firmware can persist it.
+
+The current value of each feature of a function is loaded from its saved
+value, or from its default when nothing is saved, when the host enables the
+function (CC.EN written from 0 to 1) and at every controller reset or FLR of
+the function. Features that act on the whole device (Power Management, APST
+and HCTM) load with function 0. Firmware must write a function's default and
+saved values before the host first enables the function. A value that
+firmware writes later takes effect at the next enable, controller reset or
+FLR.
 
 ====== ============================ ============================================
 FID    name                         CDW11 and rules
@@ -525,7 +567,8 @@ FID    name                         CDW11 and rules
 08h    Interrupt Coalescing         TIME[15:8] in 100 us, THR[7:0] zero-based
 09h    Interrupt Vector             CD[16], IV[15:0]; IV not below the vector
        Configuration                grant fails with Invalid Field in Command;
-                                    Get returns CD of vector IV
+                                    Get returns CD of vector IV in DW0 bit 16
+                                    and IV in bits 15:0; saved per vector
 0Ch    Autonomous Power State       APSTE[0]; data buffer of 32 8-byte entries,
        Transition                   ITPS in bits 7:3 and ITPT (ms) in bits
                                     31:8; changeable on function 0 only
@@ -552,7 +595,10 @@ head's function, tag and 64-byte entry, pops it, and later completes the
 command by tag with DW0 and status. It can move up to 4 KiB at a time between
 the 4 KiB mailbox buffer and the command's data at a byte offset, in either
 direction. The PRP form of the command's data is decided from the total
-length that firmware gives, as for I/O commands.
+length that firmware gives, as for I/O commands, and its list entries follow
+the rules of `Checks and routing`_. A move that needs a list entry with a
+nonzero page offset, or a list page named by such an entry, reads nothing at
+that address and ends with ``FW_MOVE_STATUS`` error set.
 
 A completion that firmware sends in the same cycle as the block completes an
 admin command of its own (a queue command or Get or Set Features) can reach
@@ -1005,8 +1051,8 @@ The block reads the metadata of blocks 8j to 8j + 7 of a Write before the
 first host read of data that holds a byte of block 8j, and checks or
 generates each block's PI as its data goes to the back end. The block adds at
 most 4 cycles to the write stream and keeps one beat per cycle. When a check
-fails, the packet that holds the failing block's last byte and every later
-packet of the command carry TUSER.poison, so the back end discards the write,
+fails, TUSER.poison rises at the beat that holds the failing block's last
+byte and stays set on every later beat of the command, so the back end discards the write,
 and the command completes with the PI status. A failed metadata read poisons
 every packet from the first one that holds a byte of a block of that
 metadata, and the command completes with Data Transfer Error. A host read
@@ -1125,7 +1171,9 @@ tags may interleave at packet boundaries. TUSER.offset is the transfer offset
 of the packet's first byte on every beat, byte lane i of a beat holds the
 transfer byte whose offset is i modulo 64, and TKEEP marks the valid lanes.
 TUSER.poison marks a packet whose host read failed or that follows a failed
-protection check of its command. TUSER.meta_valid and TUSER.meta carry the
+protection check of its command. It can rise within a packet and then stays
+set to the packet's last beat, and a packet with poison on any beat is
+poisoned. TUSER.meta_valid and TUSER.meta carry the
 metadata of each block as described in `Metadata on the back-end streams`_.
 The data of I/O
 Management Send with MO 1h carries translated identifiers (``hal_ruh_xlate_t``)
@@ -1211,7 +1259,8 @@ Namespaces, features and power
 
 Namespace n + 1 (n from 0 to 15) has NSZE at 0600h + 10h x n (low dword) and
 +4 (high dword), and its format at +8: bit 31 valid, bits 3:0 LBA data size
-shift (9 for 512 bytes, 12 for 4 KiB), bit 4 set for 8 bytes of metadata per
+shift (9 for 512 bytes or 12 for 4 KiB, and firmware must not write other
+values), bit 4 set for 8 bytes of metadata per
 block, and bits 9:8 the PI type (0 for none, 1, 2 or 3). A format write with
 a PI type other than 0 and bit 4 clear is rejected, leaves the format as it
 was and sets ``FW_CFG_ERROR`` bit 10 (``CFG_ERROR_NS_FORMAT``).
@@ -1219,9 +1268,15 @@ was and sets ``FW_CFG_ERROR`` bit 10 (``CFG_ERROR_NS_FORMAT``).
 The features region 0800h to 0FFFh holds, per function at 0800h + 40h x f,
 the default and saved values of the saveable features and a saved-valid
 bitmap (offsets ``FW_FEAT_*``, bit n of ``FW_FEAT_SAVED_VALID`` for FID n).
-The saved Interrupt Vector Configuration CD bits are at 0C00h by global
-vector, and the default, saved and current APST tables at 0D00h, 0E00h and
-0F00h. A firmware write of a function's block and a Set Features of the same
+Interrupt Vector Configuration is saved per vector. Its saved CD bits are at
+0C00h (``FW_FEAT_IVC_SAVED_BASE``) and its saved-valid bits at 0C40h
+(``FW_FEAT_IVC_SAVED_VALID_BASE``), each bit v modulo 32 of dword v / 32 for
+global vector v, and bit 9 of ``FW_FEAT_SAVED_VALID`` reads 0 and ignores
+writes. Set Features 09h with SV sets the saved CD bit and the saved-valid bit
+of its vector. SEL 2 and every load take the saved CD of a vector whose
+saved-valid bit is set, and the CD of ``FW_FEAT_IVC_DEFAULT`` otherwise. The
+saved values and both bitmaps are cleared by ``rst_ni`` only. The default,
+saved and current APST tables are at 0D00h, 0E00h and 0F00h. A firmware write of a function's block and a Set Features of the same
 function that take effect in the same cycle act as if they happened in
 either order. The power region is listed below.
 
@@ -1241,6 +1296,10 @@ offset  name                 access fields
 1020h   FW_PWR_LAST_TEMP     RO     last sample [15:0], set [31] once a sample
                                     has been seen
 ======= ==================== ====== ===========================================
+
+Every entry into a thermal stage counts towards its transition count, from the
+stage below or from above. A change from stage 0 straight to stage 2 counts
+for stage 2 only.
 
 Placement
 ~~~~~~~~~
