@@ -269,17 +269,36 @@ event                   meaning
 
 Each event is one cycle of its valid with no ready. ``pi_err`` leaves the
 readiness of its tag unchanged. It can come in any cycle from the context
-write to the cycle after the tag's last other event, which is the earliest
-cycle of its pick, and in the same cycle as other events of the tag. An
-assertion flags one for a tag that is already held in the output stage.
+write to the cycle after the tag's last other event, and in the same cycle
+as other events of the tag. An assertion flags one for a tag that is already
+held in the output stage.
 
-A round-robin picker over the 1,024 ready bits takes one tag per cycle,
-clears its state and reads its back-end status and DW0 from a RAM. The ready
-bits are registered. They are formed from the next state of the flags and
-counters (a counter is zero next when it is zero and holds, or is one and
-only counts down), so a tag is picked in the cycle after its last event, as
-from a ready vector formed from the registered state. The back end's DW0 is
-passed unchanged, and the status is chosen in this order:
+The ready bits are registered. They are formed from the next state of the
+flags and counters (a counter is zero next when it is zero and holds, or is
+one and only counts down), so a ready bit rises in the cycle after the last
+event of its tag. Only ``be_cpl``, ``data_dec``, ``wr_done`` and
+``h2d_done`` can make a tag ready, so at most four tags become ready in one
+cycle. The tag of each of these ports is registered with its ready bit from
+before the event, and a tag whose ready bit has risen is written to a ready
+queue. Tags that become ready in the same cycle are written in this port
+order: ``be_cpl``, ``data_dec``, ``wr_done``, ``h2d_done``. A tag made ready
+by two ports in one cycle is written once.
+
+The ready queue holds 1,024 tags in four banks of 256 entries, and entry
+*i* sits in bank *i* mod 4, so every bank takes at most one write per cycle.
+Each bank reads the row of its entry among the four entries from the read
+pointer, which holds the head of the next cycle whether or not the head is
+taken now. A write to a row that is being read is forwarded to the head. A
+tag is in the queue at most once, between the rise of its ready bit and its
+pick, so the queue never overflows.
+
+The head of the queue is picked when the output stage is free, one tag per
+cycle. The pick clears the tag's state and reads its back-end status and
+DW0 from a RAM. A tag is picked two cycles after its last event when the
+queue holds no older tag, and its completion is offered one cycle later.
+Joined completions therefore leave in the order in which their tags became
+ready. The back end's DW0 is passed unchanged, and the status is chosen in
+this order:
 
 1. Data Transfer Error (DNR clear) when ``be_data_err`` or ``dma_data_err``
    was seen for the tag, including in the cycle it was picked.
@@ -320,11 +339,13 @@ walk context         1,024 x 229 b context write, walker read
 data context (2)     1,024 x 165 b context write, one reader each
 back-end result      1,024 x 47 b  ``be_cpl`` write, join read
 protection status    1,024 x 8 b   ``pi_err`` write, join read
+ready queue (4)      256 x 10 b    join write, join read
 ==================== ============= ======================================
 
-All of them use ``hal_ram_1r1w``. The join state (two 8-bit counters and five
-flags per tag, about 21 Kbit) and the ready, held and completed bit vectors
-are flops.
+All of them use ``hal_ram_1r1w``. The ready queue banks are small enough
+that the wrapper builds them from flops. The join state (two 8-bit counters
+and five flags per tag, about 21 Kbit) and the ready, held and completed bit
+vectors are flops.
 
 Assertions
 ----------

@@ -123,9 +123,11 @@ module hal_tag_join
   end
 
   // The ready vector is registered from the next state of the flags and
-  // counters, so the pick reads registers and still sees a tag in the cycle
-  // after its last event. A counter is zero next when it is zero and holds,
-  // or is one and only counts down.
+  // counters, so it is current in the cycle after the last event of a tag.
+  // A counter is zero next when it is zero and holds, or is one and only
+  // counts down.
+  tag_vector_t ready_d;
+
   assign need_h2d_d = (need_h2d_q & ~ctx_hit) | (ctx_hit & {NUM_TAGS{ctx_wr_h2d_i}});
   assign be_done_d  = (be_done_q | be_hit) & ~picked;
   assign h2d_done_d = (h2d_done_q | h2d_hit) & ~picked;
@@ -139,15 +141,172 @@ module hal_tag_join
     end
   end
 
+  assign ready_d = be_done_d & data_zero_d & write_zero_d & (h2d_done_d | ~need_h2d_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= '0;
     end else begin
-      ready_q <= be_done_d & data_zero_d & write_zero_d & (h2d_done_d | ~need_h2d_d);
+      ready_q <= ready_d;
     end
   end
 
-  // pick one joined tag per cycle, round robin over the tags
+  // Only the back-end completion, the data count, the write count and the
+  // host-to-device done can make a tag ready, so at most four tags become
+  // ready in a cycle. Each port's tag is registered with its ready bit from
+  // before the event, and the tag is queued when its ready bit has risen.
+  localparam int unsigned FinishPorts = 4;
+  localparam int unsigned QueueBanks = 4;
+  localparam int unsigned BankWidth = $clog2(QueueBanks);
+  localparam int unsigned RowWidth = TAG_W - BankWidth;
+  localparam int unsigned QueueRows = NUM_TAGS / QueueBanks;
+  localparam int unsigned PointerWidth = TAG_W + 1;
+
+  typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [$clog2(FinishPorts+1)-1:0] push_count_t;
+
+  logic [FinishPorts-1:0] finish_valid;
+  tag_t [FinishPorts-1:0] finish_tag;
+  logic [FinishPorts-1:0] finish_valid_q;
+  tag_t [FinishPorts-1:0] finish_tag_q;
+  logic [FinishPorts-1:0] finish_was_ready_q;
+
+  // same-cycle order: back end, data count, write count, host-to-device
+  assign finish_valid = {h2d_done_valid_i, wr_done_valid_i, data_dec_valid_i, be_cpl_valid_i};
+  assign finish_tag   = {h2d_done_tag_i, wr_done_tag_i, data_dec_tag_i, be_cpl_i.tag};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_valid_q <= '0;
+    end else begin
+      finish_valid_q <= finish_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < FinishPorts; p++) begin
+      finish_tag_q[p] <= finish_tag[p];
+      finish_was_ready_q[p] <= ready_q[finish_tag[p]];
+    end
+  end
+
+  // newly ready tags, each once, packed in port order
+  logic [FinishPorts-1:0] rise;
+  logic [FinishPorts-1:0] push;
+  bank_t [FinishPorts-1:0] push_rank;
+  push_count_t push_count;
+  tag_t [FinishPorts-1:0] slot_tag;
+
+  always_comb begin
+    for (int unsigned p = 0; p < FinishPorts; p++) begin
+      rise[p] = finish_valid_q[p] && ready_q[finish_tag_q[p]] && !finish_was_ready_q[p];
+    end
+    for (int unsigned p = 0; p < FinishPorts; p++) begin
+      push[p] = rise[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (rise[q] && finish_tag_q[q] == finish_tag_q[p]) begin
+          push[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    push_count = '0;
+    for (int unsigned p = 0; p < FinishPorts; p++) begin
+      push_rank[p] = bank_t'(push_count);
+      push_count += push_count_t'(push[p]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < FinishPorts; r++) begin
+      slot_tag[r] = '0;
+      for (int unsigned p = 0; p < FinishPorts; p++) begin
+        slot_tag[r] |= finish_tag_q[p] & {TAG_W{push[p] && push_rank[p] == bank_t'(r)}};
+      end
+    end
+  end
+
+  // Ready order queue in four banks, entry i in bank i mod 4, so that each
+  // bank takes at most one write per cycle. Every bank reads the row of its
+  // entry among the four from the read pointer, which covers the head of the
+  // next cycle whether or not the head is popped now. A write to the row
+  // being read is forwarded, because the read returns the old entry.
+  pointer_t write_pointer_q;
+  pointer_t read_pointer_q;
+  logic head_valid;
+  tag_t head_tag;
+  bank_t head_bank;
+  logic [QueueBanks-1:0] bank_write;
+  row_t [QueueBanks-1:0] bank_write_row;
+  tag_t [QueueBanks-1:0] bank_write_tag;
+  row_t [QueueBanks-1:0] bank_read_row;
+  tag_t [QueueBanks-1:0] bank_read_tag;
+  logic [QueueBanks-1:0] bypass_q;
+  tag_t [QueueBanks-1:0] bypass_tag_q;
+  logic pick;
+
+  // a bank below the pointer's own holds its entry in the next row
+  always_comb begin
+    for (int unsigned k = 0; k < QueueBanks; k++) begin
+      bank_t write_offset;
+      write_offset = bank_t'(k) - write_pointer_q[BankWidth-1:0];
+      bank_write[k] = push_count > push_count_t'(write_offset);
+      bank_write_row[k] = write_pointer_q[BankWidth+:RowWidth] +
+          row_t'(bank_t'(k) < write_pointer_q[BankWidth-1:0]);
+      bank_write_tag[k] = slot_tag[write_offset];
+      bank_read_row[k] = read_pointer_q[BankWidth+:RowWidth] +
+          row_t'(bank_t'(k) < read_pointer_q[BankWidth-1:0]);
+    end
+  end
+
+  for (genvar k = 0; k < QueueBanks; k++) begin : g_bank
+    hal_ram_1r1w #(
+        .WIDTH(TAG_W),
+        .DEPTH(QueueRows)
+    ) u_order (
+        .clk_i          (clk_i),
+        .read_enable_i  (1'b1),
+        .read_address_i (bank_read_row[k]),
+        .read_data_o    (bank_read_tag[k]),
+        .write_enable_i (bank_write[k]),
+        .write_address_i(bank_write_row[k]),
+        .write_data_i   (bank_write_tag[k])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < QueueBanks; k++) begin
+        bypass_q[k] <= bank_write[k] && bank_write_row[k] == bank_read_row[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bypass_tag_q <= bank_write_tag;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pointer_q <= '0;
+      read_pointer_q  <= '0;
+    end else begin
+      write_pointer_q <= write_pointer_q + pointer_t'(push_count);
+      read_pointer_q  <= read_pointer_q + pointer_t'(pick);
+    end
+  end
+
+  assign head_valid = read_pointer_q != write_pointer_q;
+  assign head_bank  = read_pointer_q[BankWidth-1:0];
+  assign head_tag   = bypass_q[head_bank] ? bypass_tag_q[head_bank] : bank_read_tag[head_bank];
+
+  // pick the head of the queue, one tag per cycle
   logic stage_valid_q;
   logic stage_error_q;
   logic stage_pi_q;
@@ -155,10 +314,6 @@ module hal_tag_join
   logic [7:0] stage_pi_sc_q;
   tag_t stage_tag_q;
   logic stage_free;
-  tag_vector_t grant;
-  tag_t grant_tag;
-  logic grant_valid;
-  logic pick;
   logic pick_error;
   logic pick_pi;
   logic pick_pi_now;
@@ -167,23 +322,13 @@ module hal_tag_join
 
   assign stage_free = !stage_valid_q || join_ready_i;
 
-  hal_rr_arb #(
-      .N(NUM_TAGS)
-  ) u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (ready_q),
-      .advance_i    (pick),
-      .grant_o      (grant),
-      .grant_index_o(grant_tag),
-      .grant_valid_o(grant_valid)
-  );
-
-  assign pick = grant_valid && stage_free;
-  assign picked = pick ? grant : '0;
-  assign pick_error = |(error_q & grant) || |(error_hit & grant);
-  assign pick_pi = |((pi_q | pi_hit) & grant);
-  assign pick_pi_now = |(pi_hit & grant) && !(|(pi_q & grant));
+  assign pick = head_valid && stage_free;
+  assign picked = decode(pick, head_tag);
+  assign pick_error = error_q[head_tag] ||
+      (be_data_err_valid_i && be_data_err_tag_i == head_tag) ||
+      (dma_data_err_valid_i && dma_data_err_tag_i == head_tag);
+  assign pick_pi = pi_q[head_tag] || (pi_err_valid_i && pi_err_i.tag == head_tag);
+  assign pick_pi_now = pi_err_valid_i && pi_err_i.tag == head_tag && !pi_q[head_tag];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,7 +340,7 @@ module hal_tag_join
 
   always_ff @(posedge clk_i) begin
     if (pick) begin
-      stage_tag_q <= grant_tag;
+      stage_tag_q <= head_tag;
       stage_error_q <= pick_error;
       stage_pi_q <= pick_pi;
       stage_pi_now_q <= pick_pi_now;
@@ -210,7 +355,7 @@ module hal_tag_join
   ) u_result (
       .clk_i          (clk_i),
       .read_enable_i  (pick),
-      .read_address_i (grant_tag),
+      .read_address_i (head_tag),
       .read_data_o    (result),
       .write_enable_i (be_cpl_valid_i),
       .write_address_i(be_cpl_i.tag),
@@ -233,7 +378,7 @@ module hal_tag_join
   ) u_pi_status (
       .clk_i          (clk_i),
       .read_enable_i  (pick),
-      .read_address_i (grant_tag),
+      .read_address_i (head_tag),
       .read_data_o    (pi_sc),
       .write_enable_i (pi_write),
       .write_address_i(pi_err_i.tag),
@@ -273,7 +418,32 @@ module hal_tag_join
   end
 
   `HAL_ASSERT(ready_current_a, ready_q == ready_now)
+
+  // every rise of a ready bit is queued in the cycle it is seen
+  tag_vector_t ready_last_q;
+  tag_vector_t pushed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_last_q <= '0;
+    end else begin
+      ready_last_q <= ready_q;
+    end
+  end
+
+  always_comb begin
+    pushed = '0;
+    for (int unsigned p = 0; p < FinishPorts; p++) begin
+      pushed |= decode(push[p], finish_tag_q[p]);
+    end
+  end
+
+  `HAL_ASSERT(rise_queued_a, (ready_q & ~ready_last_q) == pushed)
 `endif
+  `HAL_ASSERT(ready_falls_at_pick_a, (ready_q & ~ready_d) == picked)
+  `HAL_ASSERT(head_ready_a, head_valid |-> ready_q[head_tag])
+  `HAL_ASSERT(queue_no_overflow_a,
+              32'(pointer_t'(write_pointer_q - read_pointer_q)) + 32'(push_count) <= NUM_TAGS)
   `HAL_ASSERT(no_double_be_cpl_a, be_cpl_valid_i |-> !be_done_q[be_cpl_i.tag])
   `HAL_ASSERT(
       data_no_underflow_a,
@@ -297,5 +467,8 @@ module hal_tag_join
       be_cpl_valid_i && data_inc_valid_i && data_dec_valid_i && wr_issue_valid_i && wr_done_valid_i && h2d_done_valid_i)
   `HAL_COVER(pi_with_be_cpl_c, pi_err_valid_i && be_cpl_valid_i && pi_err_i.tag == be_cpl_i.tag)
   `HAL_COVER(pi_at_pick_c, pick && pick_pi_now)
+  `HAL_COVER(four_ready_c, push == '1)
+  `HAL_COVER(shared_ready_c, rise[0] && rise[1] && !push[1])
+  `HAL_COVER(head_forwarded_c, pick && bypass_q[head_bank])
 
 endmodule

@@ -50,6 +50,13 @@ module tb_hal_tag_ctx;
   localparam int EventDone = 5;
   localparam int EventH2d = 6;
   localparam int EventPorts = 7;
+  // ports that can make a tag ready, in the join's order for one cycle
+  localparam int FinishBe = 0;
+  localparam int FinishDec = 1;
+  localparam int FinishDone = 2;
+  localparam int FinishH2d = 3;
+  // cycles from the last event of a tag to its joined completion
+  localparam int JoinLatency = 3;
   logic [EventPorts-1:0] event_valid;
   tag_t [EventPorts-1:0] event_tag;
   logic pi_err_valid;
@@ -169,6 +176,12 @@ module tb_hal_tag_ctx;
   hal_status_t be_status[NUM_TAGS];
   logic [31:0] be_dw0[NUM_TAGS];
   longint last_event_cycle[NUM_TAGS];
+  // cycle in which a joined tag became ready, and its first finishing port
+  longint finish_cycle[NUM_TAGS];
+  int finish_rank[NUM_TAGS];
+  longint last_join_cycle;
+  int last_join_rank;
+  int join_order_checks;
   longint offer_cycle[NUM_TAGS];
   longint cpl_cycle[NUM_TAGS];
   int join_tags[$];
@@ -377,6 +390,16 @@ module tb_hal_tag_ctx;
     endcase
   endfunction
 
+  // the last call for a tag is in the cycle its last finishing event is sent
+  function automatic void note_finish(int t, int rank);
+    if (finish_cycle[t] != cycle) begin
+      finish_cycle[t] = cycle;
+      finish_rank[t]  = rank;
+    end else if (rank < finish_rank[t]) begin
+      finish_rank[t] = rank;
+    end
+  endfunction
+
   task automatic send_event(int port, int t);
     event_valid[port] = 1'b1;
     event_tag[port] = tag_t'(t);
@@ -389,6 +412,7 @@ module tb_hal_tag_ctx;
       EventDec: begin
         dec_left[t]--;
         data_open[t]--;
+        note_finish(t, FinishDec);
       end
       EventIssue: begin
         issue_left[t]--;
@@ -397,8 +421,12 @@ module tb_hal_tag_ctx;
       EventDone: begin
         done_left[t]--;
         write_open[t]--;
+        note_finish(t, FinishDone);
       end
-      EventH2d: h2d_left[t] = 0;
+      EventH2d: begin
+        h2d_left[t] = 0;
+        note_finish(t, FinishH2d);
+      end
       default: begin
         error_left[t] = 0;
         error_seen[t] = 1;
@@ -473,6 +501,7 @@ module tb_hal_tag_ctx;
             be_cpl = '{tag: tag_t'(t), status: be_status[t], dw0: be_dw0[t]};
             be_left[t] = 0;
             last_event_cycle[t] = cycle;
+            note_finish(t, FinishBe);
             break;
           end
         end
@@ -779,6 +808,20 @@ module tb_hal_tag_ctx;
           end else begin
             status = be_status[t];
           end
+          if (finish_cycle[t] < last_join_cycle ||
+              (finish_cycle[t] == last_join_cycle && finish_rank[t] <= last_join_rank)) begin
+            fail($sformatf(
+                 "tag %0d (ready in cycle %0d, port %0d) joined after a tag ready in cycle %0d, port %0d",
+                 t,
+                 finish_cycle[t],
+                 finish_rank[t],
+                 last_join_cycle,
+                 last_join_rank
+                 ));
+          end
+          last_join_cycle = finish_cycle[t];
+          last_join_rank = finish_rank[t];
+          join_order_checks++;
           if (!join_active[t] || completing_left(t)) begin
             fail($sformatf("joined completion of tag %0d before its last event", t));
           end else if (cpl.status !== status || cpl.dw0 !== be_dw0[t]) begin
@@ -869,6 +912,11 @@ module tb_hal_tag_ctx;
     last_free_cycle = -10;
     tags_ready_cycle = -1;
     popped_since_reset = 0;
+    last_join_cycle = -1;
+    last_join_rank = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      finish_cycle[t] = -1;
+    end
     apply_quota();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1157,6 +1205,7 @@ module tb_hal_tag_ctx;
     be_cpl = '{tag: tag_t'(t), status: be_status[t], dw0: be_dw0[t]};
     be_left[t] = 0;
     last_event_cycle[t] = cycle;
+    note_finish(t, FinishBe);
   endtask
 
   // offsets of inc, issue, dec, done and be; error 1 is a dma error in the
@@ -1350,7 +1399,7 @@ module tb_hal_tag_ctx;
   endtask
 
   // tags for the source change test, with no data, written by hand
-  task automatic allocate_plain(route_e route, int count, ref int pool[$]);
+  task automatic allocate_plain(route_e route, bit h2d, int count, ref int pool[$]);
     @(negedge clk);
     reserve_valid = 1'b1;
     reserve = '{sq: '0, fn: '0, count: PICK_CNT_W'(count)};
@@ -1368,11 +1417,11 @@ module tb_hal_tag_ctx;
       t = ctx_queue.pop_front();
       void'(ctx_due.pop_front());
       tag_route[t] = route;
-      tag_ctx[t].data.dir = DIR_NONE;
-      tag_ctx[t].data.length = '0;
+      tag_ctx[t].data.dir = h2d ? DIR_H2D : DIR_NONE;
+      tag_ctx[t].data.length = h2d ? XFER_LEN_W'(4096) : '0;
       tag_ctx[t].data.form = FORM_NONE;
-      tag_ctx[t].be.dir = DIR_NONE;
-      tag_ctx[t].be.length = '0;
+      tag_ctx[t].be.dir = tag_ctx[t].data.dir;
+      tag_ctx[t].be.length = tag_ctx[t].data.length;
       ctx_wr_valid = 1'b1;
       ctx_wr_tag = tag_t'(t);
       ctx_wr = tag_ctx[t];
@@ -1387,7 +1436,7 @@ module tb_hal_tag_ctx;
         data_open[t] = 0;
         write_open[t] = 0;
         be_left[t] = 1;
-        h2d_left[t] = 0;
+        h2d_left[t] = h2d;
         error_left[t] = 0;
         error_seen[t] = 0;
         pi_left[t] = 0;
@@ -1445,11 +1494,11 @@ module tb_hal_tag_ctx;
     end
 
     while (dec_pool.size() < dec_count) begin
-      allocate_plain(ROUTE_DECODE, dec_count - dec_pool.size() > 8 ? 8 : dec_count - dec_pool.size(),
+      allocate_plain(ROUTE_DECODE, 0, dec_count - dec_pool.size() > 8 ? 8 : dec_count - dec_pool.size(),
                      dec_pool);
     end
     while (join_pool.size() < join_count) begin
-      allocate_plain(ROUTE_JOIN, join_count - join_pool.size() > 8 ? 8 :
+      allocate_plain(ROUTE_JOIN, 0, join_count - join_pool.size() > 8 ? 8 :
                      join_count - join_pool.size(), join_pool);
     end
     foreach (kind[i]) begin
@@ -1457,10 +1506,10 @@ module tb_hal_tag_ctx;
     end
     repeat (10) @(negedge clk);
 
-    // a joined completion is valid two cycles after its back-end completion
+    // the back-end completion of a slot goes out JoinLatency cycles ahead
     cpl_ready = 1'b1;
     stalls = 0;
-    step = 0;
+    step = -JoinLatency;
     while (step < 2 * slots) begin
       int slot;
       @(negedge clk);
@@ -1469,14 +1518,14 @@ module tb_hal_tag_ctx;
         stalls++;
         continue;
       end
-      slot = step + 2 - offset;
+      slot = step + JoinLatency - offset;
       if (slot >= 0 && slot % 2 == 0 && slot / 2 < slots && kind[slot/2] == ROUTE_JOIN) begin
         int t;
         t = slot_tag[slot/2];
         send_be(t);
-        offer_cycle[t] = cycle + longint'(2);
+        offer_cycle[t] = cycle + longint'(JoinLatency);
       end
-      if (step % 2 == 0 && kind[step/2] == ROUTE_DECODE) begin
+      if (step >= 0 && step % 2 == 0 && kind[step/2] == ROUTE_DECODE) begin
         int t;
         t = slot_tag[step/2];
         source_valid[ROUTE_DECODE] = 1'b1;
@@ -1542,6 +1591,210 @@ module tb_hal_tag_ctx;
     end
   endtask
 
+  // one finishing event of a directed tag
+  task automatic send_finish(int rank, int t);
+    case (rank)
+      FinishBe: send_be(t);
+      FinishDec: send_event(EventDec, t);
+      FinishDone: send_event(EventDone, t);
+      default: send_event(EventH2d, t);
+    endcase
+  endtask
+
+  // Events that leave a tag one finishing event short of ready. Role 4 is a
+  // host-to-device tag that gets its back-end completion and its done in the
+  // same cycle.
+  task automatic prepare_finish(int t, int role);
+    for (int step = 0; step < 3; step++) begin
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      if (step == 0 && (role == FinishDec || role == FinishDone)) begin
+        packets_of[t] = 1;
+        writes_of[t] = role == FinishDone ? 1 : 0;
+        inc_left[t] = 1;
+        dec_left[t] = 1;
+        issue_left[t] = writes_of[t];
+        done_left[t] = writes_of[t];
+        send_event(EventInc, t);
+      end
+      if (step == 1 && role == FinishDone) begin
+        send_event(EventIssue, t);
+      end
+      if (step == 2) begin
+        if (role == FinishDone) begin
+          send_event(EventDec, t);
+        end
+        if (role != FinishBe && role != 4) begin
+          send_be(t);
+        end
+        if (role == FinishBe && h2d_left[t]) begin
+          send_event(EventH2d, t);
+        end
+      end
+      @(negedge clk);
+    end
+    event_valid  = '0;
+    be_cpl_valid = 1'b0;
+  endtask
+
+  // Tags of random roles become ready in random order, up to ports_max in a
+  // cycle, with gaps of up to gap_max cycles. With hold, the completion
+  // engine is stopped until hold cycles after the last one. Without hold and
+  // gaps, one joined completion must leave in every cycle.
+  task automatic join_order_pass(int count, int ports_max, int gap_max, int hold);
+    int plain[$];
+    int h2d[$];
+    int pending[4][$];
+    bit both[int];
+    int tags[$];
+    int first_ready;
+    longint first;
+    longint last;
+    longint stop;
+
+    while (plain.size() < count - count / 3) begin
+      allocate_plain(ROUTE_JOIN, 0, count - count / 3 - plain.size() > 8 ? 8 :
+                     count - count / 3 - plain.size(), plain);
+    end
+    while (h2d.size() < count / 3) begin
+      allocate_plain(ROUTE_JOIN, 1, count / 3 - h2d.size() > 8 ? 8 : count / 3 - h2d.size(), h2d);
+    end
+    cpl_ready = hold == 0;
+    foreach (plain[i]) begin
+      int role;
+      role = int'($urandom % 3);
+      prepare_finish(plain[i], role);
+      both[plain[i]] = 0;
+      pending[role].push_back(plain[i]);
+      tags.push_back(plain[i]);
+    end
+    foreach (h2d[i]) begin
+      int role;
+      role = int'($urandom % 3);
+      role = role == 0 ? FinishBe : role == 1 ? FinishH2d : 4;
+      prepare_finish(h2d[i], role);
+      both[h2d[i]] = role == 4;
+      pending[role == 4 ? FinishBe : role].push_back(h2d[i]);
+      tags.push_back(h2d[i]);
+    end
+    for (int rank = 0; rank < 4; rank++) begin
+      pending[rank].shuffle();
+    end
+    repeat (4) @(negedge clk);
+
+    first_ready = -1;
+    while (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() != 0) begin
+      bit [3:0] used;
+      int budget;
+      int start;
+      used   = '0;
+      budget = 1 + int'($urandom % ports_max);
+      start  = int'($urandom % 4);
+      event_valid = '0;
+      be_cpl_valid = 1'b0;
+      for (int i = 0; i < 4 && budget != 0; i++) begin
+        int rank;
+        int t;
+        rank = (start + i) % 4;
+        if (used[rank] || pending[rank].size() == 0) begin
+          continue;
+        end
+        t = pending[rank][0];
+        if (both[t] && used[FinishH2d]) begin
+          continue;
+        end
+        void'(pending[rank].pop_front());
+        send_finish(rank, t);
+        used[rank] = 1'b1;
+        if (both[t]) begin
+          send_finish(FinishH2d, t);
+          used[FinishH2d] = 1'b1;
+        end
+        budget--;
+      end
+      if (first_ready < 0) begin
+        first_ready = int'(cycle);
+      end
+      @(negedge clk);
+      event_valid  = '0;
+      be_cpl_valid = 1'b0;
+      repeat (int'($urandom % gap_max)) @(negedge clk);
+    end
+
+    if (hold != 0) begin
+      repeat (hold) @(negedge clk);
+      foreach (tags[i]) begin
+        if (completed[tags[i]]) begin
+          fail($sformatf("tag %0d completed while the completion engine was stopped", tags[i]));
+        end
+      end
+      cpl_ready = 1'b1;
+    end
+    stop = cycle + 2 * count + 100;
+    while (cycle < stop) begin
+      bit done;
+      @(posedge clk);
+      done = 1;
+      foreach (tags[i]) begin
+        done &= completed[tags[i]];
+      end
+      if (done) begin
+        break;
+      end
+    end
+
+    first = -1;
+    last  = -1;
+    foreach (tags[i]) begin
+      int t;
+      t = tags[i];
+      if (!completed[t]) begin
+        fail($sformatf("tag %0d never completed", t));
+      end else begin
+        first = (first < 0 || cpl_cycle[t] < first) ? cpl_cycle[t] : first;
+        last  = cpl_cycle[t] > last ? cpl_cycle[t] : last;
+      end
+    end
+    $display("join order: %0d tags, up to %0d a cycle, gaps up to %0d, hold %0d: first %0d cycles after the first ready, %0d cycles for all",
+             count, ports_max, gap_max, hold, first - first_ready, last - first + 1);
+    if (hold == 0 && gap_max == 1 && last - first + 1 != longint'(count)) begin
+      fail($sformatf("%0d joined completions took %0d cycles", count, last - first + 1));
+    end
+    traffic_on = 1;
+    drain_all();
+    traffic_on = 0;
+  endtask
+
+  // joined completions leave in the order their tags became ready
+  task automatic test_ready_order();
+    set_routes(0, 0, 0, 100);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    // random traffic with the completion engine stopped, then released
+    traffic_on = 1;
+    for (int round = 0; round < 4; round++) begin
+      set_rates(100, 0, 100, 0, 100, 100, 100);
+      run_cycles(1500);
+      set_rates(100, 0, 100, round % 2 == 0 ? 100 : 30, 100, 100, 100);
+      run_cycles(1500);
+    end
+    drain_all();
+    traffic_on = 0;
+    join_order_pass(26, 1, 12, 300);
+    join_order_pass(200, 4, 6, 300);
+    join_order_pass(200, 4, 1, 0);
+    join_order_pass(100, 1, 1, 0);
+    $display("join order checks: %0d", join_order_checks);
+    if (join_order_checks == 0) begin
+      fail("no joined completion was checked");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1555,12 +1808,14 @@ module tb_hal_tag_ctx;
     headroom_checks = 0;
     read_checks = 0;
     init_order_errors = 0;
+    join_order_checks = 0;
     check_init_order = 0;
     case (test)
       "freelist": test_freelist();
       "quota": test_quota();
       "quota_raise": test_quota_raise();
       "join_orders": test_join_orders();
+      "ready_order": test_ready_order();
       "join_pi": test_join_pi();
       "traffic": test_traffic();
       "merge_rate": test_merge_rate();
