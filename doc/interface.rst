@@ -547,7 +547,8 @@ The current value of each feature of a function is loaded from its saved
 value, or from its default when nothing is saved, when the host enables the
 function (CC.EN written from 0 to 1) and at every controller reset or FLR of
 the function. Features that act on the whole device (Power Management, APST
-and HCTM) load with function 0. Firmware must write a function's default and
+and HCTM) load with function 0. An enable that sets CSTS.CFS loads nothing.
+Firmware must write a function's default and
 saved values before the host first enables the function. A value that
 firmware writes later takes effect at the next enable, controller reset or
 FLR.

@@ -916,6 +916,8 @@ module hal_top
     .vwc_present_i  (vwc_present),
     .npss_i         (npss),
     .fn_clear_i     (fn_clear),
+    .enable_valid_i (aq_cfg_valid),
+    .enable_fn_i    (aq_cfg.fn),
     .arb_feat_o     (arb_feat),
     .coalesce_o     (coalesce),
     .vector_cd_o    (vector_cd),

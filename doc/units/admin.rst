@@ -21,10 +21,10 @@ hal_admin_move      data move engine, mailbox data buffer, APST and buffer
                     attributes routing
 hal_admin_evt       event FIFO
 hal_features_apst   APST tables and staging buffer
-hal_features_ivc    per-vector CD bits of Interrupt Vector Configuration and
-                    their reload after a function reset
+hal_features_ivc    per-vector current and saved CD bits of Interrupt Vector
+                    Configuration, their saved-valid bits and their load
 hal_features_device Power Management, APST enable and HCTM values of function
-                    0, and the power state requests of a set or a reset
+                    0, and the power state requests of a set or a load
 hal_features_store  current, default and saved values of Arbitration,
                     Volatile Write Cache and Interrupt Coalescing, the IVC
                     default, the Number of Queues value and the saved-valid
@@ -174,7 +174,10 @@ Function f's block is at 0800h + 40h x f, with the values in CDW11 format.
 The device-wide features (Power Management, APST, HCTM) live in function 0's
 block only, their offsets read as zero in other blocks and their saved-valid
 bits are held for function 0 only. The current APST table at 0F00h is read
-only. The IVC default of a function is bit 16 of FW_FEAT_IVC_DEFAULT.
+only. The IVC default of a function is bit 16 of FW_FEAT_IVC_DEFAULT. The
+saved CD bits (0C00h) and their saved-valid bits (0C40h) are kept per global
+vector, bit v mod 32 of dword v / 32, and bit 9 of FW_FEAT_SAVED_VALID is
+reserved. Only ``rst_ni`` clears the saved values and saved-valid bits.
 
 Requests take three cycles and the next one is taken when the save event of
 the last one has left. Firmware writes in the cycle of a Set are applied
@@ -192,12 +195,23 @@ limits because those are firmware's. Number of Queues reports 0 for a kind
 with an empty grant. DW0 of a Set is 0 except for Number of Queues. The save
 event carries the FID in arg0 and, for IVC, the global vector in arg1.
 
-On ``fn_clear[f]`` the current values of f reload in the next cycle and the
-Number of Queues value returns to the grant. The IVC bits of f's vectors
-reload one function per cycle, so they are correct two cycles after the
-pulse when one function is cleared. A clear of function 0 also reloads the
-device-wide values and requests the restored power state from the power
-unit. The staging read port returns the row given in the previous cycle.
+The current values of a function are loaded from the saved value, or from
+the default when nothing is saved, at every enable and at every
+``fn_clear[f]``. The enable is ``enable_valid_i`` with ``enable_fn_i``, the
+pulse with which the controller unit passes the admin queue configuration of
+an accepted enable (``aq_cfg_valid``), one cycle before CSTS.RDY is set. An
+enable that sets CSTS.CFS loads nothing. The pulse is registered, so an
+enable loads the values one cycle later than a clear, which loads them in the
+next cycle. A clear also returns the Number of Queues value to the grant. The
+IVC bits of f's vectors load one function per cycle, each vector from its
+saved bit when its saved-valid bit is set and otherwise from the function's
+default, so they are correct two cycles after a clear pulse, or three after
+an enable pulse, when one function loads. A load of function 0 also loads the
+device-wide values and requests the loaded power state from the power unit.
+Assertions check that no Set of a function is executed while it loads, which
+holds because a function has no admin command in flight while it is disabled
+or in reset. The staging read port returns the row given in the previous
+cycle.
 
 Power and thermal
 -----------------

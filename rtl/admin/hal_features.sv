@@ -20,6 +20,8 @@ module hal_features
     input  logic                                       vwc_present_i,
     input  logic              [        PS_W-1:0]       npss_i,
     input  logic              [      NUM_FN-1:0]       fn_clear_i,
+    input  logic                                       enable_valid_i,
+    input  fn_t                                        enable_fn_i,
     output hal_arb_feat_t     [      NUM_FN-1:0]       arb_feat_o,
     output hal_coalesce_t     [      NUM_FN-1:0]       coalesce_o,
     output logic              [ NUM_VECTORS-1:0]       vector_cd_o,
@@ -45,6 +47,7 @@ module hal_features
   localparam int unsigned VectorWords = (NUM_VECTORS + 31) / 32;
   localparam int unsigned FnBlockSpan = NUM_FN * FW_FEAT_FN_STRIDE;
   localparam logic [11:0] IvcSavedOffset = 12'(FW_FEAT_IVC_SAVED_BASE - FW_FEAT_BASE);
+  localparam logic [11:0] IvcValidOffset = 12'(FW_FEAT_IVC_SAVED_VALID_BASE - FW_FEAT_BASE);
   localparam logic [11:0] ApstDefaultOffset = 12'(FW_FEAT_APST_TABLE_DEFAULT - FW_FEAT_BASE);
 
   typedef enum logic [1:0] {
@@ -87,7 +90,6 @@ module hal_features
   logic [NUM_FN-1:0] arb_saved_valid;
   logic [NUM_FN-1:0] vwc_saved_valid;
   logic [NUM_FN-1:0] ic_saved_valid;
-  logic [NUM_FN-1:0] ivc_saved_valid;
 
   // device-wide values, owned by function 0
   logic [31:0] device_current;
@@ -96,6 +98,21 @@ module hal_features
   logic device_saved_valid;
   logic apst_saved_valid;
   logic [31:0] device_rdata;
+
+  // loads of the current values at an enable, controller reset or flr
+  logic [NUM_FN-1:0] fn_enable_q;
+  logic [NUM_FN-1:0] fn_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fn_enable_q <= '0;
+    end else begin
+      fn_enable_q <= '0;
+      fn_enable_q[enable_fn_i] <= enable_valid_i;
+    end
+  end
+
+  assign fn_load = fn_clear_i | fn_enable_q;
 
   // request pipeline
   state_e state_q;
@@ -166,6 +183,7 @@ module hal_features
   fn_t fn;
   logic ivc_current_cd;
   logic ivc_saved_cd;
+  logic ivc_saved_valid;
   logic execute;
   logic is_set;
   logic apst_invalid;
@@ -237,7 +255,7 @@ module hal_features
         value_current = {15'b0, ivc_current_cd, req_q.cdw11[15:0]};
         value_default = {15'b0, ivc_default[fn], req_q.cdw11[15:0]};
         value_saved = {15'b0, ivc_saved_cd, req_q.cdw11[15:0]};
-        saved_any = ivc_saved_valid[fn];
+        saved_any = ivc_saved_valid;
         value_invalid = !iv_valid_q;
       end
       FID_APST: begin
@@ -339,7 +357,7 @@ module hal_features
   assign apst_load = execute && !is_set && req_q.fid == FID_APST && status == STATUS_SUCCESS &&
                      req_q.sel != SEL_CAPABILITIES;
   assign apst_commit = execute && set_ok && req_q.fid == FID_APST;
-  assign apst_restore = fn_clear_i[0];
+  assign apst_restore = fn_load[0];
   assign apst_reg_valid = reg_valid && reg_addr >= ApstDefaultOffset;
 
   hal_features_apst u_apst (
@@ -372,20 +390,20 @@ module hal_features
   logic fn_block;
   fn_t reg_fn;
   logic [5:0] reg_offset;
-  logic ivc_block;
+  logic ivc_saved_block;
+  logic ivc_valid_block;
   logic [3:0] ivc_word;
   logic fw_write_block;
-  logic fw_write_ivc;
   logic reg_device;
 
   assign fn_block = 32'(reg_addr) < FnBlockSpan;
   assign reg_fn = reg_addr[9:6];
   assign reg_offset = reg_addr[5:0];
   assign reg_device = reg_fn == '0;
-  assign ivc_block = reg_addr[11:6] == IvcSavedOffset[11:6] && 32'(reg_addr[5:2]) < VectorWords;
   assign ivc_word = reg_addr[5:2];
+  assign ivc_saved_block = reg_addr[11:6] == IvcSavedOffset[11:6] && 32'(ivc_word) < VectorWords;
+  assign ivc_valid_block = reg_addr[11:6] == IvcValidOffset[11:6] && 32'(ivc_word) < VectorWords;
   assign fw_write_block = reg_valid && reg_write && fn_block;
-  assign fw_write_ivc = reg_valid && reg_write && ivc_block;
 
   // set and save strobes
   logic set_now;
@@ -407,6 +425,7 @@ module hal_features
       .fid_i            (req_q.fid),
       .cdw11_i          (req_q.cdw11),
       .queues_i         (queues_request_q),
+      .fn_load_i        (fn_load),
       .fn_clear_i       (fn_clear_i),
       .arb_current_o    (arb_current),
       .arb_default_o    (arb_default),
@@ -422,8 +441,7 @@ module hal_features
       .queues_o         (queues_value),
       .arb_saved_valid_o(arb_saved_valid),
       .vwc_saved_valid_o(vwc_saved_valid),
-      .ic_saved_valid_o (ic_saved_valid),
-      .ivc_saved_valid_o(ivc_saved_valid)
+      .ic_saved_valid_o (ic_saved_valid)
   );
 
   // power management, apst enable and hctm
@@ -443,7 +461,7 @@ module hal_features
       .saved_o           (device_saved),
       .saved_valid_o     (device_saved_valid),
       .apst_saved_valid_o(apst_saved_valid),
-      .clear_i           (fn_clear_i[0]),
+      .load_i            (fn_load[0]),
       .device_ps_i       (device_ps_i),
       .hctm_o            (hctm_o),
       .apst_enable_o     (apst_enable_o),
@@ -452,27 +470,30 @@ module hal_features
   );
 
   // interrupt vector configuration, per vector
-  logic [31:0] ivc_rdata;
+  logic [31:0] ivc_saved_rdata;
+  logic [31:0] ivc_valid_rdata;
 
   hal_features_ivc u_ivc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fn_clear_i   (fn_clear_i),
-      .grant_i      (grant_i),
-      .saved_valid_i(ivc_saved_valid),
-      .default_i    (ivc_default),
-      .fw_write_i   (fw_write_ivc),
-      .fw_word_i    (ivc_word),
-      .fw_wdata_i   (reg_wdata),
-      .fw_rdata_o   (ivc_rdata),
-      .set_valid_i  (set_now && req_q.fid == FID_INT_VECTOR_CFG),
-      .set_save_i   (req_q.sv),
-      .set_vector_i (vector_q),
-      .set_cd_i     (req_q.cdw11[16]),
-      .get_vector_i (vector_q),
-      .get_current_o(ivc_current_cd),
-      .get_saved_o  (ivc_saved_cd),
-      .vector_cd_o  (vector_cd_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fn_load_i        (fn_load),
+      .grant_i          (grant_i),
+      .default_i        (ivc_default),
+      .fw_saved_write_i (reg_valid && reg_write && ivc_saved_block),
+      .fw_valid_write_i (reg_valid && reg_write && ivc_valid_block),
+      .fw_word_i        (ivc_word),
+      .fw_wdata_i       (reg_wdata),
+      .fw_saved_rdata_o (ivc_saved_rdata),
+      .fw_valid_rdata_o (ivc_valid_rdata),
+      .set_valid_i      (set_now && req_q.fid == FID_INT_VECTOR_CFG),
+      .set_save_i       (req_q.sv),
+      .set_vector_i     (vector_q),
+      .set_cd_i         (req_q.cdw11[16]),
+      .get_vector_i     (vector_q),
+      .get_current_o    (ivc_current_cd),
+      .get_saved_o      (ivc_saved_cd),
+      .get_saved_valid_o(ivc_saved_valid),
+      .vector_cd_o      (vector_cd_o)
   );
 
   // response
@@ -548,13 +569,14 @@ module hal_features
             block_rdata_q[FID_ARBITRATION[4:0]] <= arb_saved_valid[reg_fn];
             block_rdata_q[FID_VWC[4:0]] <= vwc_saved_valid[reg_fn];
             block_rdata_q[FID_INT_COALESCING[4:0]] <= ic_saved_valid[reg_fn];
-            block_rdata_q[FID_INT_VECTOR_CFG[4:0]] <= ivc_saved_valid[reg_fn];
           end
           FeatVwcCurrent: block_rdata_q <= 32'(vwc_current[reg_fn]);
           default: block_rdata_q <= '0;
         endcase
-      end else if (ivc_block) begin
-        block_rdata_q <= ivc_rdata;
+      end else if (ivc_saved_block) begin
+        block_rdata_q <= ivc_saved_rdata;
+      end else if (ivc_valid_block) begin
+        block_rdata_q <= ivc_valid_rdata;
       end
     end
   end
@@ -565,6 +587,7 @@ module hal_features
   assign coalesce_o  = ic_current;
 
   `HAL_ASSERT(req_stable_a, state_q != StIdle |-> !req_ready_o)
+  `HAL_ASSERT(enable_without_request_a, state_q != StIdle |-> !fn_enable_q[req_q.fn])
   `HAL_ASSERT(hmb_get_only_a, req_valid_i && req_ready_o && req_i.fid == FID_HMB |-> !req_i.set)
   `HAL_ASSERT(one_response_a, rsp_valid_o |=> !rsp_valid_o)
   `HAL_ASSERT(evt_stable_a, evt_valid_o && !evt_ready_i |=> evt_valid_o && $stable(evt_o))
@@ -572,6 +595,7 @@ module hal_features
       vector_in_grant_a,
       execute && req_q.fid == FID_INT_VECTOR_CFG && iv_valid_q |-> 32'(vector_q) < NUM_VECTORS)
   `HAL_ASSERT_KNOWN(req_ready_known_a, req_ready_o)
+  `HAL_ASSERT_KNOWN(enable_valid_known_a, enable_valid_i)
   `HAL_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HAL_ASSERT_KNOWN(evt_valid_known_a, evt_valid_o)
   `HAL_COVER(save_event_c, save_now)

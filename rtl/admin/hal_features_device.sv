@@ -21,8 +21,8 @@ module hal_features_device
     output logic        saved_valid_o,
     output logic        apst_saved_valid_o,
 
-    // reset of function 0
-    input logic clear_i,
+    // enable, controller reset or flr of function 0
+    input logic load_i,
 
     input  logic      [PS_W-1:0] device_ps_i,
     output hal_hctm_t            hctm_o,
@@ -56,7 +56,7 @@ module hal_features_device
   hal_hctm_t hctm_saved_q;
   saved_valid_t saved_valid_q;
 
-  // value updates: firmware writes first, then a set, then a reset of function 0
+  // value updates: firmware writes first, then a set, then a load of function 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pm_hint_q <= '0;
@@ -115,8 +115,8 @@ module hal_features_device
         endcase
       end
 
-      // controller reset or flr of function 0
-      if (clear_i) begin
+      // enable, controller reset or flr of function 0
+      if (load_i) begin
         pm_hint_q <= saved_valid_q.pm ? pm_saved_q.wh : pm_default_q.wh;
         apste_current_q <= saved_valid_q.apst ? apste_saved_q : apste_default_q;
         hctm_current_q <= saved_valid_q.hctm ? hctm_saved_q : hctm_default_q;
@@ -172,7 +172,7 @@ module hal_features_device
     endcase
   end
 
-  // power state requests from a set or a reset of function 0
+  // power state requests from a set or a load of function 0
   logic host_ps_valid_q;
   logic [PS_W-1:0] host_ps_q;
 
@@ -182,7 +182,7 @@ module hal_features_device
       host_ps_q <= '0;
     end else begin
       host_ps_valid_q <= 1'b0;
-      if (clear_i) begin
+      if (load_i) begin
         host_ps_valid_q <= 1'b1;
         host_ps_q <= saved_valid_q.pm ? pm_saved_q.ps : pm_default_q.ps;
       end else if (set_i && fid_i == FID_POWER_MGMT) begin
@@ -200,5 +200,7 @@ module hal_features_device
 
   `HAL_ASSERT_KNOWN(host_ps_valid_known_a, host_ps_valid_o)
   `HAL_ASSERT(set_or_save_a, save_i |-> set_i)
+  `HAL_ASSERT(no_set_at_load_a,
+              load_i |-> !(set_i && fid_i inside {FID_POWER_MGMT, FID_APST, FID_HCTM}))
 
 endmodule

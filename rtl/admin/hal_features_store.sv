@@ -18,6 +18,9 @@ module hal_features_store
     input logic [31:0] cdw11_i,
     input logic [31:0] queues_i,
 
+    // loads at an enable, controller reset or flr
+    input logic [NUM_FN-1:0] fn_load_i,
+
     // controller reset or flr
     input logic [NUM_FN-1:0] fn_clear_i,
 
@@ -35,15 +38,13 @@ module hal_features_store
     output logic          [NUM_FN-1:0][31:0] queues_o,
     output logic          [NUM_FN-1:0]       arb_saved_valid_o,
     output logic          [NUM_FN-1:0]       vwc_saved_valid_o,
-    output logic          [NUM_FN-1:0]       ic_saved_valid_o,
-    output logic          [NUM_FN-1:0]       ivc_saved_valid_o
+    output logic          [NUM_FN-1:0]       ic_saved_valid_o
 );
 
   `include "hal_assert.svh"
 
   // saved-valid bits of the per-function features
   typedef struct packed {
-    logic ivc;
     logic ic;
     logic vwc;
     logic arb;
@@ -70,7 +71,7 @@ module hal_features_store
   logic [NUM_FN-1:0][31:0] queues_q;
   saved_valid_t [NUM_FN-1:0] saved_valid_q;
 
-  // value updates: firmware writes first, then a set, then a reset of the function
+  // value updates: firmware writes first, then a set, then a load of the function
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arb_current_q <= '0;
@@ -101,7 +102,6 @@ module hal_features_store
             saved_valid_q[fw_fn_i].arb <= fw_wdata_i[FID_ARBITRATION[4:0]];
             saved_valid_q[fw_fn_i].vwc <= fw_wdata_i[FID_VWC[4:0]];
             saved_valid_q[fw_fn_i].ic  <= fw_wdata_i[FID_INT_COALESCING[4:0]];
-            saved_valid_q[fw_fn_i].ivc <= fw_wdata_i[FID_INT_VECTOR_CFG[4:0]];
           end
           default: ;
         endcase
@@ -134,18 +134,19 @@ module hal_features_store
             ic_saved_q[fn_i] <= cdw11_i[15:0];
             saved_valid_q[fn_i].ic <= 1'b1;
           end
-          FID_INT_VECTOR_CFG: saved_valid_q[fn_i].ivc <= 1'b1;
           default: ;
         endcase
       end
 
-      // controller reset or flr
+      // enable, controller reset or flr
       for (int unsigned f = 0; f < NUM_FN; f++) begin
-        if (fn_clear_i[f]) begin
+        if (fn_load_i[f]) begin
           arb_current_q[f] <= saved_valid_q[f].arb ? arb_saved_q[f] : arb_default_q[f];
           ic_current_q[f]  <= saved_valid_q[f].ic ? ic_saved_q[f] : ic_default_q[f];
           vwc_current_q[f] <= saved_valid_q[f].vwc ? vwc_saved_q[f] : vwc_default_q[f];
-          queues_set_q[f]  <= 1'b0;
+        end
+        if (fn_clear_i[f]) begin
+          queues_set_q[f] <= 1'b0;
         end
       end
     end
@@ -168,13 +169,14 @@ module hal_features_store
     assign arb_saved_valid_o[f] = saved_valid_q[f].arb;
     assign vwc_saved_valid_o[f] = saved_valid_q[f].vwc;
     assign ic_saved_valid_o[f]  = saved_valid_q[f].ic;
-    assign ivc_saved_valid_o[f] = saved_valid_q[f].ivc;
   end
 
   `HAL_ASSERT(save_with_set_a, save_i |-> set_i)
+  `HAL_ASSERT(clear_is_load_a, (fn_clear_i & ~fn_load_i) == '0)
+  `HAL_ASSERT(no_set_at_load_a, set_i |-> !fn_load_i[fn_i])
   `HAL_ASSERT_KNOWN(set_known_a, set_i)
   `HAL_ASSERT_KNOWN(fw_write_known_a, fw_write_i)
-  `HAL_ASSERT_KNOWN(fn_clear_known_a, fn_clear_i)
+  `HAL_ASSERT_KNOWN(fn_load_known_a, fn_load_i)
   `HAL_COVER(set_with_fw_write_c, set_i && fw_write_i && fw_fn_i == fn_i)
 
 endmodule

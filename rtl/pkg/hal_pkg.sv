@@ -489,6 +489,7 @@ package hal_pkg;
   localparam logic [5:0] FW_FEAT_HCTM_SAVED = 6'h30;
   localparam logic [5:0] FW_FEAT_SAVED_VALID = 6'h34;
   localparam logic [FW_ADDR_W-1:0] FW_FEAT_IVC_SAVED_BASE = 16'h0C00;
+  localparam logic [FW_ADDR_W-1:0] FW_FEAT_IVC_SAVED_VALID_BASE = 16'h0C40;
   localparam logic [FW_ADDR_W-1:0] FW_FEAT_APST_TABLE_DEFAULT = 16'h0D00;
   localparam logic [FW_ADDR_W-1:0] FW_FEAT_APST_TABLE_SAVED = 16'h0E00;
   localparam logic [FW_ADDR_W-1:0] FW_FEAT_APST_TABLE_CURRENT = 16'h0F00;

@@ -299,6 +299,9 @@
 #define HAL_FW_FEAT_IVC_SAVED_BASE       0x0C00u
 #define HAL_FW_FEAT_IVC_SAVED(vector) \
   (HAL_FW_FEAT_IVC_SAVED_BASE + ((unsigned)(vector) / 32u) * 4u)
+#define HAL_FW_FEAT_IVC_SAVED_VALID_BASE 0x0C40u
+#define HAL_FW_FEAT_IVC_SAVED_VALID(vector) \
+  (HAL_FW_FEAT_IVC_SAVED_VALID_BASE + ((unsigned)(vector) / 32u) * 4u)
 #define HAL_FW_FEAT_APST_TABLE_DEFAULT   0x0D00u
 #define HAL_FW_FEAT_APST_TABLE_SAVED     0x0E00u
 #define HAL_FW_FEAT_APST_TABLE_CURRENT   0x0F00u

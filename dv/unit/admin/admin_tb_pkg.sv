@@ -37,6 +37,7 @@ package admin_tb_pkg;
     logic [31:0] queues[16];
     bit ivc_current[int];
     bit ivc_saved[int];
+    bit ivc_saved_valid[int];
     bit ivc_default[16];
     int sq_count[16];
     int cq_count[16];
@@ -70,6 +71,7 @@ package admin_tb_pkg;
       for (int v = 0; v < 272; v++) begin
         ivc_current[v] = 0;
         ivc_saved[v]   = 0;
+        ivc_saved_valid[v] = 0;
       end
       foreach (queues_set[f]) begin
         foreach (fids[i]) begin
@@ -140,6 +142,28 @@ package admin_tb_pkg;
       saved_valid[fn][fid] = valid;
     endfunction
 
+    // firmware writes of a dword of the per-vector saved CD bits or their
+    // saved-valid bitmap; bits past the last vector are not kept
+    function void firmware_ivc_saved(int word, logic [31:0] value);
+      for (int b = 0; b < 32; b++) begin
+        if (32 * word + b < num_vectors) ivc_saved[32*word+b] = value[b];
+      end
+    endfunction
+
+    function void firmware_ivc_saved_valid(int word, logic [31:0] value);
+      for (int b = 0; b < 32; b++) begin
+        if (32 * word + b < num_vectors) ivc_saved_valid[32*word+b] = value[b];
+      end
+    endfunction
+
+    function logic [31:0] ivc_saved_valid_word(int word);
+      logic [31:0] value = 0;
+      for (int b = 0; b < 32; b++) begin
+        if (32 * word + b < num_vectors) value[b] = ivc_saved_valid[32*word+b];
+      end
+      return value;
+    endfunction
+
     function void request(bit set, int fn, int fid, int sel, bit sv, logic [31:0] cdw11,
                           output logic [14:0] st, output logic [31:0] dw0);
       int own;
@@ -188,7 +212,10 @@ package admin_tb_pkg;
           end
           'h09: begin
             ivc_current[vector] = cdw11[16];
-            if (sv) ivc_saved[vector] = cdw11[16];
+            if (sv) begin
+              ivc_saved[vector] = cdw11[16];
+              ivc_saved_valid[vector] = 1;
+            end
           end
           default: begin
             current[own][fid] = stored(fid, cdw11);
@@ -196,7 +223,7 @@ package admin_tb_pkg;
           end
         endcase
         if (sv) begin
-          saved_valid[own][fid] = 1;
+          if (fid != 'h09) saved_valid[own][fid] = 1;
           save_event = 1;
           save_fid = fid;
           save_fn = fn;
@@ -224,7 +251,7 @@ package admin_tb_pkg;
         'h09: begin
           bit cd;
           if (sel == 0) cd = ivc_current[vector];
-          else if (sel == 2 && saved_valid[fn]['h09]) cd = ivc_saved[vector];
+          else if (sel == 2 && ivc_saved_valid[vector]) cd = ivc_saved[vector];
           else cd = ivc_default[fn];
           dw0 = {15'b0, cd, cdw11[15:0]};
         end
@@ -237,18 +264,29 @@ package admin_tb_pkg;
       endcase
     endfunction
 
-    // controller reset or flr: current values come back from saved or default
-    function void clear(int fn);
+    // enable, controller reset or flr: current values come back from saved
+    // or default, per vector for Interrupt Vector Configuration; function 0
+    // also loads the device-wide values
+    function void load(int fn);
       foreach (fids[i]) begin
         int fid = fids[i];
         if (fid == 'h09) continue;
         if (device_wide(fid) && fn != 0) continue;
         current[fn][fid] = saved_valid[fn][fid] ? saved[fn][fid] : defaults[fn][fid];
       end
-      queues_set[fn] = 0;
       for (int v = vec_base[fn]; v < vec_base[fn] + vec_count[fn]; v++) begin
-        ivc_current[v] = saved_valid[fn]['h09] ? ivc_saved[v] : ivc_default[fn];
+        ivc_current[v] = ivc_saved_valid[v] ? ivc_saved[v] : ivc_default[fn];
       end
+    endfunction
+
+    function void enable(int fn);
+      load(fn);
+    endfunction
+
+    // controller reset or flr: a load, and Number of Queues returns to the grant
+    function void clear(int fn);
+      load(fn);
+      queues_set[fn] = 0;
     endfunction
   endclass
 

@@ -294,6 +294,8 @@ module tb_hal_admin;
       .vwc_present_i  (vwc_present),
       .npss_i         (npss),
       .fn_clear_i     (fn_clear),
+      .enable_valid_i (1'b0),
+      .enable_fn_i    ('0),
       .arb_feat_o     (arb_feat),
       .coalesce_o     (coalesce),
       .vector_cd_o    (vector_cd),

@@ -24,6 +24,8 @@ module tb_hal_features;
   logic vwc_present;
   logic [PS_W-1:0] npss;
   logic [NUM_FN-1:0] fn_clear;
+  logic enable_valid;
+  fn_t enable_fn;
   hal_arb_feat_t [NUM_FN-1:0] arb_feat;
   hal_coalesce_t [NUM_FN-1:0] coalesce;
   logic [NUM_VECTORS-1:0] vector_cd;
@@ -70,6 +72,8 @@ module tb_hal_features;
       .vwc_present_i  (vwc_present),
       .npss_i         (npss),
       .fn_clear_i     (fn_clear),
+      .enable_valid_i (enable_valid),
+      .enable_fn_i    (enable_fn),
       .arb_feat_o     (arb_feat),
       .coalesce_o     (coalesce),
       .vector_cd_o    (vector_cd),
@@ -214,6 +218,25 @@ module tb_hal_features;
     fn_clear = '0;
     model.clear(fn);
     repeat (4) @(negedge clk);
+  endtask
+
+  task automatic enable_function(int fn);
+    enable_valid = 1'b1;
+    enable_fn = fn_t'(fn);
+    @(negedge clk);
+    enable_valid = 1'b0;
+    model.enable(fn);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic write_ivc_saved(int word, logic [31:0] value);
+    reg_write(int'(FW_FEAT_IVC_SAVED_BASE) + 4 * word, value);
+    model.firmware_ivc_saved(word, value);
+  endtask
+
+  task automatic write_ivc_saved_valid(int word, logic [31:0] value);
+    reg_write(int'(FW_FEAT_IVC_SAVED_VALID_BASE) + 4 * word, value);
+    model.firmware_ivc_saved_valid(word, value);
   endtask
 
   task automatic write_staging(logic [2047:0] table_bits);
@@ -400,9 +423,8 @@ module tb_hal_features;
     reg_write(block(1, FW_FEAT_ARB_SAVED), 32'h0303_0301);
     reg_write(block(1, FW_FEAT_SAVED_VALID), 32'h0000_0202);
     model.firmware_saved(1, 'h01, 32'h0303_0301, 1);
-    model.saved_valid[1]['h09] = 1;
-    reg_write(int'(FW_FEAT_IVC_SAVED_BASE), 32'h0008_0000);
-    for (int v = 0; v < 32; v++) model.ivc_saved[v] = v == 19;
+    write_ivc_saved(0, 32'h0008_0000);
+    write_ivc_saved_valid(0, 32'h000F_0000);
     expect_feature("ic set before reset", 1, 1, 'h08, 0, 0, 32'h0000_0909);
     expect_feature("arb set before reset", 1, 1, 'h01, 0, 0, 32'h0000_0000);
     clear_function(1);
@@ -413,7 +435,7 @@ module tb_hal_features;
     expect_feature("ic after reset", 0, 1, 'h08, 0, 0, 0);
     expect_feature("arb after reset", 0, 1, 'h01, 0, 0, 0);
     reg_read(block(1, FW_FEAT_SAVED_VALID), word);
-    check("saved valid readback", 64'(word), 64'h0202);
+    check("saved valid readback without the reserved ivc bit", 64'(word), 64'h0002);
     expect_feature("numq forgotten after reset", 0, 0, 'h07, 0, 0, 0);
     host_requests.delete();
     clear_function(0);
@@ -421,6 +443,166 @@ module tb_hal_features;
     if (host_requests.size() > 0) begin
       check("pm reset state", 64'(host_requests[0]), 1);
     end
+  endtask
+
+  // values that firmware writes after reset take effect at the first enable
+  task automatic test_power_up_load();
+    logic [31:0] word;
+    npss = 5'd4;
+    model.npss = 4;
+    set_grant(0, 0, 8, 0, 4, 0, 4);
+    set_grant(5, 8, 2, 4, 2, 40, 3);
+    reg_write(block(0, FW_FEAT_ARB_DEFAULT), 32'h0302_0107);
+    model.firmware_default(0, 'h01, 32'h0302_0107);
+    reg_write(block(0, FW_FEAT_IC_DEFAULT), 32'h0000_0A05);
+    model.firmware_default(0, 'h08, 32'h0000_0A05);
+    reg_write(block(0, FW_FEAT_IC_SAVED), 32'h0000_0102);
+    model.firmware_saved(0, 'h08, 32'h0000_0102, 1);
+    reg_write(block(0, FW_FEAT_HCTM_SAVED), 32'h0154_015E);
+    model.firmware_saved(0, 'h10, 32'h0154_015E, 1);
+    reg_write(block(0, FW_FEAT_VWC_DEFAULT), 32'h0000_0001);
+    model.firmware_default(0, 'h06, 32'h0000_0001);
+    reg_write(block(0, FW_FEAT_PM_DEFAULT), 32'h0000_0041);
+    model.firmware_default(0, 'h02, 32'h0000_0041);
+    reg_write(block(0, FW_FEAT_PM_SAVED), 32'h0000_0063);
+    model.firmware_saved(0, 'h02, 32'h0000_0063, 1);
+    reg_write(block(0, FW_FEAT_APST_DEFAULT), 32'h0000_0001);
+    model.firmware_default(0, 'h0C, 32'h0000_0001);
+    reg_write(block(0, FW_FEAT_IVC_DEFAULT), 32'h0001_0000);
+    model.ivc_default[0] = 1;
+    reg_write(block(0, FW_FEAT_SAVED_VALID), 32'h0001_0104);
+    reg_write(int'(FW_FEAT_APST_TABLE_DEFAULT), 32'h0000_6410);
+    reg_write(int'(FW_FEAT_APST_TABLE_SAVED), 32'h0000_C818);
+    host_requests.delete();
+
+    enable_function(0);
+    check("arb output hpw", 64'(arb_feat[0].hpw), 'h03);
+    check("arb output mpw", 64'(arb_feat[0].mpw), 'h02);
+    check("arb output lpw", 64'(arb_feat[0].lpw), 'h01);
+    check("arb output burst 128", 64'(1) << arb_feat[0].ab, 128);
+    check("coalescing output", 64'(coalesce[0]), 64'h0102);
+    check("hctm tmt1 340 K", 64'(hctm.tmt1), 340);
+    check("hctm tmt2 350 K", 64'(hctm.tmt2), 350);
+    check("apst enable output", 64'(apst_enable), 1);
+    check("apst table from the default", apst_table[0], 64'h6410);
+    check("vector bits from the ivc default", 64'(vector_cd[3:0]), 64'hF);
+    check("one power request at the enable", 64'(host_requests.size()), 1);
+    if (host_requests.size() > 0) begin
+      check("saved power state requested", 64'(host_requests[0]), 3);
+    end
+    expect_feature("arb sel 0 after enable", 0, 0, 'h01, 0, 0, 0);
+    check("arb sel 0 is the default 03020107h", 64'(rsp.dw0), 64'h0302_0107);
+    expect_feature("ic sel 0 after enable", 0, 0, 'h08, 0, 0, 0);
+    check("ic sel 0 is the saved 0102h", 64'(rsp.dw0), 64'h0102);
+    expect_feature("hctm sel 0 after enable", 0, 0, 'h10, 0, 0, 0);
+    check("hctm sel 0 is the saved 0154015Eh", 64'(rsp.dw0), 64'h0154_015E);
+    expect_feature("pm sel 0 after enable", 0, 0, 'h02, 0, 0, 0);
+    expect_feature("vwc sel 0 after enable", 0, 0, 'h06, 0, 0, 0);
+    expect_feature("apst sel 0 after enable", 0, 0, 'h0C, 0, 0, 0);
+    for (int iv = 0; iv < 4; iv++) begin
+      expect_feature($sformatf("ivc sel 0 iv %0d after enable", iv), 0, 0, 'h09, 0, 0, 32'(iv));
+    end
+    expect_feature("arb sel 1", 0, 0, 'h01, 1, 0, 0);
+    expect_feature("ic sel 2", 0, 0, 'h08, 2, 0, 0);
+    reg_read(int'(FW_FEAT_APST_TABLE_CURRENT), word);
+    check("apst current table word 0", 64'(word), 64'h6410);
+
+    // a later firmware write waits for the next load
+    reg_write(block(0, FW_FEAT_ARB_DEFAULT), 32'h0000_0002);
+    model.firmware_default(0, 'h01, 32'h0000_0002);
+    expect_feature("arb sel 0 keeps the loaded value", 0, 0, 'h01, 0, 0, 0);
+    clear_function(0);
+    expect_feature("arb sel 0 after a reset", 0, 0, 'h01, 0, 0, 0);
+    check("arb output after a reset", 64'(arb_feat[0].ab), 2);
+
+    // a virtual function loads its own values and none of the device's
+    reg_write(block(5, FW_FEAT_ARB_SAVED), 32'h0404_0402);
+    reg_write(block(5, FW_FEAT_SAVED_VALID), 32'h0000_0002);
+    model.firmware_saved(5, 'h01, 32'h0404_0402, 1);
+    reg_write(block(5, FW_FEAT_IC_DEFAULT), 32'h0000_0303);
+    model.firmware_default(5, 'h08, 32'h0000_0303);
+    host_requests.delete();
+    enable_function(5);
+    check("vf arb output burst 4", 64'(1) << arb_feat[5].ab, 4);
+    check("vf arb output hpw", 64'(arb_feat[5].hpw), 'h04);
+    check("vf coalescing output", 64'(coalesce[5]), 64'h0303);
+    check("no power request at a vf enable", 64'(host_requests.size()), 0);
+    expect_feature("vf arb sel 0", 0, 5, 'h01, 0, 0, 0);
+    expect_feature("vf ic sel 0", 0, 5, 'h08, 0, 0, 0);
+    expect_feature("vf hctm sel 0 is the device's", 0, 5, 'h10, 0, 0, 0);
+  endtask
+
+  // saved Interrupt Vector Configuration is valid per vector
+  task automatic test_ivc_saved_per_vector();
+    logic [31:0] word;
+    set_grant(2, 8, 2, 8, 2, 8, 4);
+    reg_write(block(2, FW_FEAT_IVC_DEFAULT), 32'h0001_0000);
+    model.ivc_default[2] = 1;
+    enable_function(2);
+    check("vectors 8 to 11 from the default", 64'(vector_cd[11:8]), 64'hF);
+
+    expect_feature("ivc save iv1 cd 0", 1, 2, 'h09, 0, 1, 32'h0000_0001);
+    check("ivc save event vector", 64'(events[$].arg1), 9);
+    expect_feature("ivc sel 2 iv 1", 0, 2, 'h09, 2, 0, 32'h0000_0001);
+    check("ivc sel 2 iv 1 is the saved cd 0", 64'(rsp.dw0), 64'h0000_0001);
+    expect_feature("ivc sel 2 iv 2", 0, 2, 'h09, 2, 0, 32'h0000_0002);
+    check("ivc sel 2 iv 2 is the default cd 1", 64'(rsp.dw0), 64'h0001_0002);
+    expect_feature("ivc sel 2 iv 0", 0, 2, 'h09, 2, 0, 32'h0000_0000);
+    expect_feature("ivc sel 2 iv 3", 0, 2, 'h09, 2, 0, 32'h0000_0003);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE), word);
+    check("saved-valid bitmap holds vector 9", 64'(word), 64'h0000_0200);
+    reg_read(block(2, FW_FEAT_SAVED_VALID), word);
+    check("reserved ivc bit of the saved-valid word", 64'(word[9]), 0);
+
+    expect_feature("ivc set iv 2 cd 0", 1, 2, 'h09, 0, 0, 32'h0000_0002);
+    expect_feature("ivc set iv 3 cd 0", 1, 2, 'h09, 0, 0, 32'h0000_0003);
+    clear_function(2);
+    check("vectors after a reset", 64'(vector_cd[11:8]), 64'b1101);
+    for (int iv = 0; iv < 4; iv++) begin
+      expect_feature($sformatf("ivc sel 0 iv %0d after a reset", iv), 0, 2, 'h09, 0, 0, 32'(iv));
+    end
+    check("ivc sel 0 iv 3 is the default cd 1", 64'(rsp.dw0), 64'h0001_0003);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE), word);
+    check("saved-valid bitmap kept over a reset", 64'(word), 64'h0000_0200);
+
+    // the per-function bit is reserved
+    reg_write(block(2, FW_FEAT_SAVED_VALID), 32'h0000_0200);
+    reg_read(block(2, FW_FEAT_SAVED_VALID), word);
+    check("write of the reserved ivc bit ignored", 64'(word), 0);
+    expect_feature("ivc sel 2 iv 2 still the default", 0, 2, 'h09, 2, 0, 32'h0000_0002);
+
+    // firmware restores vector 10 as saved with cd 0
+    write_ivc_saved(0, 32'h0000_0000);
+    write_ivc_saved_valid(0, 32'h0000_0600);
+    expect_feature("ivc sel 2 iv 2 after a firmware write", 0, 2, 'h09, 2, 0, 32'h0000_0002);
+    check("ivc sel 2 iv 2 is the saved cd 0", 64'(rsp.dw0), 64'h0000_0002);
+    expect_feature("ivc set iv 2 cd 1", 1, 2, 'h09, 0, 0, 32'h0001_0002);
+    clear_function(2);
+    check("vectors after a second reset", 64'(vector_cd[11:8]), 64'b1001);
+    for (int iv = 0; iv < 4; iv++) begin
+      expect_feature($sformatf("ivc sel 0 iv %0d after a second reset", iv), 0, 2, 'h09, 0, 0,
+                     32'(iv));
+    end
+
+    // the bitmap covers 272 vectors in 9 dwords
+    write_ivc_saved_valid(8, 32'hFFFF_FFFF);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE) + 32, word);
+    check("last bitmap dword holds vectors 256 to 271", 64'(word), 64'h0000_FFFF);
+    reg_write(int'(FW_FEAT_IVC_SAVED_VALID_BASE) + 36, 32'hFFFF_FFFF);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE) + 36, word);
+    check("dword past the bitmap reads 0", 64'(word), 0);
+    reg_read(int'(FW_FEAT_IVC_SAVED_BASE) + 32, word);
+    check("saved cd bits untouched by the bitmap", 64'(word), 0);
+
+    // only a power-on reset clears the bitmap
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE), word);
+    check("bitmap dword 0 after reset", 64'(word), 0);
+    reg_read(int'(FW_FEAT_IVC_SAVED_VALID_BASE) + 32, word);
+    check("bitmap dword 8 after reset", 64'(word), 0);
   endtask
 
   // random requests against the model
@@ -464,21 +646,18 @@ module tb_hal_features;
     set_grant(2, 1, 1, 1, 1, 20, 5);
     set_grant(3, 2, 1, 2, 1, 25, 3);
     set_grant(4, 3, 1, 3, 1, 28, 2);
-    reg_write(block(1, FW_FEAT_SAVED_VALID), 32'h0000_0200);
-    reg_write(block(3, FW_FEAT_SAVED_VALID), 32'h0000_0200);
-    model.saved_valid[1]['h09] = 1;
-    model.saved_valid[3]['h09] = 1;
+    // vectors 16 to 19 of function 1 and 25 to 27 of function 3 are saved
+    write_ivc_saved_valid(0, 32'h0E0F_0000);
     reg_write(block(2, FW_FEAT_IVC_DEFAULT), 32'h0001_0000);
     model.ivc_default[2] = 1;
     saved_word = 32'h0A05_0000;
-    reg_write(int'(FW_FEAT_IVC_SAVED_BASE), saved_word);
-    for (int v = 0; v < 32; v++) model.ivc_saved[v] = saved_word[v];
+    write_ivc_saved(0, saved_word);
 
     // current bits set against what each function reloads
     for (int f = 1; f <= 4; f++) begin
       for (int iv = 0; iv < model.vec_count[f]; iv++) begin
         int v = model.vec_base[f] + iv;
-        bit reload = model.saved_valid[f]['h09] ? model.ivc_saved[v] : model.ivc_default[f];
+        bit reload = model.ivc_saved_valid[v] ? model.ivc_saved[v] : model.ivc_default[f];
         expect_feature($sformatf("ivc set fn %0d iv %0d", f, iv), 1, f, 'h09, 0, 0, {
                        15'b0, !reload, 16'(iv)});
       end
@@ -589,6 +768,8 @@ module tb_hal_features;
     vwc_present = 1'b0;
     npss = '0;
     fn_clear = '0;
+    enable_valid = 1'b0;
+    enable_fn = '0;
     device_ps = '0;
     hmb_attr = '0;
     evt_ready = 1'b1;
@@ -610,6 +791,8 @@ module tb_hal_features;
         test_random();
       end
       "restore_many": test_restore_many();
+      "power_up_load": test_power_up_load();
+      "ivc_saved_per_vector": test_ivc_saved_per_vector();
       "hmb": test_hmb();
       "set_meets_fw_write": test_set_meets_fw_write();
       default: $fatal(1, "unknown test %s", test_name);
