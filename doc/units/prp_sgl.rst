@@ -135,8 +135,8 @@ every entry stored, or SGL blocks cover the transfer        dispatched on ``disp
 metadata descriptor of another type or subtype              SGL Descriptor Type Invalid (11h)
 metadata descriptor shorter than (NLB + 1) x 8 bytes        Metadata SGL Length Invalid (10h)
 metadata descriptor read answered with an error             Data Transfer Error (04h)
-PRP2 or a chain pointer not 8-byte aligned                  Invalid PRP Offset (13h)
-data entry with a nonzero page offset                       Invalid PRP Offset (13h)
+PRP2 not 8-byte aligned                                     Invalid PRP Offset (13h)
+data entry or chain pointer with a nonzero page offset      Invalid PRP Offset (13h)
 list entries needed exceed 32                               Invalid Field (02h)
 list read answered with ``DMA_ERROR`` or ``DMA_RETIRED``    Data Transfer Error (04h)
 first descriptor not a Segment or Last Segment              SGL Descriptor Type Invalid (11h)
@@ -359,7 +359,9 @@ and the chunk's last row in the cycle after the chunk is cut, so no sum from
 the moved count lies in front of the staging rotation. From the host, bytes
 are assembled into whole rows with a shift registered ahead of the first
 beat, and the last partial row of a move
-is written with zeros after its last byte. ``move_done`` reports an error for a PRP offset error or any
+is written with zeros after its last byte. ``move_done`` reports an error
+when PRP2 used as a list is not 8-byte aligned, when PRP2 used as a page, a
+list entry or a chain pointer has a nonzero page offset, and for any
 ``DMA_ERROR`` or ``DMA_RETIRED``. The move stops after the chunk that saw the
 error, once its writes are answered.
 
@@ -402,6 +404,10 @@ dr10            five 4 KiB reads at PRP1 offset 100h with 512-byte packets
 abort           aborts in mid-write, then a 128 KiB write on the recovered credits
 poison          read errors (poison, ``data_err``) and write errors
 walk_errors     PRP offset, chain alignment, list read error, PRP2 alignment
+chain_offset    128 KiB lists whose first page holds n - 1 data entries (n = 1
+                to 8, up to 6 with 16 KiB pages) and then a chain pointer at
+                page offset 8k (k = 0 to 16), with 4, 8 and 16 KiB pages. Only
+                the list bytes that the rules let the walker read are readable.
 sgl             24 random multi-segment SGLs, five SGL error cases, and segment,
                 last segment and first descriptors of subtypes 1h and 2h
 meta            metadata descriptors ahead of single data blocks and walked
@@ -411,6 +417,9 @@ meta            metadata descriptors ahead of single data blocks and walked
                 reverse, SGLs with metadata but without ``meta_walk``, and one
                 slot for a function whose single blocks must not hold it
 admin           moves to and from the host across PRP1, PRP2 pages and lists
+admin_chain     moves in the page of a list's one data entry and in the page
+                behind its chain pointer at page offset 8k (k = 0 to 16), 4 and
+                16 KiB pages, both directions
 quota           one slot for one function and a minimum for another
 slot_release    walked reads that the back end ends after some packets or whose
                 data is dropped whole, first with one slot for their function

@@ -120,10 +120,11 @@ module hal_admin_mover
   logic [XFER_LEN_W-1:0] entry_index_q;
   haddr_t entry_addr_q;
   logic [63:0] entry;
-  logic [PAGE_W-1:0] entry_page_left;
+  logic entry_misaligned;
 
+  // a chain pointer, like a data entry, must have page offset 0
   assign entry = rd_beat_i.data[32'(entry_addr_q[LANE_W-1:3])*64+:64];
-  assign entry_page_left = (page - (entry[PAGE_W-1:0] & page_mask)) >> 3;
+  assign entry_misaligned = (entry[PAGE_W-1:0] & page_mask) != '0;
 
   // chunk
   haddr_t chunk_addr_q;
@@ -400,9 +401,9 @@ module hal_admin_mover
               list_addr_q <= entry;
               list_index_q <= list_index_q - XFER_LEN_W'(page_left_q - PAGE_W'(1));
               list_left_q <= list_left_q - XFER_LEN_W'(page_left_q - PAGE_W'(1));
-              page_left_q <= entry_page_left;
+              page_left_q <= page >> EntryShift;
               state_q <= MoveListStep;
-              if (entry[2:0] != '0) begin
+              if (entry_misaligned) begin
                 error_q <= 1'b1;
                 state_q <= MoveFinish;
               end
@@ -411,7 +412,7 @@ module hal_admin_mover
               cache_index_q <= page_index;
               cache_entry_q <= entry;
               state_q <= MovePlan;
-              if ((entry[PAGE_W-1:0] & page_mask) != '0) begin
+              if (entry_misaligned) begin
                 error_q <= 1'b1;
                 state_q <= MoveFinish;
               end

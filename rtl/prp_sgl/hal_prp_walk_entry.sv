@@ -28,7 +28,8 @@ module hal_prp_walk_entry
   always_comb begin
     logic [PAGE_W-1:0] page;
     logic [PAGE_W-1:0] entry_page_offset;
-    logic [PAGE_W-1:0] new_page_entries;
+    logic [PAGE_W-1:0] page_entries;
+    logic chain;
     logic [SEG_NUM_W:0] region_entries;
     seg_len_t block_length;
     logic covers;
@@ -40,7 +41,8 @@ module hal_prp_walk_entry
     store_seg_o = '0;
     page = page_bytes(walk_i.mps);
     entry_page_offset = PAGE_W'(prp_entry_i) & (page - PAGE_W'(1));
-    new_page_entries = (page - entry_page_offset) >> 3;
+    page_entries = page >> 3;
+    chain = walk_i.entries_left > (SEG_NUM_W + 1)'(1) && walk_i.page_entries_left == PAGE_W'(1);
     region_entries = '0;
     block_length = '0;
     covers = 1'b0;
@@ -64,19 +66,15 @@ module hal_prp_walk_entry
         walk_o.meta_addr  = descriptor_i.address;
       end
     end else if (!sgl) begin
-      if (walk_i.entries_left > (SEG_NUM_W + 1)'(1) && walk_i.page_entries_left == PAGE_W'(1)) begin
-        // chain to the next list page
-        if (prp_entry_i[2:0] != '0) begin
-          walk_o.error = SC_PRP_OFFSET_INVALID;
-        end else begin
-          region_entries = (PAGE_W'(walk_i.entries_left) < new_page_entries) ?
-              walk_i.entries_left : (SEG_NUM_W + 1)'(new_page_entries);
-          walk_o.read_addr = prp_entry_i;
-          walk_o.read_left = 32'(region_entries) << 3;
-          walk_o.page_entries_left = new_page_entries;
-        end
-      end else if (entry_page_offset != '0) begin
+      // a chain pointer starts a page like a data entry
+      if (entry_page_offset != '0) begin
         walk_o.error = SC_PRP_OFFSET_INVALID;
+      end else if (chain) begin
+        region_entries = (PAGE_W'(walk_i.entries_left) < page_entries) ?
+            walk_i.entries_left : (SEG_NUM_W + 1)'(page_entries);
+        walk_o.read_addr = prp_entry_i;
+        walk_o.read_left = 32'(region_entries) << 3;
+        walk_o.page_entries_left = page_entries;
       end else begin
         store_o = 1'b1;
         store_seg_o.addr = prp_entry_i;

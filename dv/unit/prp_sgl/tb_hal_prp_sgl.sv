@@ -723,7 +723,7 @@ module tb_hal_prp_sgl;
         mark_list(entry, 8);
         if (entry % page == page - 8 && needed > 1) begin
           longint unsigned next;
-          next = alloc_pages(1, mps) + 8 * $urandom_range(3);
+          next = alloc_pages(1, mps);
           put_qword(entry, next);
           entry = next;
         end else begin
@@ -1152,6 +1152,78 @@ module tb_hal_prp_sgl;
     drain();
   endtask
 
+  // A list whose first page holds n - 1 data entries and then the chain
+  // pointer, at offset 8k of the next list page. Only the entries that the
+  // rules let a walk read are list bytes, so a read at a misaligned chain
+  // pointer fails the access check.
+  function automatic hal_ctx_data_t chain_buffer(int fn, bit write, int length, int mps, int n,
+                                                 int k);
+    hal_ctx_data_t   c;
+    longint unsigned page;
+    longint unsigned next;
+    int needed;
+    c = '0;
+    page = page_size(mps);
+    c.fn = fn_t'(fn);
+    c.dir = write ? DIR_H2D : DIR_D2H;
+    c.mps = 4'(mps);
+    c.length = XFER_LEN_W'(length);
+    c.form = FORM_PRP_LIST;
+    c.dptr1 = alloc_pages(1, mps);
+    c.dptr2 = alloc_pages(1, mps) + page - 8 * n;
+    needed = int'((length - page + page - 1) / page);
+    mark_list(c.dptr2, 8 * n);
+    for (int i = 0; i < n - 1; i++) put_qword(c.dptr2 + 8 * i, alloc_pages(1, mps));
+    next = alloc_pages(1, mps) + 8 * k;
+    put_qword(c.dptr2 + 8 * (n - 1), next);
+    for (int i = n - 1; i < needed; i++) begin
+      put_qword(next, alloc_pages(1, mps));
+      if (k == 0) mark_list(next, 8);
+      next += 8;
+    end
+    return c;
+  endfunction
+
+  // 128 KiB transfers whose chain pointer has page offset 8k, at page sizes
+  // of 4, 8 and 16 KiB; k = 0 is the good chain
+  task automatic chain_offset_test();
+    int count;
+    count = 0;
+    for (int mps = 0; mps <= 2; mps++) begin
+      int needed;
+      needed = int'(MDTS_BYTES / page_size(mps)) - 1;
+      for (int n = 1; n <= 8 && n < needed; n++) begin
+        for (int k = 0; k <= 16; k++) begin
+          launch(chain_buffer(count % NUM_FN, count % 2, MDTS_BYTES, mps, n, k));
+          count++;
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // Firmware moves of a 4-page command whose list holds one data entry and
+  // then the chain pointer at page offset 8k. The move in the data entry's
+  // page passes, the move in the page behind the chain fails without
+  // reading it.
+  task automatic admin_chain_test();
+    int tag;
+    tag = 950;
+    for (int mps = 0; mps <= 2; mps += 2) begin
+      for (int k = 0; k <= 16; k++) begin
+        for (int to_host = 0; to_host <= 1; to_host++) begin
+          hal_ctx_data_t c;
+          int page;
+          page = int'(page_size(mps));
+          c = chain_buffer(0, !to_host, 4 * page, mps, 2, k);
+          admin_move_ctx(tag, c, page, 4096, $urandom_range(63));
+          admin_move_ctx(tag, c, 2 * page, 4096, $urandom_range(63));
+          tag++;
+        end
+      end
+    end
+  endtask
+
   task automatic sgl_test();
     hal_ctx_data_t c;
     for (int i = 0; i < 24; i++) begin
@@ -1301,17 +1373,23 @@ module tb_hal_prp_sgl;
     quota[13].seg_max = 7'(NUM_SEG_SLOTS);
   endtask
 
-  task automatic admin_move(int tag, bit to_host, int total, int cmd_offset, int length,
-                            int buf_row, int prp1_offset, int list_offset);
-    hal_ctx_data_t c;
+  // A move of length bytes from cmd_offset of the command's data. The move
+  // must fail when the reference rules end the list before its last byte,
+  // and such a move that starts beyond the good part must touch no data.
+  task automatic admin_move_ctx(int tag, hal_ctx_data_t c, int cmd_offset, int length,
+                                int buf_row);
     tb_seg_t found[$];
     bit list_error;
+    bit to_host;
+    bit expect_error;
+    int status;
+    int covered;
     longint unsigned addr_of[int];
     int offset;
     logic [HOST_DATA_W-1:0] expected_rows[64];
-    c = prp_buffer(0, !to_host, total, 0, prp1_offset, list_offset);
+    to_host = c.dir == DIR_D2H;
     ctx_mem[tag] = c;
-    void'(build_prp(c, found, list_error));
+    status = build_prp(c, found, list_error);
     offset = 0;
     foreach (found[s]) begin
       for (int unsigned b = 0; b < found[s].length; b++) begin
@@ -1319,18 +1397,22 @@ module tb_hal_prp_sgl;
         offset++;
       end
     end
+    covered = offset;
+    expect_error = status != 0 && cmd_offset + length > covered;
     for (int r = 0; r < 64; r++) begin
       for (int l = 0; l < 64; l++) buf_mem[r][l*8+:8] = $urandom;
       expected_rows[r] = buf_mem[r];
     end
-    for (int i = 0; i < length; i++) begin
-      admin_bytes[addr_of[cmd_offset+i]] = 1;
-      if (!to_host) host_mem[addr_of[cmd_offset+i]] = byte'($urandom);
+    if (!expect_error) begin
+      for (int i = 0; i < length; i++) begin
+        admin_bytes[addr_of[cmd_offset+i]] = 1;
+        if (!to_host) host_mem[addr_of[cmd_offset+i]] = byte'($urandom);
+      end
     end
     move_req.tag = tag_t'(tag);
     move_req.dir = to_host ? MOVE_TO_HOST : MOVE_FROM_HOST;
     move_req.buffer = MOVE_BUF_MAILBOX;
-    move_req.total = XFER_LEN_W'(total);
+    move_req.total = c.length;
     move_req.cmd_offset = XFER_OFF_W'(cmd_offset);
     move_req.length = 13'(length);
     move_req.buf_row = 6'(buf_row);
@@ -1340,22 +1422,41 @@ module tb_hal_prp_sgl;
     @(negedge clk);
     move_req_valid = 1'b0;
     while (!move_done_valid) @(negedge clk);
-    if (move_done_error) fail($sformatf("admin move %0d reported an error", tag));
-    for (int i = 0; i < length; i++) begin
-      int row;
-      row = (buf_row + i / 64) % 64;
-      if (to_host) begin
-        if (mem_byte(addr_of[cmd_offset+i]) != expected_rows[row][(i%64)*8+:8]) begin
-          fail($sformatf("admin move %0d host byte %0d", tag, i));
+    if (move_done_error != expect_error) begin
+      fail($sformatf("admin move %0d error %0d, expected %0d", tag, move_done_error, expect_error));
+    end
+    if (expect_error) begin
+      if (cmd_offset >= covered && !to_host) begin
+        for (int r = 0; r < 64; r++) begin
+          if (buf_mem[r] != expected_rows[r]) begin
+            fail($sformatf("admin move %0d wrote buffer row %0d after a list error", tag, r));
+            break;
+          end
+        end
+      end
+    end else begin
+      for (int i = 0; i < length; i++) begin
+        int row;
+        row = (buf_row + i / 64) % 64;
+        if (to_host) begin
+          if (mem_byte(addr_of[cmd_offset+i]) != expected_rows[row][(i%64)*8+:8]) begin
+            fail($sformatf("admin move %0d host byte %0d", tag, i));
+            break;
+          end
+        end else if (buf_mem[row][(i%64)*8+:8] != mem_byte(addr_of[cmd_offset+i])) begin
+          fail($sformatf("admin move %0d buffer byte %0d", tag, i));
           break;
         end
-      end else if (buf_mem[row][(i%64)*8+:8] != mem_byte(addr_of[cmd_offset+i])) begin
-        fail($sformatf("admin move %0d buffer byte %0d", tag, i));
-        break;
       end
+      for (int i = 0; i < length; i++) void'(admin_bytes.delete(addr_of[cmd_offset+i]));
     end
-    for (int i = 0; i < length; i++) void'(admin_bytes.delete(addr_of[cmd_offset+i]));
     @(posedge clk);
+  endtask
+
+  task automatic admin_move(int tag, bit to_host, int total, int cmd_offset, int length,
+                            int buf_row, int prp1_offset, int list_offset);
+    admin_move_ctx(tag, prp_buffer(0, !to_host, total, 0, prp1_offset, list_offset), cmd_offset,
+                   length, buf_row);
   endtask
 
   task automatic admin_test();
@@ -1711,9 +1812,11 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "abort") abort_test();
     if (test_name == "all" || test_name == "poison") poison_test();
     if (test_name == "all" || test_name == "walk_errors") walk_error_test();
+    if (test_name == "all" || test_name == "chain_offset") chain_offset_test();
     if (test_name == "all" || test_name == "sgl") sgl_test();
     if (test_name == "all" || test_name == "meta") meta_test();
     if (test_name == "all" || test_name == "admin") admin_test();
+    if (test_name == "all" || test_name == "admin_chain") admin_chain_test();
     if (test_name == "all" || test_name == "quota") quota_test();
     if (test_name == "all" || test_name == "slot_release") slot_release_test();
     if (test_name == "all" || test_name == "d2h_rate") d2h_rate_test();
@@ -1725,7 +1828,7 @@ module tb_hal_prp_sgl;
     if (test_name == "all" || test_name == "meta_d2h") meta_d2h_test();
 
     final_checks();
-    if (errors == 0 && (commands_done > 0 || test_name == "admin")) begin
+    if (errors == 0 && (commands_done > 0 || test_name == "admin" || test_name == "admin_chain")) begin
       $display("commands %0d, cycles %0d", commands_done, cycle);
       $display("TEST PASSED");
     end else begin

@@ -75,7 +75,8 @@ package tb_prp_sgl_pkg;
 
   // segments from the NVMe PRP rules: PRP1 up to its page end, then one page
   // in PRP2 or a list whose last entry in a page points to the next page
-  // when more entries remain
+  // when more entries remain. Only PRP1 and the list pointer in PRP2 may have
+  // a page offset.
   function automatic int build_prp(hal_ctx_data_t c, output tb_seg_t segs[$],
                                    output bit list_error);
     longint unsigned page;
@@ -105,7 +106,7 @@ package tb_prp_sgl_pkg;
       if (read_error_block.exists(entry_addr >> 9)) list_error = 1;
       entry = mem_qword(entry_addr);
       if (entry_addr % page == page - 8 && needed > 1) begin
-        if (entry % 8 != 0) return SC_PRP_OFFSET_INVALID;
+        if (entry % page != 0) return SC_PRP_OFFSET_INVALID;
         entry_addr = entry;
       end else begin
         if (entry % page != 0) return SC_PRP_OFFSET_INVALID;
