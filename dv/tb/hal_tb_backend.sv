@@ -94,6 +94,10 @@ module hal_tb_backend
   bit seen_slba[u64];
   // cdw13 of each completion accepted by the block, in order
   logic [31:0] cpl_order[$];
+  // with cpl_hold set, completions wait until a test releases them one at a
+  // time, by (namespace, slba) as error_key gives it
+  bit cpl_hold;
+  u64 cpl_release[$];
   // reclaim units: a unit starts with ru_size blocks and an EARUTR of
   // earutr_start, which falls by one every earutr_period cycles
   longint unsigned ru_size = 4096;
@@ -667,6 +671,8 @@ module hal_tb_backend
         automatic int found[$] = busy.find_first_index(x) with (x == tag);
         completions++;
         cpl_order.push_back(tags[tag].cmd.cdw13);
+        if (tags[tag].cmd.opcode inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES})
+          model.nodata_done(tags[tag].cmd);
         tags_busy--;
         finish_tag(tag);
         if (found.size() > 0) busy.delete(found[0]);
@@ -683,12 +689,15 @@ module hal_tb_backend
           automatic int t = busy[i];
           if (tags[t].state == TS_WAIT && tags[t].ready_cycle <= cycle) tags[t].state = TS_COMPLETE;
           if (tags[t].state == TS_COMPLETE && tags[t].ready_cycle <= cycle && t != send_tag &&
-              tags[t].ruh_pending == 0)
+              tags[t].ruh_pending == 0 &&
+              (!cpl_hold || (cpl_release.size() > 0 &&
+                             error_key(tags[t].ns, tags[t].cmd.slba) == cpl_release[0])))
             ready.push_back(t);
         end
         if (ready.size() > 0) begin
           automatic int tag = ready[$urandom_range(ready.size() - 1)];
           automatic hal_be_cpl_t cpl;
+          if (cpl_hold) void'(cpl_release.pop_front());
           cpl.tag = TAG_W'(tag);
           cpl.status = tags[tag].status;
           cpl.dw0 = be_dw0(tags[tag].cmd.opcode, {tags[tag].cmd.cdw11, tags[tag].cmd.cdw10});

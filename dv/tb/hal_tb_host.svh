@@ -654,6 +654,7 @@
       reg_write(fn, REG_ASQ_HI, asq[63:32]);
       reg_write(fn, REG_ACQ_LO, acq[31:0]);
       reg_write(fn, REG_ACQ_HI, acq[63:32]);
+      model.load_features(fn);
       reg_write(fn, REG_CC, (4 << 20) | (6 << 16) | (ams << 11) | (mps << 7) | 1);
       csts = 0;
       for (int i = 0; i < limit / 8 && !csts[0] && !csts[1]; i++) begin

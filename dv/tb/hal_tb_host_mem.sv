@@ -281,6 +281,7 @@ module hal_tb_host_mem
                               cqe.phase, phase));
     cq.slot_state[slot] = 1;
     cq.entries_posted++;
+    model.nodata_posted(cq.fn, cq.qid, int'(cqe.sqid), cqe.cid);
     if (ahead != 0) begin
       if (ahead < cq.entries / 2) cq.written_ahead[slot] = 1;
       return;

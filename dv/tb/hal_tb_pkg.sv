@@ -336,6 +336,10 @@ package hal_tb_pkg;
     longint unsigned fetch_cycle;
     longint unsigned done_cycle;
     longint unsigned done_order;
+    // place of a command without data in the order of back-end completions,
+    // 0 while unknown; excluded when an equal command may have taken it
+    longint unsigned be_done_seq;
+    bit be_seq_excluded;
     // expectation
     hal_status_t exp_status;
     bit exp_status_any;
@@ -470,6 +474,8 @@ package hal_tb_pkg;
     fn_cfg_t fc[NUM_FN];
     feat_set_t feat[NUM_FN];
     bit ivc_cd_cur[NUM_VECTORS];
+    bit ivc_cd_saved[NUM_VECTORS];
+    bit ivc_saved_valid[NUM_VECTORS];
     bit vwc_present;
     int npss;
     bit ps_nonop[NUM_PS];
@@ -481,6 +487,12 @@ package hal_tb_pkg;
     bit unknown[u64];
     bit numq_set[NUM_FN];
     bit cur_known[NUM_FN][256];
+    // commands without data of each function, equal open commands still owed
+    // a back-end completion, and the last completion posted on each cq
+    hal_tb_cmd nodata_open[NUM_FN][$];
+    int nodata_owed[NUM_FN][string];
+    longint unsigned nodata_seq;
+    longint unsigned nodata_last[int];
 
     function new();
       golden = new();
@@ -543,7 +555,7 @@ package hal_tb_pkg;
     endfunction
 
     // decode checks of an i/o command, in the specification's order, under
-    // one placement version; walk adds the sgl list walk
+    // one placement version; walk adds the prp or sgl list walk
     function hal_status_t io_check_at(int fn, int mps, hal_sqe_t s, hal_tb_fdp_ver ver, bit walk);
       logic [7:0] opc = s.cdw0.opc;
       int nsid = s.nsid;
@@ -553,6 +565,7 @@ package hal_tb_pkg;
       u64 page = u64'(4096) << mps;
       bit data_walk = 0;
       hal_sgl_desc_t walk_link;
+      int list_entries = 0;
       if (s.cdw0.fuse != 0) return status_generic(SC_INVALID_FIELD);
       if (!(opc inside {OPC_IO_FLUSH, OPC_IO_WRITE, OPC_IO_READ, OPC_IO_WRITE_ZEROES, OPC_IO_DSM,
                         OPC_IO_MGMT_RECV, OPC_IO_MGMT_SEND}))
@@ -607,6 +620,8 @@ package hal_tb_pkg;
           return status_generic(SC_PRP_OFFSET_INVALID);
         if (u64'(length) > first + page && s.dptr2[2:0] != 0)
           return status_generic(SC_PRP_OFFSET_INVALID);
+        if (walk && u64'(length) > first + page)
+          list_entries = int'((u64'(length) - first + page - 1) / page);
       end
       if (opc inside {OPC_IO_READ, OPC_IO_WRITE, OPC_IO_WRITE_ZEROES}) begin
         bit meta_host = moves_metadata(s);
@@ -626,6 +641,7 @@ package hal_tb_pkg;
         end
       end
       if (data_walk) return sgl_walk(walk_link, length);
+      if (list_entries > 0) return prp_walk(s.dptr2, list_entries, page);
       return STATUS_SUCCESS;
     endfunction
 
@@ -712,6 +728,23 @@ package hal_tb_pkg;
       if (cmd.pi_unknown && pi_type != 0) cmd.exp_status_any = 1;
     endfunction
 
+    // walk of a prp list from PRP2: the last slot of a list page points to
+    // the next list page while more than one entry is left, and every entry,
+    // that pointer included, must be page aligned. List read errors are left
+    // to the tests, because the walk may read past the failing entry.
+    function hal_status_t prp_walk(u64 slot, int count, u64 page);
+      while (count > 0) begin
+        u64 entry = {host_memory.get_dword(slot + 4), host_memory.get_dword(slot)};
+        if (entry % page != 0) return status_generic(SC_PRP_OFFSET_INVALID);
+        if ((slot + 8) % page == 0 && count > 1) slot = entry;
+        else begin
+          slot += 8;
+          count--;
+        end
+      end
+      return STATUS_SUCCESS;
+    endfunction
+
     // walk of an sgl list in host memory from a segment or last segment
     // descriptor: the first failure decides, and a short total fails at the end
     function hal_status_t sgl_walk(hal_sgl_desc_t link, int length);
@@ -779,8 +812,10 @@ package hal_tb_pkg;
       end
       if (fid == FID_INT_VECTOR_CFG) begin
         int vector = fc[fn].vec_base + int'(cdw11[15:0]);
-        dw0 = {15'b0, (sel == 0) ? ivc_cd_cur[vector] : 1'b0, cdw11[15:0]};
-        dw0_known = (sel == 0);
+        bit cd = ivc_cd_cur[vector];
+        if (sel == 1) cd = ivc_default(fn);
+        if (sel == 2) cd = ivc_saved_valid[vector] ? ivc_cd_saved[vector] : ivc_default(fn);
+        dw0 = {15'b0, cd, cdw11[15:0]};
         return;
       end
       case (sel)
@@ -854,7 +889,12 @@ package hal_tb_pkg;
         default: ;
       endcase
       if (fid == FID_INT_VECTOR_CFG) begin
-        ivc_cd_cur[fc[fn].vec_base + int'(cdw11[15:0])] = cdw11[16];
+        int vector = fc[fn].vec_base + int'(cdw11[15:0]);
+        ivc_cd_cur[vector] = cdw11[16];
+        if (sv) begin
+          ivc_cd_saved[vector] = cdw11[16];
+          ivc_saved_valid[vector] = 1;
+        end
       end else begin
         feat[fn].cur[fid] = cdw11 & field_mask(fid);
         cur_known[fn][fid] = 1;
@@ -866,15 +906,91 @@ package hal_tb_pkg;
       save_event = sv;
     endfunction
 
-    // controller reset or flr: current values reload from saved or default
-    function void reload_features(int fn);
+    // a default that firmware never wrote reads as zero
+    function bit ivc_default(int fn);
+      return feat[fn].dflt[FID_INT_VECTOR_CFG][16] === 1'b1;
+    endfunction
+
+    // current values load from saved or default when the host enables the
+    // function and at each controller reset or flr; function 0 carries the
+    // device-wide features, and each vector its own saved cd
+    function void load_features(int fn);
       foreach (feat[fn].cur[fid]) begin
-        if (!saveable(fid)) continue;
+        logic [31:0] value;
+        if (!saveable(fid) || fid == FID_INT_VECTOR_CFG) continue;
         if (device_wide(fid) && fn != 0) continue;
-        feat[fn].cur[fid] = feat[fn].saved_valid[fid] ? feat[fn].saved[fid] : feat[fn].dflt[fid];
-        cur_known[fn][fid] = 1;
+        value = feat[fn].saved_valid[fid] ? feat[fn].saved[fid] : feat[fn].dflt[fid];
+        feat[fn].cur[fid] = value;
+        cur_known[fn][fid] = !$isunknown(value);
       end
+      for (int v = fc[fn].vec_base; v < fc[fn].vec_base + fc[fn].vec_count; v++)
+        ivc_cd_cur[v] = ivc_saved_valid[v] ? ivc_cd_saved[v] : ivc_default(fn);
+    endfunction
+
+    function void reload_features(int fn);
+      load_features(fn);
       numq_set[fn] = 0;
+      nodata_open[fn].delete();
+      nodata_owed[fn].delete();
+      for (int q = 0; q < NUM_QUEUES; q++) nodata_last.delete((fn << 16) | q);
+    endfunction
+
+    // completion order of commands without data (Flush, Write Zeroes): their
+    // cq entries follow their back-end completions
+    function void nodata_expect(hal_tb_cmd cmd);
+      hal_tb_cmd kept[$];
+      if (!(cmd.sqe.cdw0.opc inside {OPC_IO_FLUSH, OPC_IO_WRITE_ZEROES}) || cmd.admin) return;
+      for (int i = 0; i < nodata_open[cmd.fn].size(); i++)
+        if (!nodata_open[cmd.fn][i].done && nodata_open[cmd.fn][i] != cmd)
+          kept.push_back(nodata_open[cmd.fn][i]);
+      kept.push_back(cmd);
+      nodata_open[cmd.fn] = kept;
+    endfunction
+
+    static function bit nodata_match(hal_tb_cmd cmd, hal_be_cmd_t b);
+      return cmd.sqe.cdw0.opc == b.opcode && cmd.sqe.nsid == b.nsid && cmd.sqe.cdw10 == b.cdw10 &&
+             cmd.sqe.cdw11 == b.cdw11 && cmd.sqe.cdw12 == b.cdw12 && cmd.sqe.cdw13 == b.cdw13 &&
+             cmd.sqe.cdw14 == b.cdw14 && cmd.sqe.cdw15 == b.cdw15;
+    endfunction
+
+    // A completion is given to the one open command with its fields. When
+    // equal commands are open, none of them can be told apart, so all are
+    // excluded and the completions still owed to them are counted.
+    function void nodata_done(hal_be_cmd_t b);
+      string key = $sformatf("%h %h %h %h %h %h %h %h", b.opcode, b.nsid, b.cdw10, b.cdw11,
+                             b.cdw12, b.cdw13, b.cdw14, b.cdw15);
+      int owed = nodata_owed[b.fn].exists(key) ? nodata_owed[b.fn][key] : 0;
+      hal_tb_cmd found[$];
+      for (int i = 0; i < nodata_open[b.fn].size(); i++) begin
+        hal_tb_cmd cmd = nodata_open[b.fn][i];
+        if (!cmd.done && cmd.be_done_seq == 0 && !cmd.be_seq_excluded && nodata_match(cmd, b))
+          found.push_back(cmd);
+      end
+      nodata_seq++;
+      if (found.size() == 1 && owed == 0) begin
+        found[0].be_done_seq = nodata_seq;
+        return;
+      end
+      if (found.size() + owed == 0) return;
+      foreach (found[i]) found[i].be_seq_excluded = 1;
+      nodata_owed[b.fn][key] = owed + found.size() - 1;
+    endfunction
+
+    function void nodata_posted(int fn, int cqid, int sqid, logic [15:0] cid);
+      int key = (fn << 16) | cqid;
+      for (int i = 0; i < nodata_open[fn].size(); i++) begin
+        hal_tb_cmd cmd = nodata_open[fn][i];
+        if (cmd.done || cmd.sqid != sqid || cmd.cid != cid) continue;
+        nodata_open[fn].delete(i);
+        if (cmd.be_done_seq == 0) return;
+        if (nodata_last.exists(key))
+          tb_check(cmd.be_done_seq > nodata_last[key],
+                   $sformatf("fn %0d cq %0d: %s (back-end completion %0d) posted after one completed later (%0d)",
+                             fn, cqid, cmd.describe(), cmd.be_done_seq, nodata_last[key]));
+        if (!nodata_last.exists(key) || cmd.be_done_seq > nodata_last[key])
+          nodata_last[key] = cmd.be_done_seq;
+        return;
+      end
     endfunction
 
     // media contents as the host has written them
@@ -944,6 +1060,7 @@ package hal_tb_pkg;
       cmd.fdp_status = cmd.exp_status;
       cmd.fdp_mps = mps;
       pi_predict(cmd);
+      nodata_expect(cmd);
     endfunction
 
     // the status a tracked command completed with narrows the versions it
