@@ -8,11 +8,12 @@ import sys
 # pins over their library limits, by kind and corner
 LIMITS = tuple(f"{kind}_{corner}" for corner in ("WC", "BC")
                for kind in ("max_slew", "max_capacitance", "max_fanout"))
+RESET = ("recovery_WC", "removal_WC", "recovery_BC", "removal_BC")
 KEYS = ("signal_nets", "unrouted_nets", "wiring_faults", "drc_violations", "cells",
         "cell_area", "macros", "macro_area", "die", "setup_WC", "hold_WC", "setup_BC",
-        "hold_BC") + LIMITS
+        "hold_BC") + RESET + LIMITS
 ZERO = ("unrouted_nets", "wiring_faults", "drc_violations") + LIMITS
-SLACKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
+SLACKS = ("setup_WC", "hold_WC", "setup_BC", "hold_BC") + RESET
 
 
 class CheckError(Exception):
@@ -92,7 +93,9 @@ def check(work):
     line = (f"{unit}: {int(values['cells'])} cells, {values['cell_area']:.1f} um2, "
             f"{int(values['macros'])} macros {values['macro_area']:.1f} um2, die {values['die']} um, "
             f"setup WC {values['setup_WC']:.1f} BC {values['setup_BC']:.1f}, "
-            f"hold WC {values['hold_WC']:.1f} BC {values['hold_BC']:.1f} ps, "
+            f"hold WC {values['hold_WC']:.1f} BC {values['hold_BC']:.1f}, "
+            f"recovery WC {values['recovery_WC']:.1f} BC {values['recovery_BC']:.1f}, "
+            f"removal WC {values['removal_WC']:.1f} BC {values['removal_BC']:.1f} ps, "
             f"{int(values['signal_nets'])} nets, {int(values['unrouted_nets'])} unrouted, "
             f"{int(values['drc_violations'])} DRC, "
             f"over slew, capacitance, fanout limits WC {limits(values, 'WC')} "

@@ -67,6 +67,21 @@ foreach corner {WC BC} {
   puts "pnr-report setup_$corner [format %.1f [worst_slack -max -corner $corner]]"
   puts "pnr-report hold_$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
+
+# Recovery and removal are the checks of the reset release at the
+# asynchronous clear and set pins. A unit without such a check prints none,
+# which the report check fails.
+set ::sta_recovery_removal_checks_enabled 1
+foreach corner {WC BC} {
+  foreach {check delay} {recovery max removal min} {
+    set slack none
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -corner $corner]
+    if {[llength $paths] > 0} {
+      set slack [format %.1f [expr {[[lindex $paths 0] slack] * 1e12}]]
+    }
+    puts "pnr-report ${check}_$corner $slack"
+  }
+}
 dict for {name count} [limit_counts final] {
   puts "pnr-report $name $count"
 }

@@ -10,13 +10,14 @@ import pnr
 import pnr_check
 
 SLACK_COLUMNS = {"setup_WC": "Setup WC", "hold_WC": "Hold WC", "setup_BC": "Setup BC",
-                 "hold_BC": "Hold BC"}
+                 "hold_BC": "Hold BC", "recovery_WC": "Recovery WC",
+                 "removal_WC": "Removal WC", "recovery_BC": "Recovery BC",
+                 "removal_BC": "Removal BC"}
 LIMIT_COLUMNS = {"max_slew_WC": "Slew WC", "max_capacitance_WC": "Cap WC",
                  "max_fanout_WC": "Fanout WC", "max_slew_BC": "Slew BC",
                  "max_capacitance_BC": "Cap BC", "max_fanout_BC": "Fanout BC"}
-COLUMNS = ("Unit", "Parameters", "Cells", "Macros", "Setup WC", "Hold WC", "Setup BC",
-           "Hold BC", "DRC") + tuple(LIMIT_COLUMNS.values()) + ("Equivalence", "RTL", "Target",
-                                                               "Result")
+COLUMNS = (("Unit", "Parameters", "Cells", "Macros") + tuple(SLACK_COLUMNS.values()) + ("DRC",)
+           + tuple(LIMIT_COLUMNS.values()) + ("Equivalence", "RTL", "Target", "Result"))
 
 
 def unit_row(unit, args, scratch):

@@ -35,7 +35,8 @@ SYNTH = python3 tools/synth.py --sdc $(SYNTH_SDC) --cell-libs $(SYNTH_CELL_LIBS)
 .PHONY: synth synth-units
 
 synth:
-	$(SYNTH) --out $(SYNTH_DIR)/top --threads $(SYNTH_THREADS) --jobs 1 $(TOP)=$(DESIGN_F)
+	$(SYNTH) --out $(SYNTH_DIR)/top --threads $(SYNTH_THREADS) --jobs 1 --untimed-reset $(TOP) -- \
+	  $(TOP)=$(DESIGN_F)
 
 synth-units:
 	$(SYNTH) --out $(SYNTH_DIR)/units --threads 2 --jobs $(SYNTH_JOBS) --timeout 1800 $(SYNTH_UNIT_RUNS)

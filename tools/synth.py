@@ -91,6 +91,29 @@ def parse_failing(lines):
     return blocks
 
 
+def parse_reset(lines, top, untimed):
+    """The worst path from rst_ni, which only the top named by --untimed-reset may lack."""
+    paths = []
+    empty = False
+    for line in lines:
+        if not line.strip() or NOTE.match(line):
+            continue
+        if line.strip() == "no path is found" and not paths:
+            empty = True
+            continue
+        match = FAILING.match(line)
+        if empty or not match:
+            raise RunError(f"reset path line not understood: {line.strip()}")
+        paths.append((match.group(1), float(match.group(2))))
+    if top in untimed:
+        if paths:
+            raise RunError(f"rst_ni of {top} is timed, to {paths[0][0]}")
+        return None
+    if len(paths) != 1:
+        raise RunError(f"rst_ni of {top} reaches no timed check")
+    return paths[0]
+
+
 def macro_usage(lines, macros):
     count = 0
     area = 0.0
@@ -158,7 +181,7 @@ def run_one(top, sources, args):
         raise RunError("no netlist written")
 
     found = sections(log_text)
-    for name in ("timing", "failing", "area", "end"):
+    for name in ("timing", "failing", "reset", "area", "end"):
         if name not in found:
             raise RunError(f"report section {name} missing, log {log_path}")
     with open(os.path.join(out_dir, "timing.rpt"), "w") as handle:
@@ -172,6 +195,7 @@ def run_one(top, sources, args):
     if len(areas) != 1:
         raise RunError(f"area report holds {len(areas)} chip area lines, expected 1")
     failing = parse_failing(found["failing"])
+    reset = parse_reset(found["reset"], top, args.untimed_reset)
     macros = {os.path.splitext(os.path.basename(lib))[0] for lib in args.macro_libs}
     macro_count, macro_area = macro_usage(found["area"], macros)
     worst = float(values["worst_slack"])
@@ -182,7 +206,7 @@ def run_one(top, sources, args):
     estimate = ESTIMATE.search(log_text)
     return {"top": top, "cells": int(values["cells"]), "area": areas[0], "slack": worst,
             "tns": float(values["total_negative_slack"]), "paths": paths,
-            "failing": failing, "macros": macro_count, "macro_area": macro_area,
+            "failing": failing, "reset": reset, "macros": macro_count, "macro_area": macro_area,
             "estimate": estimate.group(1) if estimate else "no layout estimate"}
 
 
@@ -196,6 +220,8 @@ def main():
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--untimed-reset", nargs="*", default=[],
+                        help="tops whose rst_ni is a false path")
     parser.add_argument("runs", nargs="+", help="TOP=SOURCE[,SOURCE..]")
     args = parser.parse_args()
 
@@ -241,6 +267,11 @@ def main():
                          f"{results[top]['estimate']}")
             lines.append(f"  macros {results[top]['macros']}, "
                          f"macro area {results[top]['macro_area']:.1f} um2")
+            reset = results[top]["reset"]
+            if reset is None:
+                lines.append("  rst_ni: false path, untimed")
+            else:
+                lines.append(f"  rst_ni: worst path to {reset[0]}, slack {reset[1]:.1f} ps")
             for path in results[top]["paths"]:
                 lines.append(f"  {path['slack']:9.1f} ps  depth {path['depth']:3}  "
                              f"{path['start']} -> {path['end']}")

@@ -66,6 +66,7 @@ set_design_rules -same_polarity
 # built here rather than left to layout, so that the netlist timing below holds
 # their delay.
 set_layout_estimate -figures {pin_trees 4}
+set ::env(DESIGN_NAME) $top
 read_sdc $sdc
 
 synthesize
@@ -78,6 +79,8 @@ puts "synth-section timing"
 report_checks -path_count 3 -as_given
 puts "synth-section failing"
 report_checks -path_count 100000 -slack_max 0 -format end -as_given
+puts "synth-section reset"
+report_checks -from [get_ports rst_ni] -path_count 1 -format end -as_given
 puts "synth-section area"
 report_cell_usage
 puts "synth-section end"
