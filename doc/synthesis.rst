@@ -40,31 +40,248 @@ File            Contents
 ``build/synth/*/summary.txt`` contains one line per run and its three worst
 paths. A target fails when a run does not finish cleanly, when an SDC command
 is not applied, when synthesis relaxes the clock, when a report is missing or
-cannot be parsed, or when the worst setup slack of any run is negative. Hold
-is not timed by synthesis. The minimum delays are for the router.
+cannot be parsed, or when the worst setup slack of any run is negative.
+Synthesis times setup and recovery, and ``summary.txt`` gives the worst path
+from ``rst_ni`` of each unit. A unit whose ``rst_ni`` reaches no timed check
+fails, and so does ``hal_top`` if its ``rst_ni`` is timed. Hold and removal
+are not timed by synthesis. The minimum delays are for the router.
 
 Constraints
 -----------
 
-``syn/constraints.sdc`` applies to the top and to every unit.
+``syn/constraints.sdc`` applies to the top and to every unit. It tells them
+apart by the design name, which synthesis and the layout flow both give in
+``DESIGN_NAME``. The ports of ``hal_top`` get the external delays that the
+interface specification states (Clock and reset), and so do the unit ports
+that are wired to them. Every other unit port is one end of a connection
+between two units.
 
-====================== =================== ===========================================
-Constraint             Value               Reason
-====================== =================== ===========================================
-clock ``clk_i``        2778 ps (360 MHz)   one clock for every port and unit
-input delay, maximum   833.4 ps            30% of the period for logic outside
-input delay, minimum   0 ps from the       the sending register sits on the same
-                       virtual clock       clock tree (see Layout)
-                       ``clk_sender``,
-                       240 ps late
-output delay, maximum  833.4 ps            30% of the period for logic outside
-output delay, minimum  0 ps                hold met with no delay outside
-false path             from ``rst_ni``     asynchronous, synchronized in ``hal_rst_sync``
-====================== =================== ===========================================
+Each such connection has one split time. The sending unit must deliver its
+output by the split, and the receiving unit starts its input there, so a
+path from a register of one unit to a register of the other never takes more
+than one period in the two unit runs together. A path through a unit from an
+input port to an output port must fit between the split of the input and
+that of the output, so a chain of such paths over several units is bounded
+by one period as well. A connection splits at 30% of the period unless it is
+listed below. The split is given once per connection, for the sender and for
+every receiver, and a port added to a listed connection must be added to its
+row.
 
-Note that a unit run times a path from an input port to an output port
-against 40% of the period. Inside ``hal_top`` most unit ports are driven or
-read by registers, so the unit results are pessimistic at the unit borders.
+======================== ====================== ==============================================
+Constraint               Value                  Reason
+======================== ====================== ==============================================
+clock ``clk_i``          2778 ps (360 MHz)      one clock for every port and unit
+``hal_top`` inputs       833.4 ps maximum,      the external delays of the interface
+                         0 ps minimum, from     specification
+                         ``clk_i``
+``hal_top`` outputs      833.4 ps maximum,      the same
+                         0 ps minimum
+unit ports wired to      as ``hal_top``         the same ports at the unit border
+``hal_top`` ports
+unit input, maximum      the split, from        the sender delivers by the split
+                         ``clk_unit``
+unit output, maximum     the period less the    the receiver starts at the split
+                         split, from
+                         ``clk_unit``
+``clk_unit`` latency     0 ps, 400 ps from the  an output keeps the time that the unit's own
+                         clock tree on          clock tree takes from it, and the receiving
+                                                input gives up the same (see Layout)
+unit input, minimum      0 ps from the virtual  the sending register sits on the same clock
+                         clock ``clk_sender``,  tree (see Layout)
+                         240 ps late
+unit input reached       0 ps from ``clk_i``    such an input can change as early as the
+from a ``hal_top`` input                        ``hal_top`` input
+through another unit
+unit output, minimum     0 ps                   hold met with no delay outside
+``rst_ni`` of a unit     a unit input at the    the output of the last register of
+                         default split,         ``hal_rst_sync``, timed with recovery and
+                         recovery and removal   removal at every asynchronous clear and set
+                         timed                  pin
+false path               from ``rst_ni`` of     asynchronous, reaches only the two registers
+                         ``hal_top``            of ``hal_rst_sync``
+======================== ====================== ==============================================
+
+Most unit outputs leave a register and most unit inputs end at one, and they
+meet the default split. The connections below are split elsewhere. The
+sender and receiver columns give the time that each side took in the
+synthesized unit netlists, from the clock to the output (or from the input
+that feeds the output through the unit, plus the delay through it) and from
+the input to the setup of the register that it reaches. They were measured
+with OpenROAD's timer outside the make targets, on the netlists of
+``make synth-units`` with the constraints before the splits and without
+wire loads, so they are lower than the figures of synthesis. Each split
+leaves both sides at least 50 ps beyond those figures, except the chain
+described below.
+
+====================== ===== ================================================== ===========================
+Signal                 Split Sender takes                                       Receiver takes
+====================== ===== ================================================== ===========================
+``adm_cpl_valid``      10%   126 ps in ``hal_admin``                            837 ps in ``hal_tag_ctx``
+``apst_rd_data``       10%   89 ps in ``hal_features``                          -
+``apst_wr_data``       50%   ``buf_wr_data_i`` + 21 ps in ``hal_admin``         92 ps in ``hal_features``
+``apst_wr_valid``      40%   ``buf_wr_valid_i`` + 32 ps in ``hal_admin``        667 ps in ``hal_features``
+``aq_cfg_valid``       35%   784 ps in ``hal_ctrl``                             446 ps in ``hal_qstate``
+``aq_cfg``             40%   1037 ps in ``hal_ctrl``                            60 ps in ``hal_qstate``
+``arb_sq_rd_state``    45%   1156 ps in ``hal_qstate``                          1252 ps in ``hal_arb``
+``be_ctx_rd_tag``      60%   1514 ps in ``hal_be_port``                         225 ps in ``hal_tag_ctx``
+``be_ctx_rd_valid``    50%   1224 ps in ``hal_be_port``                         238 ps in ``hal_tag_ctx``
+``be_data_err_valid``  50%   ``pcie_bme_i`` + 494 ps in ``hal_be_port``         451 ps in ``hal_tag_ctx``
+``be_rd_beat_ready``   40%   ``d2h_ready_i`` + 180 ps in ``hal_pi``             271 ps in ``hal_be_port``
+``be_wr_beat_ready``   15%   247 ps in ``hal_be_port``                          1140 ps in ``hal_pi``
+``buf_rd_row``         20%   426 ps in ``hal_prp_sgl``                          206 ps in ``hal_admin``
+``buf_wr_data``        45%   1115 ps in ``hal_prp_sgl``                         116 ps in ``hal_admin``
+``buf_wr_row``         20%   412 ps in ``hal_prp_sgl``                          206 ps in ``hal_admin``
+``buf_wr_valid``       35%   881 ps in ``hal_prp_sgl``                          710 ps in ``hal_admin``
+``chunker_beat_valid`` 10%   142 ps in ``hal_pi``                               826 ps in ``hal_prp_sgl``
+``chunker_beat``       10%   92 ps in ``hal_pi``                                1174 ps in ``hal_prp_sgl``
+``cpl_ctx_rd_tag``     65%   ``pcie_bme_i`` + 788 ps in ``hal_cq``              150 ps in ``hal_tag_ctx``
+``cpl_ctx_rd_valid``   55%   ``pcie_bme_i`` + 520 ps in ``hal_cq``              162 ps in ``hal_tag_ctx``
+``cpl_ctx``            20%   389 ps in ``hal_tag_ctx``                          60 ps in ``hal_cq``
+``cpl_ready``          45%   ``pcie_bme_i`` + 342 ps in ``hal_cq``              185 ps in ``hal_tag_ctx``
+``cpl_valid``          10%   125 ps in ``hal_tag_ctx``                          698 ps in ``hal_cq``
+``cpl``                15%   271 ps in ``hal_tag_ctx``                          312 ps in ``hal_cq``
+``d2h_ctx_rd_valid``   35%   ``rd_beat_i`` + 569 ps in ``hal_prp_sgl``          227 ps in ``hal_tag_ctx``
+``data_dec_valid``     60%   ``d2h_wr_req_ready_i`` + 117 ps in ``hal_prp_sgl`` 1109 ps in ``hal_tag_ctx``
+``data_inc_valid``     45%   ``pcie_bme_i`` + 243 ps in ``hal_be_port``         1167 ps in ``hal_tag_ctx``
+``dec_cpl_valid``      10%   148 ps in ``hal_decode``                           907 ps in ``hal_tag_ctx``
+``dec_disp_valid``     10%   151 ps in ``hal_decode``                           1244 ps in ``hal_be_port``
+``dma_rd_beat_ready``  60%   ``hmb_rdata_ready_i`` + 683 ps in ``hal_hmb``      760 ps in ``hal_dma``
+``dma_rd_beat_valid``  10%   200 ps in ``hal_dma``                              1207 ps in ``hal_hmb``
+``dma_rd_beat``        25%   601 ps in ``hal_dma``                              860 ps in ``hal_prp_sgl``
+``dma_rd_req_ready``   50%   ``rd_req_valid_i`` + 482 ps in ``hal_dma``         1154 ps in ``hal_prp_sgl``
+``dma_rd_req``         40%   939 ps in ``hal_hmb``                              928 ps in ``hal_dma``
+``dma_wr_beat_ready``  20%   433 ps in ``hal_dma``                              990 ps in ``hal_hmb``
+``dma_wr_beat_valid``  15%   344 ps in ``hal_prp_sgl``                          1077 ps in ``hal_dma``
+``dma_wr_beat``        50%   1238 ps in ``hal_prp_sgl``                         279 ps in ``hal_dma``
+``dma_wr_req_ready``   55%   ``wr_req_valid_i`` + 793 ps in ``hal_dma``         605 ps in ``hal_cq``
+``dma_wr_req_valid``   26%   ``fn_quiesce_i`` + 362 ps in ``hal_msix``          1246 ps in ``hal_dma``
+``dma_wr_req``         24%   488 ps in ``hal_prp_sgl``                          1290 ps in ``hal_dma``
+``dma_wr_rsp_valid``   40%   944 ps in ``hal_dma``                              538 ps in ``hal_cq``
+``dma_wr_rsp``         45%   1062 ps in ``hal_dma``                             804 ps in ``hal_msix``
+``evt_valid``          10%   222 ps in ``hal_fdp``                              789 ps in ``hal_admin``
+``fdp_cpl_ready``      35%   ``be_cpl_valid_i`` + 47 ps in ``hal_be_port``      347 ps in ``hal_fdp``
+``fdp_cpl_valid``      10%   196 ps in ``hal_fdp``                              563 ps in ``hal_be_port``
+``fdp_rd_ready``       35%   ``be_rd_tvalid_i`` + 63 ps in ``hal_be_port``      699 ps in ``hal_fdp``
+``fdp_rd_valid``       10%   101 ps in ``hal_fdp``                              1057 ps in ``hal_be_port``
+``fn_quiesce``         12%   310 ps in ``hal_ctrl``                             1334 ps in ``hal_sq_fetch``
+``meta_wr_ready``      10%   178 ps in ``hal_prp_sgl``                          1282 ps in ``hal_pi``
+``move_req_valid``     10%   185 ps in ``hal_admin``                            1104 ps in ``hal_prp_sgl``
+``move_req``           10%   123 ps in ``hal_admin``                            67 ps in ``hal_prp_sgl``
+``mover_done_valid``   40%   ``wr_beat_ready_i`` + 186 ps in ``hal_prp_sgl``    388 ps in ``hal_pi``
+``msix_bar_req``       5%    84 ps in ``hal_ctrl``                              1072 ps in ``hal_msix``
+``pick_ready``         10%   93 ps in ``hal_sq_fetch``                          711 ps in ``hal_arb``
+``pick_valid``         10%   143 ps in ``hal_arb``                              880 ps in ``hal_sq_fetch``
+``pick``               10%   114 ps in ``hal_arb``                              610 ps in ``hal_sq_fetch``
+``ps_nonop``           10%   107 ps in ``hal_admin``                            551 ps in ``hal_power``
+``qop_ready``          45%   ``aq_cfg_valid_i`` + 143 ps in ``hal_qstate``      293 ps in ``hal_admin``
+``sq_ready``           10%   89 ps in ``hal_qstate``                            1336 ps in ``hal_arb``
+``sqe_valid``          10%   161 ps in ``hal_sq_fetch``                         478 ps in ``hal_decode``
+``sqhd_rd_head``       40%   1036 ps in ``hal_qstate``                          71 ps in ``hal_cq``
+``tag_valid``          15%   253 ps in ``hal_tag_ctx``                          452 ps in ``hal_decode``
+``walk_cpl_valid``     10%   139 ps in ``hal_prp_sgl``                          820 ps in ``hal_tag_ctx``
+``walk_ctx_rd_tag``    55%   1469 ps in ``hal_prp_sgl``                         246 ps in ``hal_tag_ctx``
+``walk_ctx_rd_valid``  35%   901 ps in ``hal_prp_sgl``                          259 ps in ``hal_tag_ctx``
+``walk_disp_valid``    10%   130 ps in ``hal_prp_sgl``                          1249 ps in ``hal_be_port``
+``wr_issue_valid``     58%   ``d2h_wr_req_ready_i`` + 24 ps in ``hal_prp_sgl``  1030 ps in ``hal_tag_ctx``
+====================== ===== ================================================== ===========================
+
+Every path from an input port to an output port of a unit, as the same
+measurement found it, is listed below with the splits of its two ends. The
+split of an input or output wired to a port of ``hal_top`` is the external
+one (30% for an input, 70% for an output).
+
+================ ======================= ======================= ========== =========== ============
+Unit             Input                   Output                  Delay (ps) Input split Output split
+================ ======================= ======================= ========== =========== ============
+``hal_admin``    ``buf_rd_row_i``        ``apst_rd_row_o``       21         20%         30%
+``hal_admin``    ``buf_wr_valid_i``      ``apst_wr_valid_o``     32         35%         40%
+``hal_admin``    ``buf_wr_row_i``        ``apst_wr_row_o``       21         20%         30%
+``hal_admin``    ``buf_wr_data_i``       ``apst_wr_data_o``      21         45%         50%
+``hal_admin``    ``apst_rd_data_i``      ``buf_rd_data_o``       49         10%         30%
+``hal_admin``    ``evt_valid_i``         ``evt_ready_o``         470        10%         30%
+``hal_arb``      ``sq_ready_i``          ``fn_has_ready_o``      29         10%         30%
+``hal_arb``      ``pick_ready_i``        ``commit_valid_o``      38         10%         30%
+``hal_be_port``  ``dec_disp_valid_i``    ``walk_disp_ready_o``   297        10%         30%
+``hal_be_port``  ``dec_disp_valid_i``    ``dec_disp_ready_o``    158        10%         30%
+``hal_be_port``  ``walk_disp_valid_i``   ``walk_disp_ready_o``   302        10%         30%
+``hal_be_port``  ``walk_disp_valid_i``   ``dec_disp_ready_o``    163        10%         30%
+``hal_be_port``  ``be_cpl_valid_i``      ``fdp_cpl_ready_o``     47         30%         35%
+``hal_be_port``  ``be_rd_tvalid_i``      ``fdp_rd_ready_o``      63         30%         35%
+``hal_be_port``  ``fdp_rd_valid_i``      ``be_rd_tready_o``      47         10%         70%
+``hal_be_port``  ``fdp_cpl_valid_i``     ``be_cpl_ready_o``      38         10%         70%
+``hal_be_port``  ``fn_quiesce_i``        ``ctx_rd_tag_o``        886        12%         60%
+``hal_be_port``  ``fn_quiesce_i``        ``ctx_rd_valid_o``      642        12%         50%
+``hal_be_port``  ``fn_quiesce_i``        ``data_err_valid_o``    458        12%         50%
+``hal_be_port``  ``fn_quiesce_i``        ``data_inc_valid_o``    259        12%         45%
+``hal_be_port``  ``pcie_bme_i``          ``data_err_valid_o``    494        30%         50%
+``hal_be_port``  ``pcie_bme_i``          ``data_inc_valid_o``    243        30%         45%
+``hal_cq``       ``cpl_valid_i``         ``ctx_rd_tag_o``        275        10%         65%
+``hal_cq``       ``cpl_valid_i``         ``ctx_rd_valid_o``      175        10%         55%
+``hal_cq``       ``cpl_i``               ``ctx_rd_tag_o``        125        15%         65%
+``hal_cq``       ``ctx_i``               ``cq_rd_idx_o``         21         20%         30%
+``hal_cq``       ``ctx_i``               ``sqhd_rd_sq_o``        21         20%         30%
+``hal_cq``       ``pcie_bme_i``          ``ctx_rd_tag_o``        788        30%         65%
+``hal_cq``       ``pcie_bme_i``          ``ctx_rd_valid_o``      520        30%         55%
+``hal_cq``       ``pcie_bme_i``          ``cpl_ready_o``         342        30%         45%
+``hal_cq``       ``fn_quiesce_i``        ``ctx_rd_tag_o``        787        12%         65%
+``hal_cq``       ``fn_quiesce_i``        ``ctx_rd_valid_o``      521        12%         55%
+``hal_cq``       ``fn_quiesce_i``        ``cpl_ready_o``         343        12%         45%
+``hal_decode``   ``sqe_valid_i``         ``tag_ready_o``         24         10%         30%
+``hal_decode``   ``tag_valid_i``         ``sqe_ready_o``         22         15%         30%
+``hal_dma``      ``rd_req_valid_i``      ``rd_req_ready_o``      482        30%         50%
+``hal_dma``      ``wr_req_valid_i``      ``wr_req_ready_o``      793        26%         55%
+``hal_dma``      ``wr_req_i``            ``wr_req_ready_o``      837        24%         55%
+``hal_dma``      ``wr_beat_valid_i``     ``wr_req_ready_o``      386        15%         55%
+``hal_dma``      ``pcie_bme_i``          ``wr_req_ready_o``      458        30%         55%
+``hal_dma``      ``fn_quiesce_i``        ``wr_req_ready_o``      449        12%         55%
+``hal_hmb``      ``hmb_rdata_ready_i``   ``rd_beat_ready_o``     683        30%         60%
+``hal_hmb``      ``rd_beat_valid_i``     ``rd_beat_ready_o``     711        10%         60%
+``hal_hmb``      ``wr_beat_ready_i``     ``hmb_req_ready_o``     607        20%         70%
+``hal_hmb``      ``reset_i``             ``hmb_req_ready_o``     615        12%         70%
+``hal_msix``     ``bar_req_i``           ``bar_req_ready_o``     50         5%          30%
+``hal_msix``     ``fn_quiesce_i``        ``wr_req_valid_o``      362        12%         26%
+``hal_pi``       ``h2d_ready_i``         ``h2d_ready_o``         50         15%         30%
+``hal_pi``       ``d2h_ready_i``         ``d2h_ready_o``         180        30%         40%
+``hal_pi``       ``meta_wr_ready_i``     ``d2h_ready_o``         171        10%         40%
+``hal_power``    ``ps_nonop_i``          ``pick_allow_o``        336        10%         30%
+``hal_power``    ``pick_held_i``         ``pick_allow_o``        58         10%         30%
+``hal_prp_sgl``  ``h2d_rd_beat_valid_i`` ``h2d_rd_beat_ready_o`` 297        10%         60%
+``hal_prp_sgl``  ``adm_rd_beat_valid_i`` ``buf_wr_valid_o``      153        10%         35%
+``hal_prp_sgl``  ``adm_rd_beat_valid_i`` ``adm_rd_beat_ready_o`` 144        10%         60%
+``hal_prp_sgl``  ``adm_rd_beat_i``       ``buf_wr_data_o``       398        25%         45%
+``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``data_dec_valid_o``    117        55%         60%
+``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``wr_issue_valid_o``    24         55%         58%
+``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_rd_beat_ready_o`` 255        30%         60%
+``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_done_valid_o``    186        30%         40%
+``hal_prp_sgl``  ``rd_beat_valid_i``     ``d2h_ctx_rd_valid_o``  242        10%         35%
+``hal_prp_sgl``  ``rd_beat_valid_i``     ``rd_beat_ready_o``     83         10%         30%
+``hal_prp_sgl``  ``rd_beat_i``           ``d2h_ctx_rd_valid_o``  569        10%         35%
+``hal_prp_sgl``  ``rd_beat_i``           ``rd_beat_ready_o``     430        10%         30%
+``hal_prp_sgl``  ``rd_beat_i``           ``d2h_ctx_rd_tag_o``    58         10%         30%
+``hal_prp_sgl``  ``move_req_valid_i``    ``walk_ctx_rd_valid_o`` 339        10%         35%
+``hal_prp_sgl``  ``move_req_valid_i``    ``walk_ctx_rd_tag_o``   258        10%         55%
+``hal_prp_sgl``  ``move_req_i``          ``walk_ctx_rd_tag_o``   36         10%         55%
+``hal_qstate``   ``aq_cfg_valid_i``      ``qop_ready_o``         143        35%         45%
+``hal_sq_fetch`` ``pick_valid_i``        ``fn_fetch_busy_o``     124        10%         30%
+``hal_sq_fetch`` ``pick_i``              ``fn_fetch_busy_o``     292        10%         30%
+``hal_tag_ctx``  ``dec_cpl_valid_i``     ``walk_cpl_ready_o``    389        10%         30%
+``hal_tag_ctx``  ``dec_cpl_valid_i``     ``adm_cpl_ready_o``     336        10%         30%
+``hal_tag_ctx``  ``adm_cpl_valid_i``     ``walk_cpl_ready_o``    303        10%         30%
+``hal_tag_ctx``  ``adm_cpl_valid_i``     ``adm_cpl_ready_o``     250        10%         30%
+``hal_tag_ctx``  ``walk_cpl_valid_i``    ``walk_cpl_ready_o``    303        10%         30%
+``hal_tag_ctx``  ``walk_cpl_valid_i``    ``adm_cpl_ready_o``     250        10%         30%
+================ ======================= ======================= ========== =========== ============
+
+The longest chain runs from the state of the function reset in ``hal_ctrl``
+(``fn_quiesce``) through the quiesce check of the MSI-X write request
+(``dma_wr_req_valid``), the room check and accept of the DMA write side
+(``dma_wr_req_ready``) and the write issue of the device-to-host chunker
+(``data_dec_valid`` and ``wr_issue_valid``) to the counters of the
+completion join in ``hal_tag_ctx``. Its parts add up to 2,691 ps by the
+measurement above, so its splits (12%, 26%, 55%, 60% and 58%) leave each
+unit less than 30 ps beyond that measurement. In ``make synth-units`` with
+these splits every unit of the chain met them, ``hal_tag_ctx`` with 85.2 ps
+from ``data_dec_valid_i`` into the join's data counters.
 
 Results
 -------
@@ -138,8 +355,8 @@ operation before it is decoded against the per-queue arrays and keeps
 ``fn_clear_i`` off the attach count adders. On the RTL before that change the
 same target gave 192,903 cells and 14.0 ps, from the unit input
 ``fn_clear_i`` to ``cq_attach_q`` (28 cells), and an earlier run missed the
-clock by 14.9 ps from ``qop_i`` to ``cq_attach_q``. A unit run times an input
-port against 70% of the period. ``make synth`` of the whole design has not
+clock by 14.9 ps from ``qop_i`` to ``cq_attach_q``, both with an input delay
+of 30% of the period on every input. ``make synth`` of the whole design has not
 been run on this change.
 
 The row of ``hal_features`` is from ``make synth-units`` with
@@ -184,9 +401,9 @@ and updates have their own round robin, with 13,079.4 um2. The same target
 on the RTL before that change gave 59,100 cells, 12,962.7 um2 and 129.0 ps
 on the same path, and on the RTL before flexible data placement 48,237
 cells, 11,537.0 um2 and 169.0 ps. Its worst path runs from a unit input port
-to a unit output port, which a unit run times against 40% of the period, so
-every register-to-register path of the unit, the send stage included, has
-at least that slack.
+to a unit output port, which the port constraints of that run timed against
+40% of the period, so every register-to-register path of the unit, the send
+stage included, has at least that slack.
 
 The row of ``hal_cq`` is from ``make synth-units`` with
 ``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
@@ -212,7 +429,7 @@ that 135,716 cells and 293.0 ps.
 
 The row of ``hal_sq_fetch`` is from the same run as that of ``hal_arb``, on
 the RTL that delivers blocks in turn over functions (9,850.5 um2). Its worst
-paths start at the ``fn_quiesce_i`` input port, which a unit run drives 30%
+paths start at the ``fn_quiesce_i`` input port, which that run drove 30%
 of the period late, and end in the issue stage. The run before, with
 ``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready,
 gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
@@ -343,9 +560,9 @@ on its own. The target is not part of CI, and it reads the netlist that
 ``make synth`` left in ``build/synth/top/hal_top/``.
 
 Every unit is run from the same two files: ``syn/config.mk``, which holds the
-flow's variables, and ``syn/constraints.sdc``, which is also the synthesis
-constraint file. The unit is named by ``DESIGN_NAME``, which selects its
-area's file list, its core utilization and its parameters. ``make pnr`` runs
+flow's variables and names the step scripts of ``syn/``, and
+``syn/constraints.sdc``, which is also the synthesis constraint file. The
+unit is named by ``DESIGN_NAME``, which selects its area's file list, its core utilization and its parameters. ``make pnr`` runs
 the units of ``PNR_UNITS`` (by default every unit, longest run first), two at
 a time with three threads each, then ``make pnr-report`` and the gate-level
 test. ``make pnr-units`` runs the layouts alone. Each run goes through these
@@ -360,7 +577,7 @@ folder.
    as blocks
 #. timing of the routed design with extracted parasitics at the WC corner
    (slow cells, 0.63 V, 100 C) and the BC corner (fast cells, 0.77 V, 25 C),
-   a count of signal nets without wires, a wiring check, a design rule
+   with the worst recovery and removal slack of each corner, a count of signal nets without wires, a wiring check, a design rule
    check of the routed design, and a count at each corner of the pins over
    their maximum slew, capacitance and fanout limits
 #. an equivalence check of the routed netlist against a reference written
@@ -370,27 +587,55 @@ folder.
    cannot be parsed
 
 A unit passes when every signal net is routed, the router and the final
-check report no design rule violation, setup and hold slack are not negative
-at either corner, no pin is over its maximum slew, capacitance or fanout
+check report no design rule violation, setup, hold, recovery and removal
+slack are not negative at either corner, no pin is over its maximum slew, capacitance or fanout
 limit at either corner, and the equivalence check ends with a proof. The
 limits are those of the cell and macro libraries of each corner. A limit
 count that is missing from the report, or a line of the timer's limit report
 that is neither a heading nor a failing pin, fails the unit.
 
-Inside ``hal_top`` every input of a unit is driven by a register of another
-unit on the same clock tree, so the minimum input delays count from the
-virtual clock ``clk_sender``. Its source latency is estimated as a tree
-insertion delay of 600 ps less 200 ps for skew between units, which is
-400 ps at WC, and 0.6 of that at BC (240 ps), because the tree at BC takes
-about 0.6 of its WC delay. The trees of the ``hal_dma`` and ``hal_tag_ctx``
-runs reached their registers 272 to 820 ps after the clock port at WC, and
-the ratio of their BC and WC arrival at the worst input ends was 0.59 to 0.60.
-The flow reads one constraint set for both corners, and a clock latency in
-the timer has no value per corner, so the BC value of 240 ps is used at both
-corners. Input hold at BC is then timed against the launch that the estimate
-gives, and input hold at WC against an earlier one than the chip has, which
-is pessimistic and can cost hold buffers at the inputs. Synthesis does not
-time hold, so the latency does not change its results.
+Inside ``hal_top`` every unit input that another unit drives comes from a
+register of that unit on the same clock tree, or through logic from such a
+register, so the minimum delays of these inputs count from the virtual clock
+``clk_sender``. Its source latency is estimated as a tree insertion delay of
+600 ps less 200 ps for skew between units, which is 400 ps at WC, and 0.6 of
+that at BC (240 ps), because the tree at BC takes about 0.6 of its WC delay.
+The trees of the ``hal_dma`` and ``hal_tag_ctx`` runs reached their
+registers 272 to 820 ps after the clock port at WC, and the ratio of their BC
+and WC arrival at the worst input ends was 0.59 to 0.60. The flow reads one
+constraint set for both corners, and a clock latency in the timer has no
+value per corner, so the BC value of 240 ps is used at both corners. Input
+hold at BC is then timed against the launch that the estimate gives, and
+input hold at WC against an earlier one than the chip has, which is
+pessimistic and can cost hold buffers at the inputs. A unit input that a
+``hal_top`` input reaches through another unit, and every input wired to a
+``hal_top`` input, can change with the external minimum delay of 0 ps after
+``clk_i`` and is timed so. Synthesis does not time hold, so the latencies do
+not change its results.
+
+The maximum delays between units count from the virtual clock ``clk_unit``.
+Before the clock tree it has no latency, as in synthesis. From the clock
+tree on it is 400 ps late, the WC estimate above (``PRE_CTS_TCL``). A unit
+output then keeps the time that its own tree takes from it, and a unit input
+gives up as much, which its own tree returns. Every unit gets the same
+latency, so the split of a connection still leaves the sender and receiver
+one period together.
+
+The reset of a unit is a single net from the ``rst_ni`` port to every
+asynchronous clear and set pin. Synthesis leaves it unbuffered. Before
+placement it is left out of timing (``PRE_FLOORPLAN_TCL`` and
+``PRE_GLOBAL_PLACE_TCL``), so that the floorplan and the timing-driven
+placement see data pins only. The repair after placement buffers it, and the
+timing repairs from the clock tree on meet recovery. Its minimum delay counts
+from ``clk_sender``, as for every unit input. The hold repairs of the flow
+leave the removal checks alone, so after each of the two hold repairs of
+``syn/`` (below) buffers are added in series at the ``rst_ni`` port until
+the worst removal slack of both corners is at least 30 ps after the clock
+tree and 20 ps after global routing, at most 40 of them. This delays the
+whole reset tree, against a recovery slack of most of the period. The log
+of the step gives the count (``reset removal:``).
+The report gives the worst recovery and removal slack of each corner, and a
+unit without a recovery or removal check fails.
 
 Flow settings that differ from the platform's defaults are listed below.
 
@@ -398,6 +643,10 @@ Flow settings that differ from the platform's defaults are listed below.
 Variable                    Value                    Reason
 =========================== ======================== ==============================================
 ``CORNERS``                 ``WC BC``                setup and hold at both corners
+``PRE_FLOORPLAN_TCL``,      ``data_pins.tcl``        recovery and removal are not timed before
+``PRE_GLOBAL_PLACE_TCL``                             the reset net is buffered
+``PRE_CTS_TCL``             ``unit_latency.tcl``     ``clk_unit`` 400 ps late from the clock tree
+                                                     on (see above)
 ``CORE_UTILIZATION``        20 to 40 %               units with many ports for their logic
                                                      get a larger die, so that every pin fits,
                                                      and ``hal_tag_ctx`` and ``hal_dma``
@@ -420,7 +669,8 @@ Variable                    Value                    Reason
                                                      ``hold_grt.tcl`` come after the flow's
                                                      own limit repair of that step, so slew
                                                      and capacitance are repaired once more
-                                                     behind them
+                                                     behind them. Both then repair removal
+                                                     at the reset pins (see above)
 ``SLEW_MARGIN``,            20 %                     the extracted detailed routes load a net
 ``CAP_MARGIN``                                       more than the estimate that a limit
                                                      repair works on, so every limit repair
@@ -536,8 +786,8 @@ detailed router out of the build machine's memory.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
-moved and ``clk_i`` as the only clock. Because the reset is a port of each
-unit and is false-pathed, the deassertion of the reset is not timed.
+moved and ``clk_i`` as the only clock. The deassertion of the reset of each
+unit is timed as recovery and removal at both corners (see above).
 
 The synthesized netlist of ``hal_top`` runs the top-level test
 ``enable_identify`` in the simulator with the platform's functional cell
@@ -568,8 +818,8 @@ Results table
 
 ``make pnr-report`` reads the run folder of every unit of ``PNR_UNITS`` under
 ``PNR_DIR`` and writes one table to ``PNR_DIR/table.rst`` and to its output.
-It gives for each unit the parameters, the placed cells and macros, setup
-and hold slack at WC and BC, the design rule violations of the router and
+It gives for each unit the parameters, the placed cells and macros, setup,
+hold, recovery and removal slack at WC and BC, the design rule violations of the router and
 the final check, the pins over their maximum slew, capacitance and fanout
 limits at WC and at BC, the equivalence result, whether the RTL is that of
 the tree, the make target of the run and the result. It fails when a unit

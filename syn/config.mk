@@ -60,6 +60,16 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# reset release
+# The reset net is buffered by the repair after placement, and the timing
+# repairs from the clock tree on meet recovery and removal at its ends.
+# Before that, the floorplan and global placement time data pins only.
+export PRE_FLOORPLAN_TCL    = $(PROJECT_DIR)/syn/data_pins.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PROJECT_DIR)/syn/data_pins.tcl
+
+# ports between units, from the clock tree on
+export PRE_CTS_TCL = $(PROJECT_DIR)/syn/unit_latency.tcl
+
 # hold repair again after clock tree and global route, with more buffers, and
 # a check of hold on the extracted parasitics of the detailed routes, which
 # repairs and routes again only where an end misses. The repairs on estimated

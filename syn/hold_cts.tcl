@@ -3,5 +3,7 @@
 # again with a higher cap, only at the ends that still miss hold.
 estimate_parasitics -placement
 repair_timing -hold -hold_margin $::env(HOLD_REPAIR_MARGIN) -hold_missed_only -max_buffer_percent 60 -verbose
+source [file join [file dirname [info script]] reset_removal.tcl]
+repair_removal 30 -placement
 detailed_placement
 check_placement -verbose
