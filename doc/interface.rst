@@ -28,6 +28,23 @@ fetched before then waits for its tag. A BAR or firmware access presented in
 the first cycle after that window is accepted normally, with the latency of
 every later access.
 
+Every port except ``rst_ni`` is sampled and driven on the rising edge of
+``clk_i``. The delays below count from that edge at the ``clk_i`` pin of the
+block, and the synthesis and layout constraints assume them. ``rst_ni`` is
+asynchronous. It reaches only the two registers of the reset synchronizer,
+and its deassertion has no timing requirement at the pin.
+
+======= ====================================================== ===================
+ports   requirement                                            value
+======= ====================================================== ===================
+inputs  latest arrival after the edge                          833.4 ps (30% of
+                                                               the period)
+inputs  earliest change after the edge (hold)                  0 ps
+outputs time left to the logic outside before the next edge    833.4 ps (30%)
+outputs earliest change after the edge, which the logic        0 ps
+        outside must hold against
+======= ====================================================== ===================
+
 The block forgets every host transaction, back-end command, read packet and
 power request that is outstanding when ``rst_ni`` falls, and after reset it
 reuses the same AXI IDs and tags. The host bridge, the back end and the power
