@@ -505,6 +505,8 @@ package hal_tb_pkg;
         fc[f].seg_max = NUM_SEG_SLOTS;
         fc[f].weight = 1;
       end
+      // defaults firmware never writes keep their reset value
+      foreach (feat[f]) foreach (feat[f].dflt[fid]) feat[f].dflt[fid] = '0;
     endfunction
 
     static function bit saveable(logic [7:0] fid);
@@ -906,9 +908,8 @@ package hal_tb_pkg;
       save_event = sv;
     endfunction
 
-    // a default that firmware never wrote reads as zero
     function bit ivc_default(int fn);
-      return feat[fn].dflt[FID_INT_VECTOR_CFG][16] === 1'b1;
+      return feat[fn].dflt[FID_INT_VECTOR_CFG][16];
     endfunction
 
     // current values load from saved or default when the host enables the
