@@ -157,9 +157,16 @@ TIME x 100 us from its first entry, with 360 cycles per microsecond. Firing
 early is allowed because the aggregation time is a maximum delay.
 Any fire clears the count.
 
-A fired vector owes a message. A message is picked by a round-robin arbiter
-among owed vectors that are unmasked with MSI-X enabled, the function not
-masked, bus master enable set and the function not quiesced. The table entry is read and checked again
+A fired vector owes a message. A message is picked among owed vectors that
+are unmasked with MSI-X enabled, the function not masked, bus master enable
+set and the function not quiesced. The pick is a ``hal_rr_arb_staged``
+arbiter in groups of 16 vectors. It registers one candidate per group, round
+robin inside the group, and in the next cycle grants one of them, round robin
+over the groups. A granted candidate is taken only if its vector still owes a
+message and is still unblocked in the cycle of the grant, so a vector that
+was dropped, blocked or picked after its candidate was registered is not
+taken. With nothing else waiting, the table is read three cycles after the
+vector fires. The table entry is read and checked again
 before it goes to the DMA, and a vector blocked by then owes it again. The
 PBA shows owed vectors that are blocked. The 4-byte message is repeated in
 every dword lane.
@@ -174,7 +181,7 @@ DMA_ERROR    ``EVT_MSIX_WRITE_ERROR`` with arg0 the global vector
 ============ ====================================================================
 
 The cookie carries the vector. At most 32 messages are outstanding so that
-every error fits the event FIFO.
+every error fits the event FIFO, which leaves through a register.
 
 While ``fn_quiesce`` of a function is set, its interrupt events are ignored,
 and the owed messages and aggregation of every vector whose last event came

@@ -55,6 +55,7 @@ module hal_msix
   localparam int unsigned OutstandingWidth = $clog2(EventDepth + 1);
   localparam int unsigned MessageBytes = 4;
   localparam int unsigned PbaWords = (NUM_VECTORS + 31) / 32 + 1;
+  localparam int unsigned PickGroup = 16;
 
   localparam logic [BAR_OFF_W-1:0] TableEnd = REG_MSIX_TABLE_END;
 
@@ -454,6 +455,7 @@ module hal_msix
   // message candidates, claimed by the pick
   logic [NUM_VECTORS-1:0] candidate;
   logic [NUM_VECTORS-1:0] allowed_q;
+  logic pick_valid;
   logic pick_any;
   logic send_valid_q;
   logic check_valid_q;
@@ -475,7 +477,7 @@ module hal_msix
   end
 
   // The mask, function and reset terms reach the pick one cycle late, so
-  // that only the owed bits lie in front of its prefix network. A message
+  // that only the owed bits lie in front of its group search. A message
   // picked on a stale term is sent back or dropped at the check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,8 +489,9 @@ module hal_msix
 
   assign candidate = owed_q & allowed_q;
 
-  hal_rr_arb #(
-      .N(NUM_VECTORS)
+  hal_rr_arb_staged #(
+      .N    (NUM_VECTORS),
+      .GROUP(PickGroup)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -496,8 +499,13 @@ module hal_msix
       .advance_i    (pick_load),
       .grant_o      (pick_grant),
       .grant_index_o(pick_vector),
-      .grant_valid_o(pick_any)
+      .grant_valid_o(pick_valid)
   );
+
+  // The staged pick grants a candidate registered one cycle earlier. A vector
+  // dropped, claimed or blocked since then is not taken, and its group loads a
+  // current candidate in the next cycle.
+  assign pick_any = pick_valid && |(pick_grant & candidate);
 
   // each message in flight holds an event entry in case it fails
   assign message_room = 32'(out_count) + 32'(check_valid_q) < OutDepth &&
@@ -586,7 +594,11 @@ module hal_msix
   fn_t response_fn;
   logic error_push;
   logic error_push_ready;
-  error_t error_out;
+  logic error_valid;
+  logic error_ready;
+  error_t error_head;
+  logic evt_valid_q;
+  error_t evt_error_q;
 
   assign response_vector = vec_t'(wr_rsp_i.cookie[VEC_W-1:0]);
   assign response_fn = vector_fn_span[response_vector];
@@ -613,17 +625,36 @@ module hal_msix
       .in_valid_i (error_push),
       .in_ready_o (error_push_ready),
       .in_data_i  ('{fn: response_fn, vector: response_vector}),
-      .out_valid_o(evt_valid_o),
-      .out_ready_i(evt_ready_i),
-      .out_data_o (error_out),
+      .out_valid_o(error_valid),
+      .out_ready_i(error_ready),
+      .out_data_o (error_head),
       .count_o    (event_count)
   );
+
+  // The event leaves from a register, because its valid must reach the port
+  // early in the cycle. The register is a slot beyond the queue, so the
+  // reserve for messages in flight still holds.
+  assign error_ready = !evt_valid_q || evt_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_error_q <= '0;
+    end else if (error_ready) begin
+      evt_valid_q <= error_valid;
+      if (error_valid) begin
+        evt_error_q <= error_head;
+      end
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
 
   always_comb begin
     evt_o = '0;
     evt_o.kind = EVT_MSIX_WRITE_ERROR;
-    evt_o.fn = error_out.fn;
-    evt_o.arg0 = 16'(error_out.vector);
+    evt_o.fn = evt_error_q.fn;
+    evt_o.arg0 = 16'(evt_error_q.vector);
   end
 
   // assertions
@@ -638,6 +669,7 @@ module hal_msix
   `HAL_ASSERT(one_bar_access_a, bar_busy_q |-> !bar_req_ready_o)
   `HAL_ASSERT(table_port_free_a, !(bar_fire && message_read))
   `HAL_ASSERT(pick_owed_a, pick_load |-> owed_q[pick_vector])
+  `HAL_ASSERT(pick_current_a, pick_load |-> candidate[pick_vector])
   `HAL_ASSERT(no_masked_message_a, req_fire |-> !mask_q[request_vector])
   `HAL_ASSERT(no_quiesced_owed_a, (owed_q & quiesced & $past(quiesced)) == '0)
   `HAL_ASSERT(clear_in_table_a, clear_valid_q |-> clear_high_q <= (VEC_W + 1)'(NUM_VECTORS))
@@ -651,6 +683,7 @@ module hal_msix
   `HAL_COVER(flr_clear_c, clear_vectors_q != '0 && flr_vectors_q)
   `HAL_COVER(clear_queued_c, $countones(clear_request) > 1)
   `HAL_COVER(quiesce_drop_check_c, check_drop)
+  `HAL_COVER(stale_pick_c, pick_valid && !pick_any)
   `HAL_COVER(quiesce_retire_c, wr_rsp_valid_i && wr_rsp_i.resp == DMA_RETIRED && !retire_owed)
 
 `ifndef SYNTHESIS
