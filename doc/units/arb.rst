@@ -176,7 +176,10 @@ robin over the functions, and reads the entries of the block one per cycle
 into a two-entry output queue.
 
 The heads are one cycle old when the send register reads them. This is safe
-because the register is never loaded in two cycles in a row. After a block
+because the register is never loaded in two cycles in a row. The functions
+that hold a head are registered with the heads, so the arbiter over the
+functions has no block table in front of it. A block allocated in that cycle
+was free and holds no head, so its new function cannot be missed. After a block
 is stopped, the next load waits one more cycle so that the younger blocks of
 its SQ are seen as held back again.
 

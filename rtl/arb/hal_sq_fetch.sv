@@ -382,20 +382,31 @@ module hal_sq_fetch
   logic [HOST_DATA_W-1:0] ram_read_data;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic out_space;
-  logic [NUM_FN-1:0] deliver_fn_request;
+  logic [NUM_FN-1:0] deliver_fn_head;
+  logic [NUM_FN-1:0] deliver_fn_request_q;
   logic [NUM_FN-1:0] deliver_fn_grant;
   fn_t unused_deliver_fn;
   block_vector_t deliver_grant;
 
   // One block per turn, round robin over the functions. The heads are one
   // cycle old, which is safe because a load is never followed by another
-  // load in the next cycle.
+  // load in the next cycle. The requests are registered with the heads, so
+  // that the block table is not in front of the arbiter. A block written in
+  // that cycle was free and so no head.
   always_comb begin
-    deliver_fn_request = '0;
+    deliver_fn_head = '0;
     for (int unsigned b = 0; b < Blocks; b++) begin
-      if (fn_head_q[b]) begin
-        deliver_fn_request[info_q[b].fn] = 1'b1;
+      if (fn_head[b]) begin
+        deliver_fn_head[info_q[b].fn] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deliver_fn_request_q <= '0;
+    end else begin
+      deliver_fn_request_q <= deliver_fn_head;
     end
   end
 
@@ -404,7 +415,7 @@ module hal_sq_fetch
   ) u_deliver_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (deliver_fn_request),
+      .request_i    (deliver_fn_request_q),
       .advance_i    (deliver_load),
       .grant_o      (deliver_fn_grant),
       .grant_index_o(unused_deliver_fn),
@@ -688,7 +699,7 @@ module hal_sq_fetch
           state_q[b] <= BlockReady;
         end
 
-        if (deliver_load && deliver_select == block_t'(b)) begin
+        if (deliver_load && deliver_grant[b]) begin
           state_q[b] <= BlockSend;
         end
 
@@ -839,6 +850,20 @@ module hal_sq_fetch
   end
 
   `HAL_ASSERT(held_count_a, held_q == held_check)
+
+  // registered delivery requests against the heads and the block table of this cycle
+  logic [NUM_FN-1:0] deliver_fn_check;
+
+  always_comb begin
+    deliver_fn_check = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (fn_head_q[b]) begin
+        deliver_fn_check[info_q[b].fn] = 1'b1;
+      end
+    end
+  end
+
+  `HAL_ASSERT(deliver_request_a, deliver_fn_request_q == deliver_fn_check)
 
   `HAL_ASSERT(
       sq_order_a,
