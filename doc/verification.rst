@@ -525,6 +525,31 @@ test                             stimulus and expected result                   
                                  of at most 16 KiB, complete at least 100 commands
                                  each meanwhile, exactly 7 entries are posted, then
                                  every parked entry in completion order
+``cq_order_held_host``           26 Write Zeroes alternately on SQ 1 and SQ 2 of         interface spec
+                                 function 0, sharing CQ 1, complete in the back end one
+                                 at a time in an order unrelated to their tags while
+                                 the host holds AWREADY low for 300 cycles; all 26
+                                 entries in back-end completion order with their
+                                 phase, on seeds 1, 7 and 42
+``prp_chain_offset``             Reads and Writes of 128 KiB whose first PRP list page   interface spec
+                                 ends in a chain pointer with a page offset (n from 1
+                                 to 8, k from 1 to 16, and 8 KiB pages); Invalid PRP
+                                 Offset with DNR, no read behind the pointer, no
+                                 back-end command and no data moved, with aligned
+                                 commands of the same shape passing between them
+``fw_move_chain_offset``         firmware moves of C2h and C1h commands whose PRP2 page  interface spec
+                                 chains with a page offset; the move that needs the
+                                 bad pointer ends with an error and reads nothing
+                                 behind it, the move before it passes
+``features_power_up``            defaults and saved values written by firmware after     interface spec
+                                 ``rst_ni`` take effect from the first enable on
+                                 function 0 and a virtual function (Get SEL 0, thermal
+                                 stage, coalescing), and a later write only after a
+                                 controller reset
+``ivc_saved_per_vector``         Interrupt Vector Configuration saved for one vector;    interface spec
+                                 SEL 2 of an unsaved vector gives the default, the
+                                 load after a controller reset takes saved or default
+                                 per vector, firmware reads and restores the bitmap
 ``flr_slow_writes``              FLR of function 5 while functions 0 to 7 run random     requirements
                                  traffic with write responses after 800 to 2,500
                                  cycles, so that all 64 write IDs are held; every other
