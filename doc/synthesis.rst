@@ -286,226 +286,65 @@ from ``data_dec_valid_i`` into the join's data counters.
 Results
 -------
 
-Measured by ``make synth-units``. Slack is the worst setup slack of the
-netlist at 2,778 ps. The row of ``hal_decode`` is from the RTL of this tree,
-and that of ``hal_pi`` from its RTL before one assertion changed, which
-synthesis does not read. The rows of ``hal_prp_sgl``, ``hal_tag_ctx``,
-``hal_be_port``, ``hal_admin`` and ``hal_msix`` are from their RTL before
-the protection information changes and before the MSI-X pick registered its
-terms, and were not measured again on this tree, because its last run of
-``make synth-units`` was stopped to leave the machine to the layout runs.
-Every unit of this tree is timed inside ``hal_top`` by ``make synth`` (see
-Whole design) and on its own layout (see Layout).
+Measured by ``make synth-units`` on the RTL of this tree. Slack is the worst
+setup slack of the netlist at 2,778 ps, with the unit's ports at their
+splits, and area includes the RAM macros. Every unit meets the clock. The
+worst path of most units ends or starts at a port, because the splits
+leave the port side of a connection the share that its other end does not
+take. Every unit of this tree is also timed inside ``hal_top`` by ``make
+synth`` (see Whole design).
 
-============== ======== ============ =============================================
-Unit           Cells    Slack (ps)   Worst path
-============== ======== ============ =============================================
-hal_ctrl       16,957   528          ``asqs_q`` to ``aq_cfg_o``
-hal_qstate     203,409  325.5        ``u_doorbell.check_qidx_q`` to ``cq_space_q``
-hal_arb        20,525   327.0        ``u_fn.sel_fn_q`` to ``u_fn.sel_class_credit_q``
-hal_sq_fetch   37,137   46.9         ``fn_quiesce_i`` to ``u_issue``
-hal_decode     8,771    567.6        see the unit's synthesis report
-hal_tag_ctx    143,198  265.7        ``u_join.ready_q`` to ``u_join.u_pick.mask_q``
-hal_cq         60,066   169.7        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
-hal_msix       43,713   230.5        ``mask_q`` to ``owed_q``
-hal_admin      40,928   436          ``u_fw_if.addr_q`` to ``u_cfg``
-hal_features   53,724   594.8        ``npss_i`` to ``u_store.ic_saved_q``
-hal_power      2,446    528          ``hctm_i`` to ``u_thermal.count2_q``
-hal_prp_sgl    203,381  -106.5       ``u_walk.stage_addr_q`` to ``u_walk.walk_q``
-hal_dma        84,867   41.0         write request to the AW buffer (``u_wr.u_aw``)
-hal_be_port    60,296   131.4        ``fn_quiesce_i`` to ``ctx_rd_tag_o``
-hal_hmb        59,432   90.5         ``u_set.op_q`` to ``u_set.list_next_q``
-hal_pi         114,642  89.9         see the unit's synthesis report
-============== ======== ============ =============================================
+================ ========= =========== =========== ==========================================================
+Unit             Cells     Area (um2)  Slack (ps)  Worst path
+================ ========= =========== =========== ==========================================================
+hal_ctrl         17,044    2,468.2     46.9        ``msix_req_q[49]`` to ``msix_req_o[49]``
+hal_qstate       203,412   31,582.3    60.8        ``u_pointer.land_count_q[0]`` to ``sqhd_rd_head_o[8]``
+hal_arb          20,184    2,666.3     103.6       ``pick_valid_q`` to ``pick_valid_o``
+hal_sq_fetch     37,404    9,915.1     95.5        ``state_q[54]`` to ``fn_fetch_busy_o[9]``
+hal_decode       8,770     1,237.9     101.4       ``s3_route_q[0]`` to ``disp_valid_o``
+hal_tag_ctx      169,107   73,687.3    63.1        ``u_ctx_cpl.g_macros.read_row_q[2]`` to ``cpl_ctx_o[0]``
+hal_cq           60,081    19,992.0    135.1       ``u_store.u_irq.read_pointer_q[4]`` to ``irq_o[19]``
+hal_msix         43,696    8,458.6     166.2       ``fn_quiesce_i[10]`` to ``wr_req_valid_o``
+hal_admin        41,820    9,664.2     63.6        ``u_move.engine_q[1]`` to ``move_req_valid_o``
+hal_features     57,283    9,320.9     161.5       ``evt_valid_q`` to ``evt_valid_o``
+hal_power        2,588     384.9       62.3        ``device_ps_q[4]`` to ``pick_allow_o``
+hal_prp_sgl      222,267   53,813.4    16.7        ``u_walk.u_pending.count_q[29]`` to ``walk_ctx_rd_tag_o[0]``
+hal_dma          100,408   32,936.7    40.8        ``u_rd.g_out[0].u_out.count_q[0]`` to ``rd_beat_valid_o[0]``
+hal_be_port      70,967    19,148.2    83.7        ``be_rd_tvalid_i`` to ``fdp_rd_ready_o``
+hal_fdp          32,757    5,491.6     65.7        ``u_source.u_completions.count_q[0]`` to ``cpl_valid_o``
+hal_hmb          60,164    11,093.8    84.3        ``u_set.issued_q[3]`` to ``rd_req_valid_o``
+hal_pi           114,108   29,646.3    124.8       ``u_d2h.out_valid_q`` to ``d2h_valid_o``
+================ ========= =========== =========== ==========================================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
 context and cursor inputs before the arithmetic that uses them.
 
-The row of ``hal_prp_sgl`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_be_port=dma hal_prp_sgl=prp_sgl"`` on the RTL in which the
-chunker's input ready ignores the packet list while no beat is offered. The
-unit misses the clock in the walker (19 failing endpoints, tns -927.7 ps),
-whose RTL that change did not touch. The same target on the RTL before the
-change gave 203,582 cells and -7.6 ps, from ``u_walk.entry_lane_q`` to
-``u_walk.current_q`` (3 failing endpoints). Both netlists were also timed
-outside the make targets for the chunker alone. Its worst register endpoint
-had 671.8 ps before the change and 719.0 ps after it, and
-``rd_beat_ready_o`` had 634.3 ps and 635.4 ps.
-
-The row of ``hal_arb`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_sq_fetch=arb hal_arb=arb"`` on the arbiter that passes
-over a function holding half of the prefetch blocks, and the arbiter has
-2,677.2 um2. The run before it, with ``SYNTH_UNITS="hal_arb=arb"`` on the
-arbiter split into ``hal_arb_fn``, ``hal_arb_credit`` and ``hal_arb`` with
-the same registers, gave 20,469 cells, 2,678.0 um2 and 338.3 ps, from
-``u_credit.credit_index_q`` to ``u_fn.sel_class_credit_q``. An equivalence
-check of that netlist against the RTL
-before the split, run outside the make targets, found the two equal, with
-registers matched freely rather than one to one and the netlist started from
-any state. The same target on the RTL before the split gave 20,412
-cells, 2,670.5 um2 and 337.6 ps, from ``sel_fn_q`` to ``lane_burst_q``. An
-earlier run on that RTL gave 20,403 cells, 2,673.2 um2 and 364 ps, against
-2,290.8 um2 before the arbiter changes described under Whole design, and its
-worst path from an input port, ``sq_prio_i`` to ``onehot_q``, had 463.8 ps.
-
-The row of ``hal_qstate`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_qstate=ctrl"`` on the RTL that registers a queue
-operation before it is decoded against the per-queue arrays and keeps
-``fn_clear_i`` off the attach count adders. On the RTL before that change the
-same target gave 192,903 cells and 14.0 ps, from the unit input
-``fn_clear_i`` to ``cq_attach_q`` (28 cells), and an earlier run missed the
-clock by 14.9 ps from ``qop_i`` to ``cq_attach_q``, both with an input delay
-of 30% of the period on every input. ``make synth`` of the whole design has not
-been run on this change.
-
-The row of ``hal_features`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_features=admin"`` after the per-function values moved into
-``hal_features_store``. The same run on the RTL before that move gave 53,963
-cells and 488.1 ps, from ``npss_i`` to ``arb_saved_q``.
-
-The row of ``hal_dma`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_dma=dma"``, and the admin mover figures below from
-``make synth-units`` with ``SYNTH_UNITS="hal_dma=dma hal_prp_sgl=prp_sgl"``,
-both on the RTL of the DMA and admin mover changes below, before the arbiter
-changes were merged. The admin mover keeps the position of the next byte relative to the
-end of the PRP1 part and registers the list entry count and the PRP2 choice
-once per move, so its worst endpoint has 586.4 ps of slack (``chunk_length_q``)
-and ``plan_length_q`` has 1,428.0 ps, where the run before gave 137.4 ps
-(``first_length_q`` to ``list_left_q``) and 255.9 ps. In ``hal_dma`` the host
-write data leave a two-entry port stage, so ``m_host_wready_i`` reaches only
-that stage's valid and send registers (1,810.7 ps, 453.9 ps before into the
-W buffer's output stage). The ready inputs of AW and AR reach only the count
-and pointer of their two-entry buffers (1,714.2 ps and 1,746.0 ps), and
-``m_host_rvalid_i`` and the R fields only the landing registers (1,345.2 ps).
-Every host output comes from a register, a compare of a count register
-(AWVALID, ARVALID) or a two-way select of registers by a register (1,199.4 ps
-for WVALID, 1,449.1 ps for AW), and BREADY from a register of its own. The
-room check and retirement of each write client run beside the arbiters, and
-the busy counts select the raised count after the answers are taken off
-(456.9 ps for reads, 392.9 ps for writes). The worst path of both units
-starts at a unit input port. That of ``hal_dma`` runs from the length of a
-write request through the room check and the accept to the AW buffer, and
-four runs on RTL that did not change it gave it 15.3 ps to 220.1 ps. With the
-fifth read and write client for the host memory buffer, and the clients
-selected by their one-hot grants, ``make synth-units`` with
-``SYNTH_UNITS="hal_dma=dma"`` gave 98,025 cells, 32,757.4 um2 and 92.3 ps,
-from the length of a write request to ``wr_req_ready_o``, a path from input
-port to output port (21 cells). The table keeps the row measured before that
-change.
-
-The row of ``hal_be_port`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_be_port=dma"`` on the RTL in which a function can be
-picked again while its command is in the send stage and waiting status jobs
-and updates have their own round robin, with 13,079.4 um2. The same target
-on the RTL before that change gave 59,100 cells, 12,962.7 um2 and 129.0 ps
-on the same path, and on the RTL before flexible data placement 48,237
-cells, 11,537.0 um2 and 169.0 ps. Its worst path runs from a unit input port
-to a unit output port, which the port constraints of that run timed against
-40% of the period, so every register-to-register path of the unit, the send
-stage included, has at least that slack.
-
-The row of ``hal_cq`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_cq=cq hal_tag_ctx=decode"`` on the RTL with the staged
-drain pick. The drain pick uses ``hal_rr_arb_staged``, which registers one
-candidate per group of 16 CQs and grants among the candidates in the next
-cycle. On the RTL before, the drain pick was the worst path of ``hal_cq`` at
-131.9 ps (from ``s2_cq_q`` through the drain block and the arbiter to its
-mask, 36 cells), and it is not among the three worst paths now. The worst
-path of ``hal_cq`` runs from a unit input port to a unit output port.
-
-The row of ``hal_tag_ctx`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_tag_ctx=decode"`` on the RTL with the registered ready
-vector of the completion join. On the RTL before, the pick of the join
-missed the clock by 104.9 ps, from the join's write counters through the
-ready vector to the pick mask (44 cells). The pick now starts at the ready
-register, and the round-robin search over the 1,024 tags is the worst path
-of the unit (42 cells). The run was made after the protection status RAM
-was added to the join, with 62,779.9 um2, of which 39,627.1 um2 are its 144
-register file macros. The RAM takes eight of them. The run before that
-change, after the held decoder completion was added to the completion
-merge, gave 136,067 cells and 218.9 ps on the same path, and the one before
-that 135,716 cells and 293.0 ps.
-
-The row of ``hal_sq_fetch`` is from the same run as that of ``hal_arb``, on
-the RTL that delivers blocks in turn over functions (9,850.5 um2). Its worst
-paths start at the ``fn_quiesce_i`` input port, which that run drove 30%
-of the period late, and end in the issue stage. The run before, with
-``SYNTH_UNITS="hal_sq_fetch=arb"`` on the RTL with the registered pick ready,
-gave 31,665 cells and missed the clock on those paths by 53.8 ps (tns -682.8
-ps, 38 failing endpoints), and the run before that met it with 157 ps.
-Their RTL did not change in either step. Inside ``hal_top`` the port is
-decoded from the state register of the function reset in ``hal_ctrl``.
-
-The row of ``hal_msix`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_msix=cq"`` on the RTL in which the round-robin arbiter
-``hal_rr_arb`` takes its next mask from the prefix OR of the requests rather
-than from a second prefix OR of the grant (8,407.7 um2). Its worst paths now
-run from the vector mask through the pick into the owed flags (42 to 45
-cells), and no path ends in the pick's mask among the three worst. The two
-forms of the arbiter were proved equal outside the make targets, with
-Yosys's equivalence commands on the registers matched by name, at 1, 2, 5,
-16, 272 and 1,024 requesters, and a copy with a planted fault in the mask
-failed that proof. The earlier row, 40,249 cells and 99 ps from
-``bar_req_i`` to ``u_pick.mask_q``, is from older RTL of the unit.
-
-The row of ``hal_hmb`` is from ``make synth-units`` with
-``SYNTH_UNITS="hal_hmb=hmb"`` on the RTL whose translation splits the page
-add over two stages (11,094.8 um2). Its worst path is the increment that
-forms the address of the second list request (56 cells), and no path of the
-translation is among the three worst of the run.
-
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree. The cell count and area
-include the RAM macros.
+Measured by ``make synth`` on the RTL of this tree, which misses the clock.
+The cell count and area include the 486 RAM macros (131,757.0 um2).
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,234,913
-area                             318,030.4 um2
-RAM macros                       486
-RAM macro area                   131,757.0 um2
-worst setup slack                2.7 ps
-total negative setup slack       0 ps
-failing endpoints                0
+cells                            1,262,759
+area                             322,321.1 um2
+worst setup slack                -46.3 ps
+total negative setup slack       -61.5 ps
+failing endpoints                2
 ================================ ==============
 
-The worst path runs in the host-to-device mover, from ``u_h2d.stage_q``
-through the metadata read-ahead arithmetic into ``u_h2d.meta_step_q`` (45
-cells). The next two (15.8 ps) run from the buffer's list entry address into
-the running sum of its descriptor table (``u_table.stage_bias_q``). No path
-of the buffer's translation is among them: its page add is split over two
-stages, where the run before the split met the clock with 21.1 ps from
-``s3_bias_q`` through the add into the translation's output register (50
-cells).
-
-Three runs on the protection information RTL came before this one. The
-first missed the clock by 15.1 ps in the MSI-X vector pick, from
-``u_msix.mask_q[0]`` into ``owed_q`` (48 cells), where the owed bit was
-cleared through the pick's decoded index. The second, with the owed bit
-cleared from the one-hot grant, missed by 14.6 ps from ``u_msix.mask_q[0]``
-into the pick's own mask register (42 cells, tns -195.4 ps, 20 endpoints in
-``u_msix``, one of -4.8 ps in ``u_tag_ctx.u_join``). The mask, function and
-reset terms of the pick are now registered, so only the owed bits lie in
-front of its prefix network, and no path of the pick is among the three
-worst. Before that, on the RTL without protection information, a run with
-the split page add missed by 122.2 ps in the same two picks, which
-``hal_rr_arb`` fixed by taking its next mask from the prefix OR of the
-requests that also forms the grant (11.0 ps). The worst paths of ``make
-synth`` move between runs by 100 ps or more, also where the RTL on a path
-has not changed, so the margin stays listed in ``known_issues.list``.
-
-Two paths that failed in earlier runs now have a register stage of their
-own. The host-to-device mover works out the chunk length and next cursor in
-a stage before the issue stage, so the path from ``stage_q`` to ``cursor_q``
-(-132.7 ps in one earlier run) is now two paths, and the DMA read side
-accepts a request on the room of its address queue alone, so bus master
-enable no longer reaches the order FIFO counts of the read clients (-193.5 ps
-in one earlier run). Neither is among the three worst paths of the run in
-the table.
+Both failing paths run inside the device-to-host engine of ``hal_pi``, from
+its output register (``u_pi.u_d2h.out_q``) through the guard network into
+the guard's byte count (``u_pi.u_d2h.u_guard.count_q[5]`` and ``[6]``, 40
+and 39 cells). The same paths meet the clock in ``make synth-units`` of
+``hal_pi``, whose worst path has 124.8 ps. The worst paths of ``make synth``
+move by 100 ps or more between runs, also where the RTL on a path has not
+changed, and the miss is listed in ``known_issues.list``. ``rst_ni`` of
+``hal_top`` reaches only the reset synchronizer and is untimed, and the
+reset of every unit is timed from the synchronizer's last register.
 
 The register stages below were added for the clock, each with the
 forwarding that keeps the behaviour at the ports of ``hal_top`` unchanged
@@ -526,9 +365,14 @@ unless stated.
   offered in the next, which matters only when all 32 blocks are busy.
 - The drain pick of ``hal_cq_post`` registers one candidate per group of 16
   CQs and grants among the candidates in the next cycle
-  (``hal_rr_arb_staged``). The completion join registers its ready vector
-  from the next state of its flags and counters, so its pick reads registers
-  with no added cycle.
+  (``hal_rr_arb_staged``). The MSI-X message pick does the same over groups
+  of 16 vectors and sends a granted candidate only if it is still owed and
+  allowed, which adds one cycle to every message.
+- The completion join registers its ready vector from the next state of its
+  flags and counters, and queues the tags that become ready in the order of
+  their last events, so its pick reads the head of a queue.
+- The fetch registers its per-function delivery requests with the block
+  heads, and loads the send state from the one-hot grant.
 - The back-end dispatch registers the context with its read units and the
   result of the read limit check before the send, and a completion's
   function and units from the record RAM before the count. The quota
@@ -691,45 +535,47 @@ Variable                    Value                    Reason
 Results
 ~~~~~~~
 
-The table is the output of ``make pnr-report`` over all 17 units, on the RTL
-of this tree, which reports every unit's RTL as the same as the one laid out.
-The units were laid out by ``make pnr-units`` into one ``PNR_DIR``, beside
-other work on the build machine, in four calls: 14 units with ``PNR_JOBS`` 2
-and ``PNR_CORES`` 3, ``hal_prp_sgl`` and ``hal_be_port`` with 2 and 2, and
-``hal_pi`` and ``hal_msix`` alone with 2 cores each, because ``hal_msix``
-changed after the first call started and the first attempt of ``hal_pi``
-stopped in synthesis on the memory limit of the flow (see the settings
-above). ``hal_msix`` of the first call was not completed, because its folder
-was taken by the later call. Every unit passed at its first completed
-attempt, with no pin over a limit at either corner, and every signal net is
-routed with no wiring fault. No step was continued or run again by hand.
-Cells are the placed standard cells without taps and fillers, and slacks are
-in ps at 2,778 ps. The slew and capacitance limits are those of the
-libraries (320 ps of slew on the standard cells at both corners). The
-libraries and the constraints set no fanout limit, so the fanout columns are
-zero whatever the layout.
+The layouts below ran on the RTL and constraints of this tree, by ``make
+pnr-units`` in three calls beside other work on the build machine, each
+into a ``PNR_DIR`` of its own, and each table is the output of ``make
+pnr-report`` over the units of its call. No step was continued or run again
+by hand. Cells are the placed standard cells without taps and fillers, and
+slacks are in ps at 2,778 ps. The slew and capacitance limits are those of
+the libraries, and the libraries and the constraints set no fanout limit.
 
-============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
-============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-hal_prp_sgl  none                     307,995 56     238.9    32.8    669.1    26.8    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_tag_ctx  none                     300,771 168    5.3      11.3    784.2    13.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_qstate   POOL_QUEUES=64 QUEUES=80 67,622  2      594.7    71.6    1,049.5  16.4    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_dma      none                     142,835 77     144.0    44.0    642.8    10.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_be_port  none                     99,633  32     127.7    60.6    631.4    33.2    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_cq       none                     72,632  40     163.6    63.5    638.2    18.7    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_features none                     69,474  none   1,037.6  58.9    1,506.3  32.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_admin    none                     58,150  22     714.7    62.2    916.4    16.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_msix     none                     47,599  9      790.2    59.9    946.7    17.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_sq_fetch none                     43,483  16     607.2    56.3    920.5    29.6    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_fdp      none                     37,898  none   1,185.0  56.8    1,549.3  29.1    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_hmb      none                     70,659  12     416.6    50.0    806.7    14.9    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_pi       none                     140,699 48     640.1    47.4    917.9    24.1    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_arb      none                     23,680  none   912.6    54.7    1,033.5  35.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_ctrl     none                     19,400  none   844.3    63.7    1,392.0  34.0    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_decode   none                     12,554  none   908.6    43.0    1,071.7  35.5    0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_power    none                     4,293   none   730.6    75.4    933.5    38.3    0   0       0      0         0       0      0         proved      same make pnr-units pass
-============ ======================== ======= ====== ======== ======= ======== ======= === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+``hal_power``, ``hal_decode``, ``hal_ctrl``, ``hal_arb`` and ``hal_fdp``,
+one at a time with two cores:
+
+========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+Unit       Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
+========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+hal_power  none       4,935  none   144.8    43.4    396.0    19.5    1,452.1     81.9       1,514.6     151.8      0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_decode none       16,271 none   101.1    44.8    375.2    35.5    1,673.3     60.0       1,622.1     143.0      0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_ctrl   none       22,336 none   21.4     57.8    277.5    24.3    1,303.2     95.7       1,438.8     159.7      0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_arb    none       25,930 none   134.0    55.1    410.8    34.9    1,024.9     93.9       1,303.6     155.9      0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_fdp    none       42,969 none   114.0    57.7    393.1    30.0    878.7       154.2      1,244.8     186.5      0   0       0      0         0       0      0         proved      same make pnr-units pass
+========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+
+``hal_msix``, with two cores:
+
+======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+Unit     Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
+======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+hal_msix none       50,605 9      103.7    69.1    250.7    28.5    1,037.5     101.2      1,332.7     148.8      0   0       0      0         0       0      0         proved      same make pnr-units pass
+======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+
+The third call laid out ``hal_prp_sgl`` and ``hal_tag_ctx`` side by side
+with three cores each, and neither passed. ``hal_tag_ctx`` failed at the
+clock tree step. Its setup repair ended at -367.1 ps at WC (1,049 ends, the
+worst at ``cpl_o[8]``, an output at the 15% split), and its hold repair
+stopped at its cap of 44,600 buffers with 34,465 ends still missing hold,
+after which the run was stopped by hand. ``hal_prp_sgl`` routed with 0 ps
+of hold to repair at the global route, but its final report gives -77.87 ps
+of WC setup slack (tns -784.5 ps), and the run was stopped during its
+equivalence check. The other units (``hal_qstate``, ``hal_dma``,
+``hal_be_port``, ``hal_cq``, ``hal_features``, ``hal_admin``, ``hal_hmb``,
+``hal_pi`` and ``hal_sq_fetch``) were not laid out on this tree. Each miss
+is listed in ``known_issues.list``.
 
 Hold is timed once more after detailed routing, on the routes extracted with
 the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
@@ -747,58 +593,31 @@ route step gives the worst hold slack and the limit counts of each corner
 before and after each repair (``route hold:`` and ``route limits:``). Every
 unit repairs hold to 0 ps before routing.
 
-In the runs of the table every unit met every limit on its routes, and every
-unit but ``hal_tag_ctx`` met hold there. ``hal_tag_ctx`` missed hold by 1.1
-ps at WC on its routes and was repaired to 11.3 ps, with no pin over a limit
-after the repair. The repair of limits alone was tried outside the make
-targets on the routed ``hal_power`` of an earlier run, with a slew limit of
-45 ps set on the whole design so that pins were over it. It brought 5,611
-pins over the limit at WC and 3,001 at BC down to 18 at WC and none at BC,
-and WC hold slack fell from 75.5 ps to 39.5 ps.
-
-The check was added for ``hal_tag_ctx``, whose earlier runs on the
-placement RTL repaired hold after the clock tree and after global routing to
-margins of 0, 5 and 15 ps and each missed hold by a few ps after detailed
-routing. In the run with 5 ps the ends that missed were register-to-register
-copies in ``u_quota`` (``room_q`` through one inverter to ``room_late_q``),
-whose launch and capture registers hang from distant branches of the clock
-tree. They are not input paths, so the sender latency does not bear on them,
-and a larger margin on estimated wires did not close the miss. On that RTL,
-a run with the check had 0.3 ps at WC and -1.2 ps at BC on its routes
-(at ``room_late_q[5]``), and the repair ended with 1.3 ps and 2.8 ps
-(304,831 cells, 128.3 ps of WC setup slack).
-
 ``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
-(below). The clock trees of ``hal_tag_ctx`` and ``hal_prp_sgl`` reach their
-registers several hundred ps after the clock port at WC, against the sender
-latency of 240 ps, so their hold repairs add many buffers, and in their
-earlier layouts they had the smallest WC setup slack of all units together
-with ``hal_dma`` (130.4 to 158.6 ps).
-
-Earlier layouts, on older RTL and with a minimum input delay of 0 from
-``clk_i`` or a sender latency of 400 ps at both corners, showed where the
-flow needed the settings above. The register-file abstracts without full
-obstructions gave 922 to 1,560 router violations at their pins, the flow's
-own hold repair alone left ``hal_be_port`` 163.4 ps short of hold at WC, and
-``hal_dma`` at 40% core utilization failed global routing beside its macros.
-``hal_qstate`` at its full size of 272 queues (277,223 placed cells) ran the
-detailed router out of the build machine's memory.
+(see Parameters). The clock trees of ``hal_tag_ctx`` and ``hal_prp_sgl``
+reach their registers several hundred ps after the clock port at WC, later
+than the 400 ps that the unit ports assume (``clk_unit``) and the 240 ps of
+the sender latency, so their outputs at early splits miss setup and their
+inputs need many hold buffers.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
 moved and ``clk_i`` as the only clock. The deassertion of the reset of each
-unit is timed as recovery and removal at both corners (see above).
+unit is timed as recovery and removal at both corners.
 
 The synthesized netlist of ``hal_top`` runs the top-level test
 ``enable_identify`` in the simulator with the platform's functional cell
 models and the macro models of ``rtl/macros.f``, with delays off. A second
 testbench, ``dv/gate/hal_gate_reset_tb.sv``, starts the same netlist with
-every register unknown, holds the reset for 16 cycles, and then checks for
-64 cycles that no valid, ready, interrupt, done or request output is unknown.
+every register unknown and every input at its idle value, holds the reset for
+16 cycles, and then checks for 64 cycles that no valid, ready, interrupt,
+request or done output, nor the power state ``pm_ps_o``, is unknown.
+Addresses, data and responses are qualified by a valid and are not checked.
+The testbench connects the top by ``.*``, so a port without a signal in the
+testbench is a compile error.
+
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 2.7 ps). They also passed with
-the netlists of the runs on the RTL before protection information (21.1 ps,
--122.2 ps and 11.0 ps).
+run recorded under Whole design (worst slack -46.3 ps).
 
 Parameters
 ~~~~~~~~~~
