@@ -67,15 +67,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PRE_FLOORPLAN_TCL    = $(PROJECT_DIR)/syn/data_pins.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PROJECT_DIR)/syn/data_pins.tcl
 
-# ports between units, from the clock tree on
-export PRE_CTS_TCL = $(PROJECT_DIR)/syn/unit_latency.tcl
+# ports from the reference register once the clock tree is built, and the
+# timing repair of the clock tree step on them (cts_repair.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL          = $(PROJECT_DIR)/syn/cts_repair.tcl
 
 # hold repair again after clock tree and global route, with more buffers, and
 # a check of hold on the extracted parasitics of the detailed routes, which
 # repairs and routes again only where an end misses. The repairs on estimated
 # wires met hold in hal_tag_ctx, yet its detailed routes missed it by a few ps
 # between registers on distant branches of its clock tree.
-export POST_CTS_TCL          = $(PROJECT_DIR)/syn/hold_cts.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PROJECT_DIR)/syn/hold_grt.tcl
 export POST_DETAIL_ROUTE_TCL = $(PROJECT_DIR)/tools/pnr_route_hold.tcl
 export HOLD_REPAIR_MARGIN ?= 0

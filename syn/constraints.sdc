@@ -1,6 +1,5 @@
 # one clock for every port and unit, 360 MHz
 set clock_period 2778
-create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # Synthesis and the layout flow both name the design in DESIGN_NAME. hal_top
 # and each unit are told apart by it.
@@ -9,28 +8,26 @@ if {![info exists ::env(DESIGN_NAME)]} {
 }
 set design $::env(DESIGN_NAME)
 
+# The layout flow reads this file once more after the clock tree, with
+# ::hal_port_reference naming the clock pin of a register of the unit (see
+# port_reference.tcl). The port delays are then set again, counted from the
+# clock at that pin, and the clock is left as the tree made it.
+set port_reference {}
+if {[info exists ::hal_port_reference]} {
+  set port_reference [list -reference_pin $::hal_port_reference]
+} else {
+  create_clock -name clk_i -period $clock_period [get_ports clk_i]
+}
+
 # ports of hal_top, as the interface specification states them
 set external_input_max [expr {0.3 * $clock_period}]
 set external_input_min 0
 set external_output_max [expr {0.3 * $clock_period}]
 set external_output_min 0
 
-# A unit-to-unit input changes no earlier than the clock at its sending
-# register. Input hold is timed from a virtual clock that reaches that
-# register after the clock port. The estimate is a tree insertion delay of
-# 600 ps less 200 ps of skew between units at WC, and 0.6 of that at BC, where
-# the tree is faster. The timer reads one constraint set for both corners, and
-# a clock latency has no corner of its own, so the BC value of 240 ps is used
-# at both. The source latency stays when the clocks are propagated.
-set sender_latency 240
-create_clock -name clk_sender -period $clock_period
-set_clock_latency -source $sender_latency [get_clocks clk_sender]
-
-# The maximum delays between units count from a virtual clock of their own.
-# Once the unit has a clock tree, the layout flow gives that clock the
-# insertion delay that every unit is expected to have, so that an output
-# keeps the time that its own tree takes from it and an input loses the same.
-create_clock -name clk_unit -period $clock_period
+# A unit input may change this early before the clock reaches the unit's
+# registers, for the skew that hal_top's tree leaves between two units.
+set unit_skew 50
 
 # unit ports wired to ports of hal_top
 set external_ports {
@@ -129,19 +126,6 @@ foreach {share ends} $connections {
   }
 }
 
-# Unit inputs that a port of hal_top reaches through the logic of another
-# unit can change as early as that port, so their hold is timed from clk_i
-# with the external minimum delay.
-set early_inputs {
-  hal_cq {wr_req_ready_i}
-  hal_dma {rd_beat_ready_i}
-  hal_fdp {cpl_ready_i rd_ready_i}
-  hal_hmb {wr_req_ready_i}
-  hal_msix {wr_req_ready_i}
-  hal_prp_sgl {adm_wr_req_ready_i d2h_wr_req_ready_i}
-  hal_tag_ctx {be_data_err_valid_i cpl_ctx_rd_tag_i cpl_ctx_rd_valid_i cpl_ready_i data_dec_valid_i data_inc_valid_i wr_issue_valid_i}
-}
-
 if {$design eq "hal_top"} {
   set data_inputs {}
   foreach port [all_inputs -no_clocks] {
@@ -169,10 +153,6 @@ if {$design eq "hal_top"} {
   if {[dict exists $splits $design]} {
     set unit_splits [dict get $splits $design]
   }
-  set unit_early {}
-  if {[dict exists $early_inputs $design]} {
-    set unit_early [dict get $early_inputs $design]
-  }
   set inputs {}
   set outputs {}
   foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
@@ -184,9 +164,6 @@ if {$design eq "hal_top"} {
       set kind [dict get $unit_splits $bus]
     } else {
       set kind $default_split
-    }
-    if {$bus in $unit_early} {
-      set kind [list $kind early]
     }
     if {[get_property $port direction] eq "input"} {
       dict lappend inputs $kind $port
@@ -201,26 +178,24 @@ if {$design eq "hal_top"} {
   # asynchronous clear and set pin.
   set ::sta_recovery_removal_checks_enabled 1
 
+  # Every delay counts from clk_i: before the clock tree from the ideal
+  # clock, after it from the clock at the reference register.
   dict for {kind ports} $inputs {
     if {$kind eq "external"} {
-      set_input_delay -clock clk_i -max $external_input_max $ports
-      set_input_delay -clock clk_i -min $external_input_min $ports
-    } elseif {[lindex $kind 1] eq "early"} {
-      set_input_delay -clock clk_unit -max [expr {[lindex $kind 0] * $clock_period}] $ports
-      set_input_delay -clock clk_i -min $external_input_min -add_delay $ports
+      set max $external_input_max
     } else {
-      set_input_delay -clock clk_unit -max [expr {$kind * $clock_period}] $ports
-      set_input_delay -clock clk_sender -min 0 -add_delay $ports
+      set max [expr {$kind * $clock_period}]
     }
+    set_input_delay -clock clk_i -max $max {*}$port_reference $ports
+    set_input_delay -clock clk_i -min [expr {-$unit_skew}] -add_delay {*}$port_reference $ports
   }
   dict for {kind ports} $outputs {
     if {$kind eq "external"} {
-      set_output_delay -clock clk_i -max $external_output_max $ports
+      set max $external_output_max
     } else {
-      set_output_delay -clock clk_unit -max [expr {(1 - $kind) * $clock_period}] $ports
+      set max [expr {(1 - $kind) * $clock_period}]
     }
-    # -add_delay keeps the maximum of clk_unit, which a delay on another
-    # clock without it would replace
-    set_output_delay -clock clk_i -min $external_output_min -add_delay $ports
+    set_output_delay -clock clk_i -max $max {*}$port_reference $ports
+    set_output_delay -clock clk_i -min $external_output_min -add_delay {*}$port_reference $ports
   }
 }

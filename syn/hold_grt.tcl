@@ -1,4 +1,4 @@
-# second hold repair on global routes, as in hold_cts.tcl
+# second hold repair on global routes, as in cts_repair.tcl
 global_route -start_incremental
 estimate_parasitics -global_routing
 repair_timing -hold -hold_margin $::env(HOLD_REPAIR_MARGIN) -hold_missed_only -max_buffer_percent 60 -verbose
