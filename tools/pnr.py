@@ -34,7 +34,10 @@ def flow_make(unit, work, args):
     return ["make", "-f", os.path.join(FLOW_HOME, "Makefile"),
             f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"DESIGN_NAME={unit}",
             f"WORK_HOME={work}", f"NUM_CORES={args.cores}",
-            f"OPENROAD_EXE={shutil.which('laypnr')}"]
+            f"OPENROAD_EXE={shutil.which('laypnr')}",
+            # a bound on the skew of each tree, which the port delays of the
+            # unit count against (syn/port_reference.tcl)
+            "CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew 150"]
 
 
 def flow_variable(unit, work, args, name):
