@@ -72,26 +72,16 @@ Constraint               Value                  Reason
 ======================== ====================== ==============================================
 clock ``clk_i``          2778 ps (360 MHz)      one clock for every port and unit
 ``hal_top`` inputs       833.4 ps maximum,      the external delays of the interface
-                         0 ps minimum, from     specification
-                         ``clk_i``
+                         0 ps minimum           specification
 ``hal_top`` outputs      833.4 ps maximum,      the same
                          0 ps minimum
-unit ports wired to      as ``hal_top``         the same ports at the unit border
+unit ports wired to      833.4 ps maximum       the same ports at the unit border
 ``hal_top`` ports
-unit input, maximum      the split, from        the sender delivers by the split
-                         ``clk_unit``
+unit input, maximum      the split              the sender delivers by the split
 unit output, maximum     the period less the    the receiver starts at the split
-                         split, from
-                         ``clk_unit``
-``clk_unit`` latency     0 ps, 400 ps from the  an output keeps the time that the unit's own
-                         clock tree on          clock tree takes from it, and the receiving
-                                                input gives up the same (see Layout)
-unit input, minimum      0 ps from the virtual  the sending register sits on the same clock
-                         clock ``clk_sender``,  tree (see Layout)
-                         240 ps late
-unit input reached       0 ps from ``clk_i``    such an input can change as early as the
-from a ``hal_top`` input                        ``hal_top`` input
-through another unit
+                         split
+unit input, minimum      -50 ps                 skew between the reference registers of
+                                                two units (see Layout)
 unit output, minimum     0 ps                   hold met with no delay outside
 ``rst_ni`` of a unit     a unit input at the    the output of the last register of
                          default split,         ``hal_rst_sync``, timed with recovery and
@@ -100,6 +90,10 @@ unit output, minimum     0 ps                   hold met with no delay outside
 false path               from ``rst_ni`` of     asynchronous, reaches only the two registers
                          ``hal_top``            of ``hal_rst_sync``
 ======================== ====================== ==============================================
+
+Every delay counts from ``clk_i``. In synthesis and in the layout before the
+clock tree the clock is ideal. From the clock tree on, a unit's port delays
+count from the clock at its reference register, at each corner (see Layout).
 
 Most unit outputs leave a register and most unit inputs end at one, and they
 meet the default split. The connections below are split elsewhere. The
@@ -438,40 +432,31 @@ limits are those of the cell and macro libraries of each corner. A limit
 count that is missing from the report, or a line of the timer's limit report
 that is neither a heading nor a failing pin, fails the unit.
 
-Inside ``hal_top`` every unit input that another unit drives comes from a
-register of that unit on the same clock tree, or through logic from such a
-register, so the minimum delays of these inputs count from the virtual clock
-``clk_sender``. Its source latency is estimated as a tree insertion delay of
-600 ps less 200 ps for skew between units, which is 400 ps at WC, and 0.6 of
-that at BC (240 ps), because the tree at BC takes about 0.6 of its WC delay.
-The trees of the ``hal_dma`` and ``hal_tag_ctx`` runs reached their
-registers 272 to 820 ps after the clock port at WC, and the ratio of their BC
-and WC arrival at the worst input ends was 0.59 to 0.60. The flow reads one
-constraint set for both corners, and a clock latency in the timer has no
-value per corner, so the BC value of 240 ps is used at both corners. Input
-hold at BC is then timed against the launch that the estimate gives, and
-input hold at WC against an earlier one than the chip has, which is
-pessimistic and can cost hold buffers at the inputs. A unit input that a
-``hal_top`` input reaches through another unit, and every input wired to a
-``hal_top`` input, can change with the external minimum delay of 0 ps after
-``clk_i`` and is timed so. Synthesis does not time hold, so the latencies do
-not change its results.
-
-The maximum delays between units count from the virtual clock ``clk_unit``.
-Before the clock tree it has no latency, as in synthesis. From the clock
-tree on it is 400 ps late, the WC estimate above (``PRE_CTS_TCL``). A unit
-output then keeps the time that its own tree takes from it, and a unit input
-gives up as much, which its own tree returns. Every unit gets the same
-latency, so the split of a connection still leaves the sender and receiver
-one period together.
+Inside ``hal_top`` every unit port is driven or read by a register of
+another unit, or through logic from one, on the same clock tree. Once a
+unit's clock tree is built, its port delays therefore count from the clock
+at one of its own registers, the reference, whose WC arrival is the median
+of the unit's registers (``syn/port_reference.tcl``). The timer takes that
+register's arrival at each corner, so an output keeps the time that its own
+tree takes from it, an input gives up as much, and hold at an input is timed
+against a sender clocked with the unit's own tree. ``hal_top``'s tree must
+bring the reference registers of all units to the same arrival, and the
+interface specification states the same of the logic outside (Clock and
+reset). The skew between two units that it leaves is taken by hold, whose
+unit inputs may change 50 ps before the reference, and not by setup. The
+log of the clock tree step gives the reference, its arrival at each corner
+and the range of the unit's register arrivals (``port reference:``). Each
+tree is built with at most 150 ps of skew. The flow's timing repair of its
+clock tree step is skipped, because it would run on the delays from the
+ideal clock, and runs once the reference is set (``syn/cts_repair.tcl``).
 
 The reset of a unit is a single net from the ``rst_ni`` port to every
 asynchronous clear and set pin. Synthesis leaves it unbuffered. Before
 placement it is left out of timing (``PRE_FLOORPLAN_TCL`` and
 ``PRE_GLOBAL_PLACE_TCL``), so that the floorplan and the timing-driven
 placement see data pins only. The repair after placement buffers it, and the
-timing repairs from the clock tree on meet recovery. Its minimum delay counts
-from ``clk_sender``, as for every unit input. The hold repairs of the flow
+timing repairs from the clock tree on meet recovery. Its minimum delay is
+that of every unit input. The hold repairs of the flow
 leave the removal checks alone, so after each of the two hold repairs of
 ``syn/`` (below) buffers are added in series at the ``rst_ni`` port until
 the worst removal slack of both corners is at least 30 ps after the clock
@@ -489,8 +474,8 @@ Variable                    Value                    Reason
 ``CORNERS``                 ``WC BC``                setup and hold at both corners
 ``PRE_FLOORPLAN_TCL``,      ``data_pins.tcl``        recovery and removal are not timed before
 ``PRE_GLOBAL_PLACE_TCL``                             the reset net is buffered
-``PRE_CTS_TCL``             ``unit_latency.tcl``     ``clk_unit`` 400 ps late from the clock tree
-                                                     on (see above)
+``SKIP_CTS_REPAIR_TIMING``  1                        the repair runs on the port delays from the
+                                                     reference register (see above)
 ``CORE_UTILIZATION``        20 to 40 %               units with many ports for their logic
                                                      get a larger die, so that every pin fits,
                                                      and ``hal_tag_ctx`` and ``hal_dma``
@@ -504,9 +489,11 @@ Variable                    Value                    Reason
                             layer blocked            on the pins break the spacing rules
                             over the whole
                             macro
-``POST_CTS_TCL``,           ``hold_cts.tcl``,        the flow's hold repair stops at buffers
-``POST_GLOBAL_ROUTE_TCL``   ``hold_grt.tcl``         for 20% of the instances, too few where
-                                                     wide input ports feed registers and
+``POST_CTS_TCL``,           ``cts_repair.tcl``,      the port delays from the reference
+``POST_GLOBAL_ROUTE_TCL``   ``hold_grt.tcl``         register and the flow's timing repair on
+                                                     them. The flow's hold repair stops at
+                                                     buffers for 20% of the instances, too few
+                                                     where wide input ports feed registers and
                                                      macros directly, so hold is repaired
                                                      again at the ends that still miss it,
                                                      with a cap of 60%. The hold buffers of
