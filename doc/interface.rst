@@ -29,10 +29,10 @@ the first cycle after that window is accepted normally, with the latency of
 every later access.
 
 Every port except ``rst_ni`` is sampled and driven on the rising edge of
-``clk_i``. The delays below count from that edge at the block's registers.
-The logic outside must be clocked from a tree that is balanced with the
-block's own, so that its registers see the edge together with the block's.
-The synthesis and layout constraints assume both. ``rst_ni`` is
+``clk_i``. The delays below count from that edge at the block's registers,
+which the block's clock tree brings to one arrival. The logic outside must
+be clocked from a tree balanced with the block's. The synthesis and layout
+constraints assume both. ``rst_ni`` is
 asynchronous. It reaches only the two registers of the reset synchronizer,
 and its deassertion has no timing requirement at the pin.
 

@@ -58,8 +58,9 @@ between two units.
 
 Each such connection has one split time. The sending unit must deliver its
 output by the split, and the receiving unit starts its input there, so a
-path from a register of one unit to a register of the other never takes more
-than one period in the two unit runs together. A path through a unit from an
+path from a register of one unit to a register of the other takes at most
+one period in the two unit runs together, counted between the reference
+registers of the two units (see Layout) and without the wire between them. A path through a unit from an
 input port to an output port must fit between the split of the input and
 that of the output, so a chain of such paths over several units is bounded
 by one period as well. A connection splits at 30% of the period unless it is
@@ -440,13 +441,18 @@ of the unit's registers (``syn/port_reference.tcl``). The timer takes that
 register's arrival at each corner, so an output keeps the time that its own
 tree takes from it, an input gives up as much, and hold at an input is timed
 against a sender clocked with the unit's own tree. ``hal_top``'s tree must
-bring the reference registers of all units to the same arrival, and the
-interface specification states the same of the logic outside (Clock and
-reset). The skew between two units that it leaves is taken by hold, whose
-unit inputs may change 50 ps before the reference, and not by setup. The
-log of the clock tree step gives the reference, its arrival at each corner
-and the range of the unit's register arrivals (``port reference:``). Each
-tree is built with at most 150 ps of skew. The flow's timing repair of its
+bring the reference registers of all units and the registers of
+``hal_rst_sync`` to the same arrival at WC, and keep them within 50 ps of
+each other at BC, because unit inputs may change 50 ps before the
+reference. The interface specification asks the same of the logic outside
+(Clock and reset). Setup has no allowance for skew between units, for the
+wires between unit pins in ``hal_top`` or for their load, because the splits
+share exactly one period and the unit ports are timed without load or input
+slew. ``hal_top`` is not laid out, so neither condition is checked. The log
+of the clock tree step gives the reference, its arrival at each corner and
+the range of the unit's register arrivals (``port reference:``), estimated
+before routing. Each tree is built to a skew limit of 150 ps, and the routed
+skew is not checked. The flow's timing repair of its
 clock tree step is skipped, because it would run on the delays from the
 ideal clock, and runs once the reference is set (``syn/cts_repair.tcl``).
 
