@@ -35,8 +35,8 @@ def flow_make(unit, work, args):
             f"DESIGN_CONFIG={os.path.abspath(args.config)}", f"DESIGN_NAME={unit}",
             f"WORK_HOME={work}", f"NUM_CORES={args.cores}",
             f"OPENROAD_EXE={shutil.which('laypnr')}",
-            # a bound on the skew of each tree, which the port delays of the
-            # unit count against (syn/port_reference.tcl)
+            # a skew limit for each tree, whose registers the port delays
+            # count from by way of one of them (syn/port_reference.tcl)
             "CTS_ARGS=-sink_clustering_enable -repair_clock_nets -max_skew 150"]
 
 
