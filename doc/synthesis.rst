@@ -76,13 +76,13 @@ clock ``clk_i``          2778 ps (360 MHz)      one clock for every port and uni
                          0 ps minimum           specification
 ``hal_top`` outputs      833.4 ps maximum,      the same
                          0 ps minimum
-unit ports wired to      833.4 ps maximum       the same ports at the unit border
-``hal_top`` ports
+unit ports wired to      833.4 ps maximum,      the same ports at the unit border
+``hal_top`` ports        0 ps minimum
 unit input, maximum      the split              the sender delivers by the split
 unit output, maximum     the period less the    the receiver starts at the split
                          split
-unit input, minimum      -50 ps                 skew between the reference registers of
-                                                two units (see Layout)
+unit input from another  -50 ps                 skew between the reference registers of
+unit, minimum                                   two units (see Layout)
 unit output, minimum     0 ps                   hold met with no delay outside
 ``rst_ni`` of a unit     a unit input at the    the output of the last register of
                          default split,         ``hal_rst_sync``, timed with recovery and
@@ -443,8 +443,8 @@ tree takes from it, an input gives up as much, and hold at an input is timed
 against a sender clocked with the unit's own tree. ``hal_top``'s tree must
 bring the reference registers of all units and the registers of
 ``hal_rst_sync`` to the same arrival at WC, and keep them within 50 ps of
-each other at BC, because unit inputs may change 50 ps before the
-reference. The interface specification asks the same of the logic outside
+each other at BC, because an input from another unit may change 50 ps
+before the reference. The interface specification asks the same of the logic outside
 (Clock and reset). Setup has no allowance for skew between units, for the
 wires between unit pins in ``hal_top`` or for their load, because the splits
 share exactly one period and the unit ports are timed without load or input

@@ -25,8 +25,9 @@ set external_input_min 0
 set external_output_max [expr {0.3 * $clock_period}]
 set external_output_min 0
 
-# A unit input may change this early before the clock reaches the unit's
-# registers, for the skew that hal_top's tree leaves between two units.
+# An input from another unit may change this early before the clock reaches
+# the unit's registers, for the skew that hal_top's tree leaves between two
+# units.
 set unit_skew 50
 
 # unit ports wired to ports of hal_top
@@ -183,11 +184,13 @@ if {$design eq "hal_top"} {
   dict for {kind ports} $inputs {
     if {$kind eq "external"} {
       set max $external_input_max
+      set min $external_input_min
     } else {
       set max [expr {$kind * $clock_period}]
+      set min [expr {-$unit_skew}]
     }
     set_input_delay -clock clk_i -max $max {*}$port_reference $ports
-    set_input_delay -clock clk_i -min [expr {-$unit_skew}] -add_delay {*}$port_reference $ports
+    set_input_delay -clock clk_i -min $min -add_delay {*}$port_reference $ports
   }
   dict for {kind ports} $outputs {
     if {$kind eq "external"} {
