@@ -113,8 +113,8 @@ Signal                 Split Sender takes                                       
 ====================== ===== ================================================== ===========================
 ``adm_cpl_valid``      10%   126 ps in ``hal_admin``                            837 ps in ``hal_tag_ctx``
 ``apst_rd_data``       10%   89 ps in ``hal_features``                          -
-``apst_wr_data``       50%   ``buf_wr_data_i`` + 21 ps in ``hal_admin``         92 ps in ``hal_features``
-``apst_wr_valid``      40%   ``buf_wr_valid_i`` + 32 ps in ``hal_admin``        667 ps in ``hal_features``
+``apst_wr_data``       55%   ``buf_wr_data_i`` + 21 ps in ``hal_admin``         92 ps in ``hal_features``
+``apst_wr_valid``      45%   ``buf_wr_valid_i`` + 32 ps in ``hal_admin``        667 ps in ``hal_features``
 ``aq_cfg_valid``       35%   784 ps in ``hal_ctrl``                             446 ps in ``hal_qstate``
 ``aq_cfg``             40%   1037 ps in ``hal_ctrl``                            60 ps in ``hal_qstate``
 ``arb_sq_rd_state``    45%   1156 ps in ``hal_qstate``                          1252 ps in ``hal_arb``
@@ -189,9 +189,9 @@ one (30% for an input, 70% for an output).
 Unit             Input                   Output                  Delay (ps) Input split Output split
 ================ ======================= ======================= ========== =========== ============
 ``hal_admin``    ``buf_rd_row_i``        ``apst_rd_row_o``       21         20%         30%
-``hal_admin``    ``buf_wr_valid_i``      ``apst_wr_valid_o``     32         35%         40%
+``hal_admin``    ``buf_wr_valid_i``      ``apst_wr_valid_o``     32         35%         45%
 ``hal_admin``    ``buf_wr_row_i``        ``apst_wr_row_o``       21         20%         30%
-``hal_admin``    ``buf_wr_data_i``       ``apst_wr_data_o``      21         45%         50%
+``hal_admin``    ``buf_wr_data_i``       ``apst_wr_data_o``      21         45%         55%
 ``hal_admin``    ``apst_rd_data_i``      ``buf_rd_data_o``       49         10%         30%
 ``hal_admin``    ``evt_valid_i``         ``evt_ready_o``         470        10%         30%
 ``hal_arb``      ``sq_ready_i``          ``fn_has_ready_o``      29         10%         30%
@@ -444,8 +444,10 @@ against a sender clocked with the unit's own tree. ``hal_top``'s tree must
 bring the reference registers of all units and the registers of
 ``hal_rst_sync`` to the same arrival at WC, and keep them within 50 ps of
 each other at BC, because an input from another unit may change 50 ps
-before the reference. The interface specification asks the same of the logic outside
-(Clock and reset). Setup has no allowance for skew between units, for the
+before the reference. The interface specification asks the same of the
+logic outside (Clock and reset). A path through a unit from an input of
+another unit to one of its outputs must take at least 50 ps at BC, which
+the splits of its two ends must leave room for at WC. Setup has no allowance for skew between units, for the
 wires between unit pins in ``hal_top`` or for their load, because the splits
 share exactly one period and the unit ports are timed without load or input
 slew. ``hal_top`` is not laid out, so neither condition is checked. The log

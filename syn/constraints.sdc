@@ -52,8 +52,8 @@ set external_ports {
 # between the splits of the two. Connections not listed split at 30%.
 set default_split 0.3
 set connections {
-  0.50 {hal_admin apst_wr_data_o hal_features apst_wr_data_i}
-  0.40 {hal_admin apst_wr_valid_o hal_features apst_wr_valid_i}
+  0.55 {hal_admin apst_wr_data_o hal_features apst_wr_data_i}
+  0.45 {hal_admin apst_wr_valid_o hal_features apst_wr_valid_i}
   0.10 {hal_admin cpl_valid_o hal_tag_ctx adm_cpl_valid_i}
   0.10 {hal_admin move_req_o hal_prp_sgl move_req_i}
   0.10 {hal_admin move_req_valid_o hal_prp_sgl move_req_valid_i}
