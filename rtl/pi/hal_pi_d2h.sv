@@ -90,12 +90,14 @@ module hal_pi_d2h
       .write_data_i   (net_guard_out)
   );
 
+  // lanes gated by the valid alone, which keeps the downstream ready out of the
+  // lane count. the guard loads only on advance, where accept equals the valid
   hal_pi_guard u_guard (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .advance_i(advance),
       .data_i   (in_i.data),
-      .keep_i   (accept ? in_i.keep : '0),
+      .keep_i   (in_valid_i ? in_i.keep : '0),
       .guard_i  (net_guard_in),
       .guard_o  (net_guard_out)
   );

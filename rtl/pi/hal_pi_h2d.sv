@@ -76,12 +76,13 @@ module hal_pi_h2d
   guard_t net_guard_in;
   guard_t net_guard_out;
 
+  // lanes gated by the valid alone, as in the device-to-host engine
   hal_pi_guard u_guard (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .advance_i(advance),
       .data_i   (in_i.data),
-      .keep_i   ((accept && !in_i.meta_chunk) ? in_i.keep : '0),
+      .keep_i   ((in_valid_i && !in_i.meta_chunk) ? in_i.keep : '0),
       .guard_i  (net_guard_in),
       .guard_o  (net_guard_out)
   );
