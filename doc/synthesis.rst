@@ -247,7 +247,7 @@ Unit             Input                   Output                  Delay (ps) Inpu
 ``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``data_dec_valid_o``    117        55%         60%
 ``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``wr_issue_valid_o``    24         55%         58%
 ``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_rd_beat_ready_o`` 255        30%         60%
-``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_done_valid_o``    186        30%         40%
+``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_done_valid_o``    186        30%         45%
 ``hal_prp_sgl``  ``rd_beat_valid_i``     ``d2h_ctx_rd_valid_o``  242        10%         35%
 ``hal_prp_sgl``  ``rd_beat_valid_i``     ``rd_beat_ready_o``     83         10%         30%
 ``hal_prp_sgl``  ``rd_beat_i``           ``d2h_ctx_rd_valid_o``  569        10%         35%

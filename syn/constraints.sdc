@@ -101,7 +101,7 @@ set connections {
   0.35 {hal_prp_sgl d2h_ctx_rd_valid_o hal_tag_ctx d2h_ctx_rd_valid_i}
   0.60 {hal_prp_sgl data_dec_valid_o hal_tag_ctx data_dec_valid_i}
   0.10 {hal_prp_sgl disp_valid_o hal_be_port walk_disp_valid_i}
-  0.40 {hal_prp_sgl h2d_done_valid_o hal_pi h2d_done_valid_i}
+  0.45 {hal_prp_sgl h2d_done_valid_o hal_pi h2d_done_valid_i}
   0.10 {hal_prp_sgl meta_wr_ready_o hal_pi meta_wr_ready_i}
   0.10 {hal_prp_sgl walk_cpl_valid_o hal_tag_ctx walk_cpl_valid_i}
   0.55 {hal_prp_sgl walk_ctx_rd_tag_o hal_tag_ctx walk_ctx_rd_tag_i}
