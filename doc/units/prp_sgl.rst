@@ -307,10 +307,18 @@ Drain
 
 Each chunk goes out as one write request followed by its beats. The request
 of a chunk may be accepted while the beats of the chunk before it are still
-being sent, so requests cost no cycle of the write channel. ``wr_issue`` and,
-for the last chunk of a packet, ``data_dec`` are reported when the request
-is accepted, and ``wr_done`` one cycle after the response. The cookie is the
-tag. A buffer is free again after the last beat of its chunk.
+being sent, so requests cost no cycle of the write channel. The cookie is
+the tag. A buffer is free again after the last beat of its chunk.
+
+``wr_issue`` and, for the last chunk of a packet, ``data_dec`` leave flops
+in the cycle after the request is accepted, because the DMA's request ready
+arrives late in the cycle. A marker reports its ``data_dec`` in the cycle
+after it leaves the staged queue. Both events are delayed by the same cycle,
+so the data count of a tag cannot reach zero before its last write is
+counted. ``wr_done`` is registered from the response. The first beat of a
+write leaves one cycle after its request is accepted, and the DMA answers a
+write only after its last beat, so ``wr_done`` comes at least two cycles
+after the ``wr_issue`` of its write (assertion ``done_after_issue_a``).
 
 Unwritten beats and metadata writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -152,10 +152,27 @@ module hal_d2h_drain
   assign read_meta_o = burst.meta;
 
   // events
-  assign data_dec_valid_o = (request_accept || marker_pop) && staged_i.decrement;
-  assign data_dec_tag_o = staged_i.tag;
-  assign wr_issue_valid_o = request_accept;
-  assign wr_issue_tag_o = staged_i.tag;
+  // The write ready of the DMA arrives late, so the write issue and data
+  // decrement leave flops one cycle after the accept. They move together,
+  // so the data count of a tag never reaches zero ahead of its write count.
+  tag_t event_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_dec_valid_o <= 1'b0;
+      wr_issue_valid_o <= 1'b0;
+    end else begin
+      data_dec_valid_o <= (request_accept || marker_pop) && staged_i.decrement;
+      wr_issue_valid_o <= request_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    event_tag_q <= staged_i.tag;
+  end
+
+  assign data_dec_tag_o = event_tag_q;
+  assign wr_issue_tag_o = event_tag_q;
   assign free_valid_o = (request_accept || marker_pop) && staged_i.release_slot;
   assign free_slot_o = staged_i.slot;
 
@@ -185,9 +202,24 @@ module hal_d2h_drain
       wr_req_valid_o |-> 32'(wr_req_o.addr[8:0]) + 32'(wr_req_o.length) <= CHUNK_BYTES && wr_req_o.length != '0)
   `HAL_ASSERT(burst_bound_a, 32'(burst_count) <= Bursts)
   `HAL_ASSERT(meta_burst_a, wr_beat_valid_o && burst.meta |-> burst.beats <= (ROW_W + 1)'(2))
-  `HAL_ASSERT(meta_no_dec_a, staged_valid_i && staged_i.meta |-> !staged_i.decrement && !staged_i.marker)
+  `HAL_ASSERT(meta_no_dec_a,
+              staged_valid_i && staged_i.meta |-> !staged_i.decrement && !staged_i.marker)
   `HAL_COVER(meta_write_c, request_accept && staged_i.meta)
   `HAL_COVER(meta_two_beats_c, burst_pop && burst.meta && beat_q == (ROW_W + 1)'(1))
   `HAL_COVER(request_during_beats_c, request_accept && wr_beat_valid_o)
+`ifndef SYNTHESIS
+  // every response comes at least a cycle after the issue event of its write
+  int unsigned open_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_writes_q <= 0;
+    end else begin
+      open_writes_q <= open_writes_q + 32'(wr_issue_valid_o) - 32'(wr_done_valid_o);
+    end
+  end
+
+  `HAL_ASSERT(done_after_issue_a, wr_done_valid_o |-> open_writes_q != 0)
+`endif
 
 endmodule
