@@ -136,7 +136,7 @@ Signal                 Split Sender takes                                       
 ``cpl_valid``          10%   125 ps in ``hal_tag_ctx``                          698 ps in ``hal_cq``
 ``cpl``                15%   271 ps in ``hal_tag_ctx``                          312 ps in ``hal_cq``
 ``d2h_ctx_rd_valid``   35%   ``rd_beat_i`` + 569 ps in ``hal_prp_sgl``          227 ps in ``hal_tag_ctx``
-``data_dec_valid``     60%   ``d2h_wr_req_ready_i`` + 117 ps in ``hal_prp_sgl`` 1109 ps in ``hal_tag_ctx``
+``data_dec_valid``     60%   a register of ``hal_prp_sgl`` (not measured)       1109 ps in ``hal_tag_ctx``
 ``data_inc_valid``     45%   ``pcie_bme_i`` + 243 ps in ``hal_be_port``         1167 ps in ``hal_tag_ctx``
 ``dec_cpl_valid``      10%   148 ps in ``hal_decode``                           907 ps in ``hal_tag_ctx``
 ``dec_disp_valid``     10%   151 ps in ``hal_decode``                           1244 ps in ``hal_be_port``
@@ -177,7 +177,7 @@ Signal                 Split Sender takes                                       
 ``walk_ctx_rd_tag``    55%   1469 ps in ``hal_prp_sgl``                         246 ps in ``hal_tag_ctx``
 ``walk_ctx_rd_valid``  35%   901 ps in ``hal_prp_sgl``                          259 ps in ``hal_tag_ctx``
 ``walk_disp_valid``    10%   130 ps in ``hal_prp_sgl``                          1249 ps in ``hal_be_port``
-``wr_issue_valid``     58%   ``d2h_wr_req_ready_i`` + 24 ps in ``hal_prp_sgl``  1030 ps in ``hal_tag_ctx``
+``wr_issue_valid``     58%   a register of ``hal_prp_sgl`` (not measured)       1030 ps in ``hal_tag_ctx``
 ====================== ===== ================================================== ===========================
 
 Every path from an input port to an output port of a unit, as the same
@@ -244,8 +244,6 @@ Unit             Input                   Output                  Delay (ps) Inpu
 ``hal_prp_sgl``  ``adm_rd_beat_valid_i`` ``buf_wr_valid_o``      153        10%         35%
 ``hal_prp_sgl``  ``adm_rd_beat_valid_i`` ``adm_rd_beat_ready_o`` 144        10%         60%
 ``hal_prp_sgl``  ``adm_rd_beat_i``       ``buf_wr_data_o``       398        25%         45%
-``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``data_dec_valid_o``    117        55%         60%
-``hal_prp_sgl``  ``d2h_wr_req_ready_i``  ``wr_issue_valid_o``    24         55%         58%
 ``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_rd_beat_ready_o`` 255        30%         60%
 ``hal_prp_sgl``  ``wr_beat_ready_i``     ``h2d_done_valid_o``    186        30%         45%
 ``hal_prp_sgl``  ``rd_beat_valid_i``     ``d2h_ctx_rd_valid_o``  242        10%         35%
@@ -269,14 +267,12 @@ Unit             Input                   Output                  Delay (ps) Inpu
 
 The longest chain runs from the state of the function reset in ``hal_ctrl``
 (``fn_quiesce``) through the quiesce check of the MSI-X write request
-(``dma_wr_req_valid``), the room check and accept of the DMA write side
-(``dma_wr_req_ready``) and the write issue of the device-to-host chunker
-(``data_dec_valid`` and ``wr_issue_valid``) to the counters of the
-completion join in ``hal_tag_ctx``. Its parts add up to 2,691 ps by the
-measurement above, so its splits (12%, 26%, 55%, 60% and 58%) leave each
-unit less than 30 ps beyond that measurement. In ``make synth-units`` with
-these splits every unit of the chain met them, ``hal_tag_ctx`` with 85.2 ps
-from ``data_dec_valid_i`` into the join's data counters.
+(``dma_wr_req_valid``) and the room check and accept of the DMA write side
+(``dma_wr_req_ready``) into the registers of the join events in the
+device-to-host chunker of ``hal_prp_sgl`` (``data_dec_valid`` and
+``wr_issue_valid``), which send the events one cycle after the accept. Their
+splits of 60% and 58% were chosen when the events left the chunker through
+the accept, and the registers that now drive them were not measured.
 
 Results
 -------
