@@ -136,7 +136,6 @@ Signal                 Split Sender takes                                       
 ``cpl_valid``          10%   125 ps in ``hal_tag_ctx``                          698 ps in ``hal_cq``
 ``cpl``                15%   271 ps in ``hal_tag_ctx``                          312 ps in ``hal_cq``
 ``d2h_ctx_rd_valid``   35%   ``rd_beat_i`` + 569 ps in ``hal_prp_sgl``          227 ps in ``hal_tag_ctx``
-``data_dec_valid``     60%   a register of ``hal_prp_sgl`` (not measured)       1109 ps in ``hal_tag_ctx``
 ``data_inc_valid``     45%   ``pcie_bme_i`` + 243 ps in ``hal_be_port``         1167 ps in ``hal_tag_ctx``
 ``dec_cpl_valid``      10%   148 ps in ``hal_decode``                           907 ps in ``hal_tag_ctx``
 ``dec_disp_valid``     10%   151 ps in ``hal_decode``                           1244 ps in ``hal_be_port``
@@ -177,7 +176,6 @@ Signal                 Split Sender takes                                       
 ``walk_ctx_rd_tag``    55%   1469 ps in ``hal_prp_sgl``                         246 ps in ``hal_tag_ctx``
 ``walk_ctx_rd_valid``  35%   901 ps in ``hal_prp_sgl``                          259 ps in ``hal_tag_ctx``
 ``walk_disp_valid``    10%   130 ps in ``hal_prp_sgl``                          1249 ps in ``hal_be_port``
-``wr_issue_valid``     58%   a register of ``hal_prp_sgl`` (not measured)       1030 ps in ``hal_tag_ctx``
 ====================== ===== ================================================== ===========================
 
 Every path from an input port to an output port of a unit, as the same
@@ -269,10 +267,9 @@ The longest chain runs from the state of the function reset in ``hal_ctrl``
 (``fn_quiesce``) through the quiesce check of the MSI-X write request
 (``dma_wr_req_valid``) and the room check and accept of the DMA write side
 (``dma_wr_req_ready``) into the registers of the join events in the
-device-to-host chunker of ``hal_prp_sgl`` (``data_dec_valid`` and
-``wr_issue_valid``), which send the events one cycle after the accept. Their
-splits of 60% and 58% were chosen when the events left the chunker through
-the accept, and the registers that now drive them were not measured.
+device-to-host chunker of ``hal_prp_sgl``. The events (``data_dec_valid``
+and ``wr_issue_valid``) leave those registers one cycle after the accept, at
+the default split.
 
 Results
 -------

@@ -99,14 +99,12 @@ set connections {
   0.20 {hal_prp_sgl buf_wr_row_o hal_admin buf_wr_row_i}
   0.35 {hal_prp_sgl buf_wr_valid_o hal_admin buf_wr_valid_i}
   0.35 {hal_prp_sgl d2h_ctx_rd_valid_o hal_tag_ctx d2h_ctx_rd_valid_i}
-  0.60 {hal_prp_sgl data_dec_valid_o hal_tag_ctx data_dec_valid_i}
   0.10 {hal_prp_sgl disp_valid_o hal_be_port walk_disp_valid_i}
   0.45 {hal_prp_sgl h2d_done_valid_o hal_pi h2d_done_valid_i}
   0.10 {hal_prp_sgl meta_wr_ready_o hal_pi meta_wr_ready_i}
   0.10 {hal_prp_sgl walk_cpl_valid_o hal_tag_ctx walk_cpl_valid_i}
   0.55 {hal_prp_sgl walk_ctx_rd_tag_o hal_tag_ctx walk_ctx_rd_tag_i}
   0.35 {hal_prp_sgl walk_ctx_rd_valid_o hal_tag_ctx walk_ctx_rd_valid_i}
-  0.58 {hal_prp_sgl wr_issue_valid_o hal_tag_ctx wr_issue_valid_i}
   0.45 {hal_qstate arb_rd_state_o hal_arb sq_rd_state_i}
   0.45 {hal_qstate qop_ready_o hal_admin qop_ready_i}
   0.10 {hal_qstate sq_ready_o hal_arb sq_ready_i}
