@@ -282,27 +282,27 @@ leave the port side of a connection the share that its other end does not
 take. Every unit of this tree is also timed inside ``hal_top`` by ``make
 synth`` (see Whole design).
 
-================ ========= =========== =========== ==========================================================
+================ ========= =========== =========== ============================================================
 Unit             Cells     Area (um2)  Slack (ps)  Worst path
-================ ========= =========== =========== ==========================================================
-hal_ctrl         17,044    2,468.2     46.9        ``msix_req_q[49]`` to ``msix_req_o[49]``
-hal_qstate       203,412   31,582.3    60.8        ``u_pointer.land_count_q[0]`` to ``sqhd_rd_head_o[8]``
-hal_arb          20,184    2,666.3     103.6       ``pick_valid_q`` to ``pick_valid_o``
-hal_sq_fetch     37,404    9,915.1     95.5        ``state_q[54]`` to ``fn_fetch_busy_o[9]``
-hal_decode       8,770     1,237.9     101.4       ``s3_route_q[0]`` to ``disp_valid_o``
-hal_tag_ctx      169,107   73,687.3    63.1        ``u_ctx_cpl.g_macros.read_row_q[2]`` to ``cpl_ctx_o[0]``
-hal_cq           60,081    19,992.0    135.1       ``u_store.u_irq.read_pointer_q[4]`` to ``irq_o[19]``
-hal_msix         43,696    8,458.6     166.2       ``fn_quiesce_i[10]`` to ``wr_req_valid_o``
-hal_admin        41,820    9,664.2     63.6        ``u_move.engine_q[1]`` to ``move_req_valid_o``
-hal_features     57,283    9,320.9     161.5       ``evt_valid_q`` to ``evt_valid_o``
-hal_power        2,588     384.9       62.3        ``device_ps_q[4]`` to ``pick_allow_o``
-hal_prp_sgl      222,267   53,813.4    16.7        ``u_walk.u_pending.count_q[29]`` to ``walk_ctx_rd_tag_o[0]``
-hal_dma          100,408   32,936.7    40.8        ``u_rd.g_out[0].u_out.count_q[0]`` to ``rd_beat_valid_o[0]``
-hal_be_port      70,967    19,148.2    83.7        ``be_rd_tvalid_i`` to ``fdp_rd_ready_o``
-hal_fdp          32,757    5,491.6     65.7        ``u_source.u_completions.count_q[0]`` to ``cpl_valid_o``
-hal_hmb          60,164    11,093.8    84.3        ``u_set.issued_q[3]`` to ``rd_req_valid_o``
-hal_pi           114,108   29,646.3    124.8       ``u_d2h.out_valid_q`` to ``d2h_valid_o``
-================ ========= =========== =========== ==========================================================
+================ ========= =========== =========== ============================================================
+hal_ctrl         17,208    2,479.4     38.9        ``msix_req_q[49]`` to ``msix_req_o[49]``
+hal_qstate       203,630   31,569.3    119.1       ``u_doorbell.u_event_fifo.count_q[1]`` to ``evt_valid_o``
+hal_arb          20,479    2,682.2     102.4       ``sq_rd_state_i[49]`` to ``u_fn.lane_burst_q[18]``
+hal_sq_fetch     37,586    9,928.6     148.7       ``u_out_fifo.count_q[1]`` to ``sqe_valid_o``
+hal_decode       8,768     1,238.2     122.6       ``s3_routing_q`` to ``cpl_valid_o``
+hal_tag_ctx      169,174   73,663.1    114.7       ``u_ctx_cpl.g_macros.read_row_q[2]`` to ``cpl_ctx_o[30]``
+hal_cq           59,900    19,994.1    177.7       ``pcie_bme_i[11]`` to ``ctx_rd_tag_o[1]``
+hal_msix         41,733    8,361.4     164.3       ``fn_clear_i[1]`` to ``clear_high_q[8]``
+hal_admin        41,844    9,681.2     140.8       ``u_move.engine_q[0]`` to ``move_req_valid_o``
+hal_features     56,837    9,304.5     171.5       ``evt_valid_q`` to ``evt_valid_o``
+hal_power        2,576     383.9       170.0       ``evt_valid_q`` to ``evt_valid_o``
+hal_prp_sgl      222,993   53,902.4    87.4        ``u_walk.current_q[165]`` to ``u_walk.window_q[16]``
+hal_dma          100,560   33,017.1    69.1        ``wr_req_i[23]`` to ``wr_req_ready_o[2]``
+hal_be_port      71,107    19,176.2    69.6        ``be_rd_tvalid_i`` to ``fdp_rd_ready_o``
+hal_fdp          32,801    5,494.3     121.5       ``u_source.u_completions.count_q[3]`` to ``cpl_valid_o``
+hal_hmb          59,698    11,099.4    156.8       ``u_set.entry_addr_q[13]`` to ``u_table.stage_bias_q[51]``
+hal_pi           114,427   29,692.9    134.3       ``u_d2h.meta_next_valid_q`` to ``d2h_valid_o``
+================ ========= =========== =========== ============================================================
 
 The device-to-host chunker updates its segment cursor from registers, and
 the walker, the host-to-device mover and the admin mover register their
@@ -311,28 +311,29 @@ context and cursor inputs before the arithmetic that uses them.
 Whole design
 ------------
 
-Measured by ``make synth`` on the RTL of this tree, which misses the clock.
+Measured by ``make synth`` on the RTL of this tree, which meets the clock.
 The cell count and area include the 486 RAM macros (131,757.0 um2).
 
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,262,759
-area                             322,321.1 um2
-worst setup slack                -46.3 ps
-total negative setup slack       -61.5 ps
-failing endpoints                2
+cells                            1,258,391
+area                             321,753.3 um2
+worst setup slack                44.1 ps
+total negative setup slack       0 ps
+failing endpoints                0
 ================================ ==============
 
-Both failing paths run inside the device-to-host engine of ``hal_pi``, from
-its output register (``u_pi.u_d2h.out_q``) through the guard network into
-the guard's byte count (``u_pi.u_d2h.u_guard.count_q[5]`` and ``[6]``, 40
-and 39 cells). The same paths meet the clock in ``make synth-units`` of
-``hal_pi``, whose worst path has 124.8 ps. The worst paths of ``make synth``
-move by 100 ps or more between runs, also where the RTL on a path has not
-changed, and the miss is listed in ``known_issues.list``. ``rst_ni`` of
-``hal_top`` reaches only the reset synchronizer and is untimed, and the
-reset of every unit is timed from the synchronizer's last register.
+The worst path runs inside the PRP walker of ``hal_prp_sgl``, from its
+context register (``u_prp_sgl.u_walk.ctx_q``) to its walk state
+(``u_walk.walk_q``), 44 cells. The worst paths of ``make synth`` move by
+100 ps or more between runs, also where the RTL on a path has not changed,
+so one run that meets the clock by 44.1 ps says little about the next. The
+guard network of ``hal_pi`` gates its byte lanes with the input valid, so the
+ready that ``hal_prp_sgl`` returns is not in series with its lane count.
+``rst_ni`` of ``hal_top`` reaches only the reset synchronizer and is
+untimed, and the reset of every unit is timed from the synchronizer's last
+register.
 
 The register stages below were added for the clock, each with the
 forwarding that keeps the behaviour at the ports of ``hal_top`` unchanged
@@ -605,7 +606,7 @@ The testbench connects the top by ``.*``, so a port without a signal in the
 testbench is a compile error.
 
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack -46.3 ps).
+run recorded under Whole design (worst slack 44.1 ps).
 
 Parameters
 ~~~~~~~~~~
