@@ -281,10 +281,10 @@ id unit    file                   kind    operator              status  caught b
 44 hmb     hal_hmb_regs.sv:65     data    zero-to-one           killed  hmb_unit_reset_values
 45 dma     hal_dma_wr.sv:152      control and-to-or             killed  dma_retire
 46 prp_sgl hal_h2d_mover.sv:653   control and-to-or             killed  prp_sgl_prp_sweep
-47 pi      hal_pi_h2d.sv:200      control invert-if             killed  pi_unit_meta_poison
-48 pi      hal_pi_h2d.sv:343      control zero-to-one           killed  pi_unit_writes
-49 pi      hal_pi_h2d.sv:298      data    zero-to-one           killed  pi_unit_meta_poison
-50 pi      hal_pi_h2d.sv:299      data    zero-to-one           killed  pi_unit_writes
+47 pi      hal_pi_h2d.sv:201      control invert-if             killed  pi_unit_meta_poison
+48 pi      hal_pi_h2d.sv:344      control zero-to-one           killed  pi_unit_writes
+49 pi      hal_pi_h2d.sv:299      data    zero-to-one           killed  pi_unit_meta_poison
+50 pi      hal_pi_h2d.sv:300      data    zero-to-one           killed  pi_unit_writes
 == ======= ====================== ======= ===================== ======= ======================
 
 Rows 7 and 10 survived the unit tests of ``prp_sgl``, because its ``abort``
