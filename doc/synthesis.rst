@@ -525,46 +525,67 @@ Results
 ~~~~~~~
 
 The layouts below ran on the RTL and constraints of this tree, by ``make
-pnr-units`` in three calls beside other work on the build machine, each
-into a ``PNR_DIR`` of its own, and each table is the output of ``make
-pnr-report`` over the units of its call. No step was continued or run again
-by hand. Cells are the placed standard cells without taps and fillers, and
-slacks are in ps at 2,778 ps. The slew and capacitance limits are those of
-the libraries, and the libraries and the constraints set no fanout limit.
+pnr-units`` in several calls beside other work on the build machine, all
+into one ``PNR_DIR``, and the table is the output of ``make pnr-report``
+over the 17 units. A unit was laid out again whenever a later change of the
+constraints, the flow settings or its RTL reached it, and every run in the
+table started after the last such change. No step was continued or run
+again by hand, and no layout needed an ECO or a metal change. Cells are the
+placed standard cells without taps and fillers, and slacks are in ps at
+2,778 ps. The slew and capacitance limits are those of the libraries, and
+the libraries and the constraints set no fanout limit.
 
-``hal_power``, ``hal_decode``, ``hal_ctrl``, ``hal_arb`` and ``hal_fdp``,
-one at a time with two cores:
+============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
+============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+hal_prp_sgl  none                     273,062 56     82.6     12.1    187.9    0.2     709.3       151.0      1,335.9     52.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_tag_ctx  none                     217,756 168    95.7     52.2    184.9    8.1     760.1       140.1      1,359.5     44.4       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_qstate   POOL_QUEUES=64 QUEUES=80 67,692  2      43.7     53.1    166.9    14.4    1,064.6     122.9      1,518.8     29.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_dma      none                     124,303 77     52.2     14.6    165.0    6.5     1,112.6     140.3      1,526.9     42.1       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_be_port  none                     92,696  32     18.5     34.6    77.4     4.8     1,281.2     98.3       1,626.3     33.5       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_cq       none                     71,896  40     82.5     43.0    185.7    1.9     862.9       109.9      1,430.0     34.5       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_features none                     72,275  none   117.6    56.0    200.8    19.4    919.7       138.2      1,450.0     43.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_admin    none                     63,488  22     27.9     22.5    161.2    3.8     825.3       66.1       1,387.5     17.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_msix     none                     49,063  9      121.7    57.9    205.7    26.0    1,076.0     123.4      1,532.4     35.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_sq_fetch none                     47,962  16     72.1     72.8    184.7    20.1    1,360.8     140.3      1,653.4     39.6       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_fdp      none                     38,563  none   96.8     42.4    192.7    22.0    1,053.2     122.8      1,524.1     31.9       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_hmb      none                     72,521  12     124.7    29.4    207.4    8.3     1,013.6     116.1      1,492.6     30.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_pi       none                     135,644 48     82.5     64.1    183.1    1.2     1,111.4     152.7      1,528.7     46.6       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_arb      none                     25,094  none   124.1    76.8    207.2    18.2    1,408.9     117.1      1,681.0     32.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_ctrl     none                     19,880  none   10.6     35.1    77.7     16.1    1,367.8     133.0      1,656.1     36.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_decode   none                     15,394  none   94.3     70.8    193.7    4.5     1,714.9     118.4      1,826.0     33.4       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_power    none                     4,437   none   134.5    27.5    211.5    9.3     1,556.7     105.6      1,761.5     25.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
+============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 
-========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-Unit       Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
-========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-hal_power  none       4,935  none   144.8    43.4    396.0    19.5    1,452.1     81.9       1,514.6     151.8      0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_decode none       16,271 none   101.1    44.8    375.2    35.5    1,673.3     60.0       1,622.1     143.0      0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_ctrl   none       22,336 none   21.4     57.8    277.5    24.3    1,303.2     95.7       1,438.8     159.7      0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_arb    none       25,930 none   134.0    55.1    410.8    34.9    1,024.9     93.9       1,303.6     155.9      0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_fdp    none       42,969 none   114.0    57.7    393.1    30.0    878.7       154.2      1,244.8     186.5      0   0       0      0         0       0      0         proved      same make pnr-units pass
-========== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
+The clock tree step of each unit chose the reference registers below, whose
+arrivals the tree of ``hal_top`` must bring together (see above). The
+figures are those of the ``port reference:`` line of each run, estimated
+before routing, in ps after the unit's clock port.
 
-``hal_msix``, with two cores:
+============ ============= ============= ===========================
+Unit         Reference WC  Reference BC  Registers WC
+============ ============= ============= ===========================
+hal_prp_sgl  449.4         252.6         344.5 to 463.1
+hal_tag_ctx  632.3         344.3         546.5 to 655.1
+hal_qstate   216.9         117.7         127.2 to 230.9
+hal_dma      469.1         267.3         349.3 to 480.1
+hal_be_port  365.3         201.4         253.2 to 379.9
+hal_cq       349.1         194.6         230.4 to 354.4
+hal_features 240.0         125.8         175.3 to 255.4
+hal_admin    277.0         152.5         202.1 to 290.3
+hal_msix     234.2         120.4         150.5 to 250.9
+hal_sq_fetch 264.7         145.7         210.2 to 310.8
+hal_fdp      204.3         107.1         141.7 to 215.3
+hal_hmb      289.9         154.0         169.4 to 292.7
+hal_pi       416.0         227.7         311.6 to 423.1
+hal_arb      142.8         73.1          131.5 to 150.3
+hal_ctrl     139.0         71.3          126.1 to 148.4
+hal_decode   130.6         73.2          128.5 to 133.7
+hal_power    89.4          46.6          88.6 to 89.9
+============ ============= ============= ===========================
 
-======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-Unit     Parameters Cells  Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
-======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-hal_msix none       50,605 9      103.7    69.1    250.7    28.5    1,037.5     101.2      1,332.7     148.8      0   0       0      0         0       0      0         proved      same make pnr-units pass
-======== ========== ====== ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-
-The third call laid out ``hal_prp_sgl`` and ``hal_tag_ctx`` side by side
-with three cores each, and neither passed. ``hal_tag_ctx`` failed at the
-clock tree step. Its setup repair ended at -367.1 ps at WC (1,049 ends, the
-worst at ``cpl_o[8]``, an output at the 15% split), and its hold repair
-stopped at its cap of 44,600 buffers with 34,465 ends still missing hold,
-after which the run was stopped by hand. ``hal_prp_sgl`` routed with 0 ps
-of hold to repair at the global route, but its final report gives -77.87 ps
-of WC setup slack (tns -784.5 ps), and the run was stopped during its
-equivalence check. The other units (``hal_qstate``, ``hal_dma``,
-``hal_be_port``, ``hal_cq``, ``hal_features``, ``hal_admin``, ``hal_hmb``,
-``hal_pi`` and ``hal_sq_fetch``) were not laid out on this tree. Each miss
-is listed in ``known_issues.list``.
+``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
+(see Parameters).
 
 Hold is timed once more after detailed routing, on the routes extracted with
 the rules of the final report (``POST_DETAIL_ROUTE_TCL`` above). Where an
@@ -581,13 +602,6 @@ meets hold and every limit on its routes is not changed. The log of the
 route step gives the worst hold slack and the limit counts of each corner
 before and after each repair (``route hold:`` and ``route limits:``). Every
 unit repairs hold to 0 ps before routing.
-
-``hal_qstate`` is laid out with 64 pool queues and the 16 admin queues
-(see Parameters). The clock trees of ``hal_tag_ctx`` and ``hal_prp_sgl``
-reach their registers several hundred ps after the clock port at WC, later
-than the 400 ps that the unit ports assume (``clk_unit``) and the 240 ps of
-the sender latency, so their outputs at early splits miss setup and their
-inputs need many hold buffers.
 
 The equivalence check runs in the mode in which every power-up state of the
 netlist must act as one of the RTL's, with registers free to be merged or
