@@ -445,13 +445,13 @@ needs no more than 8-byte alignment. During the list walk, a misaligned entry
 gives Invalid PRP Offset, no list is read at a misaligned pointer, and a list
 read error gives Data Transfer Error. An SGL walk follows segment and
 last-segment descriptors. SGL data blocks may start at any byte address. The
-walk ends at the data block that reaches the transfer length, and later
-descriptors are neither read nor checked. Data blocks of zero length do not
-count towards the limit of 32 data blocks. A 33rd data block of nonzero
-length, or a 65th descriptor, gives Invalid Number of SGL Descriptors, a bit
-bucket, an unknown descriptor or any descriptor with a subtype other
-than 0 gives SGL Descriptor Type Invalid, and a data-block total shorter than
-the transfer gives Data SGL Length Invalid.
+walk ends at the data block that reaches the transfer length. Later
+descriptors are not checked, and no later segment is read. Data blocks of
+zero length do not count towards the limit of 32 data blocks. A 33rd data
+block of nonzero length, or a 65th descriptor, gives Invalid Number of SGL
+Descriptors, a bit bucket, an unknown descriptor or any descriptor with a
+subtype other than 0 gives SGL Descriptor Type Invalid, and a data-block
+total shorter than the transfer gives Data SGL Length Invalid.
 Walk errors complete the command before it reaches the back end.
 
 Commands that pass go to the back end in the order they become ready, served
