@@ -24,12 +24,18 @@ module hal_tag_join
     input  tag_t         h2d_done_tag_i,
     input  logic         pi_err_valid_i,
     input  hal_pi_err_t  pi_err_i,
+    output logic [TAG_W:0] queued_o,
+    output logic [    2:0] queue_writes_o,
+    output logic           queue_quiet_o,
     output logic         join_valid_o,
     input  logic         join_ready_i,
     output hal_cpl_req_t join_o
 );
 
   // the join holds no tag and quota state, so it offers nothing here
+  assign queued_o = '0;
+  assign queue_writes_o = '0;
+  assign queue_quiet_o = 1'b1;
   assign join_valid_o = 1'b0;
   assign join_o = '0;
 

@@ -314,16 +314,44 @@ tag's protection flag is clear. A ``pi_err`` in the cycle of the pick is
 taken into the output stage directly, because the RAM read of that cycle
 returns the old code.
 
-Completions from the decoder, from hal_admin, from the walker and from the
-join are merged round robin into a 2-entry output FIFO, which sustains one
-completion per cycle. A decoder completion that loses the merge is held in a
-register until the merge takes it, and ``dec_cpl_ready_o`` is low only while
-that register is full. The decoder therefore does not wait when the join
-completes a back-end command in the same cycle, and no cycle is lost when
-the source changes. With decoder and joined completions in runs of 1 to 4,
-one every 2 cycles, the unit test ``tags_merge_switch`` measures one
-completion every 2.00 cycles with no decoder stall, at each of the four
-phases of the joined completions against the decoder's cycle.
+Completions from the decoder, from hal_admin and from the walker (the
+offered completions) and from the join are merged in completion order into a
+2-entry output FIFO, which sustains one completion per cycle. An offered
+completion is stamped in the cycle it is first offered, whether or not it is
+taken then, with two counts:
+
+* the number of tags written to the ready queue up to and including that
+  cycle, modulo 2,048, and
+* its rank among offered completions, modulo 16. Completions first offered
+  in one cycle rank in the order decoder, hal_admin, walker.
+
+The merge counts the joined and the offered completions it has taken. The
+offered completion whose rank is next is taken once the joined count has
+reached its stamp, and otherwise the join's output is taken. A tag whose last
+event comes in cycle *c* is written to the ready queue in cycle *c* + 1, so
+it goes ahead of completions first offered in cycle *c* + 1 or later and
+behind those offered in cycle *c* or earlier. At most three completions per
+source are stamped and not yet taken, and at most 1,024 tags are in the
+ready queue or the output stage, so the counts never alias. A source must
+hold its completion until it is taken, because its rank is given when it is
+first offered and the merge waits for that rank.
+
+An offered completion that is next goes to the output FIFO in the cycle it
+is first offered when no joined completion waits and no finishing event came
+in the cycle before. Any other offered completion waits in a 2-entry queue
+of its source, and a source's ready is high while its queue has room. A
+decoder completion that waits behind a joined one therefore does not stall
+the decoder.
+
+The unit test ``tags_merge_gap`` places a joined tag's last event and an
+offered completion of each source from two cycles before to three cycles
+after each other, with the output open and held. With decoder and joined
+completions in runs of 1 to 4, one every 2 cycles, ``tags_merge_switch``
+checks, at each of the four phases of the joined completions against the
+decoder's cycle, that no decoder completion stalls and that every completion
+leaves no later than an in-order reference that takes one completion per
+cycle. Over 400 slots it measures 795, 798, 799 and 800 cycles from the
+first slot to the last, equal to the reference.
 
 Memories
 --------
@@ -363,4 +391,8 @@ The tag manager checks double allocation and double free, events and
 completions for tags that are not held or already completed, double
 completion, counter underflow and overflow in the join and the quota
 counts, commits beyond the headroom given, the total held count, and that
-every tag is either held or in the free list.
+every tag is either held or in the free list. At the merge it checks that
+each source holds its completion until it is taken, that at most one
+completion is taken as next, that the next offered completion is at the
+head of its queue whenever any offered completion waits, and that no waiting
+completion's joined count has fallen behind the merge.

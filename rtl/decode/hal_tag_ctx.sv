@@ -83,12 +83,30 @@ module hal_tag_ctx
 
   `include "hal_assert.svh"
 
-  localparam int unsigned Sources = 4;
+  localparam int unsigned Offers = 3;
   localparam int unsigned SourceDecode = 0;
   localparam int unsigned SourceAdmin = 1;
   localparam int unsigned SourceWalk = 2;
-  localparam int unsigned SourceJoin = 3;
+  localparam int unsigned OfferDepth = 2;
   localparam int unsigned OutputDepth = 2;
+
+  // Each source holds at most its queue and one waiting offer, so the ranks
+  // in flight span fewer than 16 values, and the joined completions in flight
+  // at most NUM_TAGS.
+  localparam int unsigned RankWidth = 4;
+
+  typedef logic [TAG_W:0] count_t;
+  typedef logic [RankWidth-1:0] rank_t;
+
+  typedef struct packed {
+    count_t joined;
+    rank_t  rank;
+  } stamp_t;
+
+  typedef struct packed {
+    stamp_t       stamp;
+    hal_cpl_req_t cpl;
+  } stamped_t;
 
   typedef struct packed {
     fn_t   fn;
@@ -276,6 +294,9 @@ module hal_tag_ctx
   logic join_valid;
   logic join_ready;
   hal_cpl_req_t join_cpl;
+  count_t join_queued;
+  logic [2:0] join_queue_writes;
+  logic join_queue_quiet;
 
   hal_tag_join u_join (
       .clk_i               (clk_i),
@@ -301,72 +322,151 @@ module hal_tag_ctx
       .h2d_done_tag_i      (h2d_done_tag_i),
       .pi_err_valid_i      (pi_err_valid_i),
       .pi_err_i            (pi_err_i),
+      .queued_o            (join_queued),
+      .queue_writes_o      (join_queue_writes),
+      .queue_quiet_o       (join_queue_quiet),
       .join_valid_o        (join_valid),
       .join_ready_i        (join_ready),
       .join_o              (join_cpl)
   );
 
-  // completion merge, round robin over the four sources
-  logic [Sources-1:0] source_valid;
-  logic [Sources-1:0] source_grant;
-  logic [1:0] source_index;
-  logic source_any;
-  hal_cpl_req_t [Sources-1:0] source_cpl;
-  logic merge_ready;
-  logic merge_push;
-  logic [$clog2(OutputDepth+1)-1:0] output_count;
+  // Completions of the decoder, hal_admin and the walker are stamped in the
+  // cycle they are first offered, with the number of tags in the join's ready
+  // queue up to that cycle and a running rank among the three. The merge
+  // takes the offered completion whose rank is next once every joined
+  // completion counted in its stamp has left. An offered completion that is
+  // next when it is first offered goes straight to the merge, and others wait
+  // in a small queue of their source.
+  logic [Offers-1:0] offer_valid;
+  logic [Offers-1:0] offer_ready;
+  logic [Offers-1:0] offer_new;
+  logic [Offers-1:0] offer_new_before;
+  count_t join_stamp;
+  logic [Offers-1:0] offer_seen_q;
+  hal_cpl_req_t [Offers-1:0] offer_cpl;
+  stamp_t [Offers-1:0] offer_stamp;
+  stamp_t [Offers-1:0] offer_stamp_q;
+  rank_t [Offers-1:0] offer_rank;
+  rank_t rank_next_q;
 
-  // A decode completion that loses the merge is held here, so that the
-  // decoder keeps its rate when the join completes a command in the same
-  // cycle. The decoder's ready comes from this register alone.
-  logic dec_held_q;
-  hal_cpl_req_t dec_held_cpl_q;
-  logic dec_taken;
+  assign offer_valid = {walk_cpl_valid_i, adm_cpl_valid_i, dec_cpl_valid_i} & {Offers{active_q}};
+  assign offer_cpl = {walk_cpl_i, adm_cpl_i, dec_cpl_i};
+  assign offer_new = offer_valid & ~offer_seen_q;
+  assign dec_cpl_ready_o = offer_ready[SourceDecode];
+  assign adm_cpl_ready_o = offer_ready[SourceAdmin];
+  assign walk_cpl_ready_o = offer_ready[SourceWalk];
 
-  assign dec_cpl_ready_o = active_q && !dec_held_q;
-  assign dec_taken = active_q && merge_ready && source_grant[SourceDecode];
+  // same-cycle offers rank in source order
+  assign join_stamp = join_queued + count_t'(join_queue_writes);
+
+  always_comb begin
+    rank_t rank;
+    logic  earlier;
+    rank   = rank_next_q;
+    earlier = 1'b0;
+    for (int unsigned s = 0; s < Offers; s++) begin
+      offer_rank[s] = rank;
+      offer_new_before[s] = earlier;
+      rank += rank_t'(offer_new[s]);
+      earlier |= offer_new[s];
+      offer_stamp[s] = offer_seen_q[s] ? offer_stamp_q[s] : '{joined: join_stamp, rank: offer_rank[s]};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_held_q <= 1'b0;
-    end else if (dec_held_q) begin
-      dec_held_q <= !dec_taken;
+      offer_seen_q <= '0;
+      rank_next_q  <= '0;
     end else begin
-      dec_held_q <= dec_cpl_valid_i && dec_cpl_ready_o && !dec_taken;
+      offer_seen_q <= offer_valid & ~offer_ready;
+      rank_next_q  <= rank_next_q + rank_t'($countones(offer_new));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!dec_held_q) begin
-      dec_held_cpl_q <= dec_cpl_i;
+    offer_stamp_q <= offer_stamp;
+  end
+
+  // order state of the merge
+  rank_t rank_posted_q;
+  count_t join_posted_q;
+  logic join_clear;
+  logic offers_clear;
+  logic [Offers-1:0] offer_first;
+  logic [Offers-1:0] head_valid;
+  logic [Offers-1:0] head_next;
+  logic [Offers-1:0] head_first;
+  logic [Offers-1:0] head_pop;
+  logic [Offers-1:0] queue_empty;
+  stamped_t [Offers-1:0] head;
+  logic merge_ready;
+  logic merge_take;
+
+  assign join_clear = join_queued == join_posted_q && join_queue_quiet;
+  assign offers_clear = rank_next_q == rank_posted_q;
+  assign merge_take = active_q && merge_ready;
+
+  for (genvar s = 0; s < Offers; s++) begin : g_offer
+    logic queue_ready;
+    logic [$clog2(OfferDepth+1)-1:0] queue_count;
+
+    assign offer_ready[s] = active_q && queue_ready;
+    assign offer_first[s] = offer_new[s] && !offer_new_before[s] && offers_clear && join_clear;
+    assign queue_empty[s] = queue_count == '0;
+
+    hal_fifo #(
+        .data_t(stamped_t),
+        .DEPTH (OfferDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (offer_valid[s] && !(offer_first[s] && merge_take)),
+        .in_ready_o (queue_ready),
+        .in_data_i  ('{stamp: offer_stamp[s], cpl: offer_cpl[s]}),
+        .out_valid_o(head_valid[s]),
+        .out_ready_i(head_pop[s]),
+        .out_data_o (head[s]),
+        .count_o    (queue_count)
+    );
+  end
+
+  // merge in completion order
+  logic any_first;
+  logic join_first;
+  logic merge_push;
+  hal_cpl_req_t merge_cpl;
+  logic [$clog2(OutputDepth+1)-1:0] output_count;
+
+  always_comb begin
+    merge_cpl = join_cpl;
+    for (int unsigned s = 0; s < Offers; s++) begin
+      head_next[s]  = head_valid[s] && head[s].stamp.rank == rank_posted_q;
+      head_first[s] = head_next[s] && head[s].stamp.joined == join_posted_q;
+      if (head_first[s]) begin
+        merge_cpl = head[s].cpl;
+      end
+      if (offer_first[s]) begin
+        merge_cpl = offer_cpl[s];
+      end
     end
   end
 
-  assign source_valid[SourceDecode] = dec_held_q || (dec_cpl_valid_i && active_q);
-  assign source_valid[SourceAdmin] = adm_cpl_valid_i;
-  assign source_valid[SourceWalk] = walk_cpl_valid_i;
-  assign source_valid[SourceJoin] = join_valid;
-  assign source_cpl[SourceDecode] = dec_held_q ? dec_held_cpl_q : dec_cpl_i;
-  assign source_cpl[SourceAdmin] = adm_cpl_i;
-  assign source_cpl[SourceWalk] = walk_cpl_i;
-  assign source_cpl[SourceJoin] = join_cpl;
+  assign any_first = |{offer_first, head_first};
+  assign join_first = join_valid && !any_first;
+  assign merge_push = merge_take && (any_first || join_first);
+  assign head_pop = head_first & {Offers{merge_take}};
+  assign join_ready = merge_take && join_first;
 
-  hal_rr_arb #(
-      .N(Sources)
-  ) u_merge (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (source_valid),
-      .advance_i    (merge_push),
-      .grant_o      (source_grant),
-      .grant_index_o(source_index),
-      .grant_valid_o(source_any)
-  );
-
-  assign merge_push = active_q && merge_ready && source_any;
-  assign adm_cpl_ready_o = active_q && merge_ready && source_grant[SourceAdmin];
-  assign walk_cpl_ready_o = active_q && merge_ready && source_grant[SourceWalk];
-  assign join_ready = active_q && merge_ready && source_grant[SourceJoin];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_posted_q <= '0;
+      join_posted_q <= '0;
+    end else begin
+      rank_posted_q <= rank_posted_q + rank_t'(merge_take && any_first);
+      join_posted_q <= join_posted_q + count_t'(join_valid && join_ready);
+    end
+  end
 
   hal_fifo #(
       .data_t(hal_cpl_req_t),
@@ -377,7 +477,7 @@ module hal_tag_ctx
       .flush_i    (1'b0),
       .in_valid_i (merge_push),
       .in_ready_o (merge_ready),
-      .in_data_i  (source_cpl[source_index]),
+      .in_data_i  (merge_cpl),
       .out_valid_o(cpl_valid_o),
       .out_ready_i(cpl_ready_i),
       .out_data_o (cpl_o),
@@ -387,12 +487,24 @@ module hal_tag_ctx
   `HAL_ASSERT_KNOWN(tag_valid_known_a, tag_valid_o)
   `HAL_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
   `HAL_ASSERT_KNOWN(merge_ready_known_a, {dec_cpl_ready_o, adm_cpl_ready_o, walk_cpl_ready_o})
+  `HAL_ASSERT(dec_offer_stable_a,
+              dec_cpl_valid_i && !dec_cpl_ready_o |=> dec_cpl_valid_i && $stable(dec_cpl_i))
+  `HAL_ASSERT(adm_offer_stable_a,
+              adm_cpl_valid_i && !adm_cpl_ready_o |=> adm_cpl_valid_i && $stable(adm_cpl_i))
+  `HAL_ASSERT(walk_offer_stable_a,
+              walk_cpl_valid_i && !walk_cpl_ready_o |=> walk_cpl_valid_i && $stable(walk_cpl_i))
+  `HAL_ASSERT(one_first_a, $onehot0({offer_first, head_first}))
+  `HAL_ASSERT(first_offer_alone_a, |offer_first |-> &queue_empty)
+  `HAL_ASSERT(next_offer_at_head_a, |head_valid |-> |head_next)
   `HAL_ASSERT(tag_stable_a, tag_valid_o && !tag_ready_i |=> tag_valid_o && $stable(tag_o))
   `HAL_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
   `HAL_ASSERT(free_list_no_overflow_a, free_list_in_valid |-> free_list_in_ready)
   `HAL_ASSERT(no_free_during_init_a, init_active |-> !free_valid_i)
   `HAL_ASSERT(output_count_a, 32'(output_count) <= OutputDepth)
-  `HAL_ASSERT(dec_held_stable_a, dec_held_q && !dec_taken |=> dec_held_q && $stable(dec_held_cpl_q))
+  for (genvar s = 0; s < Offers; s++) begin : g_offer_checks
+    `HAL_ASSERT(join_not_passed_a,
+                head_valid[s] |-> 32'(count_t'(head[s].stamp.joined - join_posted_q)) <= NUM_TAGS)
+  end
 
 `ifndef SYNTHESIS
   // tags handed out and tags already completed, for the checks only
@@ -400,7 +512,7 @@ module hal_tag_ctx
   logic [NUM_TAGS-1:0] completed_q;
   tag_t merge_tag;
 
-  assign merge_tag = source_cpl[source_index].tag;
+  assign merge_tag = merge_cpl.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

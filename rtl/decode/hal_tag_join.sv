@@ -29,6 +29,12 @@ module hal_tag_join
     input logic        pi_err_valid_i,
     input hal_pi_err_t pi_err_i,
 
+    // ready queue writes: the count before this cycle modulo 2 x NUM_TAGS,
+    // the writes of this cycle, and none possible in this cycle
+    output logic [TAG_W:0] queued_o,
+    output logic [  2:0] queue_writes_o,
+    output logic         queue_quiet_o,
+
     // joined completions
     output logic         join_valid_o,
     input  logic         join_ready_i,
@@ -301,6 +307,10 @@ module hal_tag_join
       read_pointer_q  <= read_pointer_q + pointer_t'(pick);
     end
   end
+
+  assign queued_o = write_pointer_q;
+  assign queue_writes_o = 3'(push_count);
+  assign queue_quiet_o = finish_valid_q == '0;
 
   assign head_valid = read_pointer_q != write_pointer_q;
   assign head_bank  = read_pointer_q[BankWidth-1:0];

@@ -182,6 +182,16 @@ module tb_hal_tag_ctx;
   longint last_join_cycle;
   int last_join_rank;
   int join_order_checks;
+  // completion order over all sources: the cycle a source first offered the
+  // completion, or the cycle of a joined tag's last finishing event, with
+  // offered completions of one cycle ahead of joined ones
+  longint order_cycle[NUM_TAGS];
+  int order_rank[NUM_TAGS];
+  longint last_order_cycle;
+  int last_order_rank;
+  int last_order_tag;
+  int order_checks;
+  int gap_checks;
   longint offer_cycle[NUM_TAGS];
   longint cpl_cycle[NUM_TAGS];
   int join_tags[$];
@@ -612,6 +622,8 @@ module tb_hal_tag_ctx;
           int t;
           t = source_queue[s].pop_front();
           source_valid[s] = 1'b1;
+          order_cycle[t] = cycle;
+          order_rank[t] = s;
           source_cpl[s] = '{tag: tag_t'(t), status: random_status(), dw0: $urandom};
         end
       end
@@ -822,6 +834,8 @@ module tb_hal_tag_ctx;
           last_join_cycle = finish_cycle[t];
           last_join_rank = finish_rank[t];
           join_order_checks++;
+          order_cycle[t] = finish_cycle[t];
+          order_rank[t] = 3 + finish_rank[t];
           if (!join_active[t] || completing_left(t)) begin
             fail($sformatf("joined completion of tag %0d before its last event", t));
           end else if (cpl.status !== status || cpl.dw0 !== be_dw0[t]) begin
@@ -840,6 +854,16 @@ module tb_hal_tag_ctx;
         end else if (cpl !== expected[t]) begin
           fail($sformatf("tag %0d completion %p, expected %p", t, cpl, expected[t]));
         end
+        if (order_cycle[t] < last_order_cycle ||
+            (order_cycle[t] == last_order_cycle && order_rank[t] <= last_order_rank)) begin
+          fail($sformatf("tag %0d (complete in cycle %0d, rank %0d) left after tag %0d (cycle %0d, rank %0d)",
+                         t, order_cycle[t], order_rank[t], last_order_tag, last_order_cycle,
+                         last_order_rank));
+        end
+        last_order_cycle = order_cycle[t];
+        last_order_rank = order_rank[t];
+        last_order_tag = t;
+        order_checks++;
         expect_pending[t] = 0;
         completed[t] = 1;
         cpl_cycle[t] = cycle;
@@ -914,6 +938,9 @@ module tb_hal_tag_ctx;
     popped_since_reset = 0;
     last_join_cycle = -1;
     last_join_rank = 0;
+    last_order_cycle = -1;
+    last_order_rank = 0;
+    last_order_tag = -1;
     for (int t = 0; t < NUM_TAGS; t++) begin
       finish_cycle[t] = -1;
     end
@@ -1460,7 +1487,9 @@ module tb_hal_tag_ctx;
   task automatic merge_switch_pass(int offset, int slots);
     route_e kind[$];
     int slot_tag[$];
-    int offers[longint];
+    int model_order[$];
+    longint model_leave[int];
+    longint model_last;
     int dec_pool[$];
     int join_pool[$];
     int dec_count;
@@ -1531,6 +1560,8 @@ module tb_hal_tag_ctx;
         source_valid[ROUTE_DECODE] = 1'b1;
         source_cpl[ROUTE_DECODE] = '{tag: tag_t'(t), status: random_status(), dw0: $urandom};
         offer_cycle[t] = cycle;
+        order_cycle[t] = cycle;
+        order_rank[t] = ROUTE_DECODE;
       end
       step++;
     end
@@ -1543,18 +1574,31 @@ module tb_hal_tag_ctx;
     end
     run_cycles(10);
 
-    // every completion leaves two cycles after it is offered, or three when
-    // another one was offered in the same cycle
+    // The reference leaves every completion in completion order, one per
+    // cycle, and none earlier than two cycles after its source offers it.
+    // A joined slot completes in the cycle of its back-end completion, so it
+    // goes ahead of a decoder slot offered one cycle later or after.
     late = 0;
-    foreach (slot_tag[i]) begin
-      offers[offer_cycle[slot_tag[i]]]++;
+    model_order = slot_tag;
+    model_order.sort(x) with ({order_cycle[x], 8'(order_rank[x])});
+    model_last = -1;
+    foreach (model_order[i]) begin
+      int t;
+      longint due;
+      t = model_order[i];
+      due = offer_cycle[t] + 2;
+      if (due <= model_last) begin
+        due = model_last + 1;
+      end
+      model_leave[t] = due;
+      model_last = due;
     end
     foreach (slot_tag[i]) begin
       int t;
       t = slot_tag[i];
       if (!completed[t]) begin
         fail($sformatf("slot %0d (tag %0d) never completed", i, t));
-      end else if (cpl_cycle[t] - offer_cycle[t] > longint'(1 + offers[offer_cycle[t]])) begin
+      end else if (cpl_cycle[t] > model_leave[t]) begin
         late++;
       end
     end
@@ -1563,13 +1607,81 @@ module tb_hal_tag_ctx;
     $display("merge switch, offset %0d: %0d slots (%0d decoder, %0d back end) in %0d cycles, %0.4f per cycle, %0d decoder stalls, %0d late",
              offset, slots, dec_count, join_count, last - first,
              real'(slots - 1) / real'(last - first), stalls, late);
-    if (2 * (slots - 1) < int'(last - first)) begin
-      fail($sformatf("offset %0d: %0d completions in %0d cycles, below one every 2 cycles",
-                     offset, slots - 1, last - first));
-    end
+    $display("merge switch, offset %0d: reference %0d cycles from the first slot to the last",
+             offset, model_leave[slot_tag[slots-1]] - model_leave[slot_tag[0]]);
     if (late != 0) begin
-      fail($sformatf("offset %0d: %0d completions left more than 2 cycles after their offer",
+      fail($sformatf("offset %0d: %0d completions left later than the in-order reference",
                      offset, late));
+    end
+  endtask
+
+  // A joined tag's back-end completion and one offered completion, gap
+  // cycles apart (negative: the offer first), with the output open or held
+  // for hold cycles. The scoreboard checks their order.
+  task automatic merge_gap_pass(route_e route, int gap, int hold);
+    int join_pool[$];
+    int offer_pool[$];
+    int join_tag;
+    int offer_tag;
+    longint stop;
+
+    allocate_plain(ROUTE_JOIN, 0, 1, join_pool);
+    allocate_plain(route, 0, 1, offer_pool);
+    join_tag  = join_pool.pop_front();
+    offer_tag = offer_pool.pop_front();
+    repeat (4) @(negedge clk);
+
+    cpl_ready = hold == 0;
+    for (int step = (gap < 0 ? gap : 0); step <= (gap > 0 ? gap : 0); step++) begin
+      be_cpl_valid = 1'b0;
+      if (step == 0) begin
+        send_be(join_tag);
+      end
+      if (step == gap) begin
+        source_valid[route] = 1'b1;
+        source_cpl[route] = '{tag: tag_t'(offer_tag), status: random_status(), dw0: $urandom};
+        order_cycle[offer_tag] = cycle;
+        order_rank[offer_tag] = route;
+      end
+      @(negedge clk);
+    end
+    be_cpl_valid = 1'b0;
+    repeat (hold) @(negedge clk);
+    cpl_ready = 1'b1;
+
+    stop = cycle + 60;
+    while (cycle < stop && !(completed[join_tag] && completed[offer_tag])) begin
+      @(posedge clk);
+    end
+    if (!completed[join_tag] || !completed[offer_tag]) begin
+      fail($sformatf("route %0d gap %0d hold %0d: a completion is missing", route, gap, hold));
+    end
+    gap_checks++;
+    traffic_on = 1;
+    drain_all();
+    traffic_on = 0;
+  endtask
+
+  // one-cycle steps between a joined and an offered completion
+  task automatic test_merge_gap();
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    run_cycles(10);
+    gap_checks = 0;
+    for (int route = ROUTE_DECODE; route <= ROUTE_WALK; route++) begin
+      for (int gap = -2; gap <= 3; gap++) begin
+        merge_gap_pass(route_e'(route), gap, 0);
+        merge_gap_pass(route_e'(route), gap, 8);
+      end
+    end
+    $display("merge gap cases: %0d", gap_checks);
+    if (gap_checks != 36) begin
+      fail($sformatf("%0d of 36 merge gap cases ran", gap_checks));
     end
   endtask
 
@@ -1809,6 +1921,7 @@ module tb_hal_tag_ctx;
     read_checks = 0;
     init_order_errors = 0;
     join_order_checks = 0;
+    order_checks = 0;
     check_init_order = 0;
     case (test)
       "freelist": test_freelist();
@@ -1820,12 +1933,17 @@ module tb_hal_tag_ctx;
       "traffic": test_traffic();
       "merge_rate": test_merge_rate();
       "merge_switch": test_merge_switch();
+      "merge_gap": test_merge_gap();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,
              completions_by_route[ROUTE_DECODE], completions_by_route[ROUTE_ADMIN],
              completions_by_route[ROUTE_WALK], completions_by_route[ROUTE_JOIN]);
-    $display("headroom checks %0d, context reads checked %0d", headroom_checks, read_checks);
+    $display("headroom checks %0d, context reads checked %0d, order checks %0d", headroom_checks,
+             read_checks, order_checks);
+    if (completions != order_checks) begin
+      fail($sformatf("%0d completions, %0d order checks", completions, order_checks));
+    end
     if (errors == 0 && completions > 0) begin
       $display("TEST PASSED");
     end else begin
