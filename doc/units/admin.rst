@@ -140,12 +140,14 @@ entries of held, AER and function) so that a completion or move names only a
 tag. The table is cleared in the 1,024 cycles after reset and no command
 enters the mailbox before then. A completion write looks up the tag, frees
 it, decrements ``fn_aer_held`` for an AER and queues the completion. The
-completion FIFO takes a firmware completion first, then a buffer answer,
-then a sequencer completion. The write is answered when the completion is
-queued. A buffer answer with ``drop`` set comes only while function 0 is
-quiesced, and is queued with Command Abort Requested, so the CQ unit frees
-the tag without posting it, as it does for the mailbox commands of a
-function in reset.
+completion FIFO takes firmware completions, buffer answers and sequencer
+completions in the order in which each was first offered, however long the
+FIFO stays full, and offers made in the same cycle in that order of sources.
+Three registered bits record which source of each pair has waited longer.
+The write is answered when the completion is queued. A buffer answer with
+``drop`` set comes only while function 0 is quiesced, and is queued with
+Command Abort Requested, so the CQ unit frees the tag without posting it, as
+it does for the mailbox commands of a function in reset.
 
 One move runs at a time, firmware's or the sequencer's. A write of
 FW_MOVE_CONTROL while firmware's move is busy is ignored. A firmware move is

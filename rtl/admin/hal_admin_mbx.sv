@@ -230,6 +230,7 @@ module hal_admin_mbx
 
   // firmware completion: look the tag up, release it, then send
   logic fw_cpl_valid;
+  logic fw_take;
   logic cpl_in_ready;
   logic cpl_push;
   hal_cpl_req_t cpl_in;
@@ -264,7 +265,7 @@ module hal_admin_mbx
           end
         end
         default: begin
-          if (cpl_in_ready) begin
+          if (fw_take) begin
             cpl_state_q <= CplIdle;
           end
         end
@@ -273,13 +274,12 @@ module hal_admin_mbx
   end
 
   assign cpl_done = (cpl_state_q == CplCheck && !ram_rdata.held) ||
-                    (cpl_state_q == CplSend && cpl_in_ready);
+                    fw_take;
   assign cpl_tag_error_o = cpl_state_q == CplCheck && !ram_rdata.held;
   assign access_done_o = simple_done_q || cpl_done;
   assign access_rdata_o = rdata_q;
 
-  // Completions from firmware, the buffer unit and the command unit, in that
-  // order. A dropped buffer set still sends its completion, with Command Abort
+  // A dropped buffer set still sends its completion, with Command Abort
   // Requested: function 0 is quiesced, so the CQ frees the tag without posting.
   hal_cpl_req_t hmb_cpl;
 
@@ -289,20 +289,60 @@ module hal_admin_mbx
           dw0: '0
       };
 
+  // completion merge in order of first offer
+  logic hmb_before_fw_q;
+  logic exec_before_fw_q;
+  logic exec_before_hmb_q;
+  logic fw_blocked;
+  logic hmb_blocked;
+  logic exec_blocked;
+  logic fw_first;
+  logic hmb_first;
+  logic fw_wait;
+  logic hmb_wait;
+  logic exec_wait;
+
+  // A set bit means that the lower-priority source of its pair offered first
+  // and still waits, so the bit blocks the other source without its valid. This
+  // keeps the valid of the buffer unit out of firmware's take and its own ready.
+  assign fw_blocked = hmb_before_fw_q || exec_before_fw_q;
+  assign hmb_blocked = (fw_cpl_valid && !hmb_before_fw_q) || exec_before_hmb_q;
+  assign exec_blocked = (fw_cpl_valid && !exec_before_fw_q) ||
+                        (hmb_done_valid_i && !exec_before_hmb_q);
+
+  assign fw_first = fw_cpl_valid && !fw_blocked;
+  assign hmb_first = hmb_done_valid_i && !hmb_blocked;
+  assign fw_take = fw_first && cpl_in_ready;
+  assign hmb_done_ready_o = cpl_in_ready && !hmb_blocked;
+  assign exec_cpl_ready_o = cpl_in_ready && !exec_blocked;
+
   always_comb begin
-    cpl_push = 1'b1;
-    cpl_in   = exec_cpl_i;
-    if (fw_cpl_valid) begin
+    cpl_in = exec_cpl_i;
+    if (fw_first) begin
       cpl_in = '{tag: cpl_tag_q, status: cpl_status_q, dw0: cpl_dw0_q};
-    end else if (hmb_done_valid_i) begin
+    end else if (hmb_first) begin
       cpl_in = hmb_cpl;
-    end else begin
-      cpl_push = exec_cpl_valid_i;
     end
   end
 
-  assign hmb_done_ready_o = cpl_in_ready && !fw_cpl_valid;
-  assign exec_cpl_ready_o = cpl_in_ready && !fw_cpl_valid && !hmb_done_valid_i;
+  assign cpl_push = fw_first || hmb_first || (exec_cpl_valid_i && !exec_blocked);
+
+  // age update
+  assign fw_wait = fw_cpl_valid && !fw_take;
+  assign hmb_wait = hmb_done_valid_i && !hmb_done_ready_o;
+  assign exec_wait = exec_cpl_valid_i && !exec_cpl_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hmb_before_fw_q <= 1'b0;
+      exec_before_fw_q <= 1'b0;
+      exec_before_hmb_q <= 1'b0;
+    end else begin
+      hmb_before_fw_q <= hmb_wait && (!fw_wait || hmb_before_fw_q);
+      exec_before_fw_q <= exec_wait && (!fw_wait || exec_before_fw_q);
+      exec_before_hmb_q <= exec_wait && (!hmb_wait || exec_before_hmb_q);
+    end
+  end
 
   hal_fifo #(
       .data_t(hal_cpl_req_t),
@@ -327,7 +367,7 @@ module hal_admin_mbx
   logic [NUM_FN-1:0][TAG_CNT_W-1:0] aer_held_q;
   logic aer_release;
 
-  assign aer_release = fw_cpl_valid && cpl_in_ready && cpl_aer_q;
+  assign aer_release = fw_take && cpl_aer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,5 +402,51 @@ module hal_admin_mbx
               hmb_done_valid_i && !hmb_done_ready_o |=> hmb_done_valid_i && $stable(hmb_done_i))
   `HAL_COVER(both_completions_c, fw_cpl_valid && exec_cpl_valid_i)
   `HAL_COVER(buffer_meets_command_c, hmb_done_valid_i && exec_cpl_valid_i)
+
+  // completion order
+  `HAL_ASSERT_KNOWN(exec_cpl_valid_known_a, exec_cpl_valid_i)
+  `HAL_ASSERT(exec_cpl_stable_a,
+              exec_cpl_valid_i && !exec_cpl_ready_o |=> exec_cpl_valid_i && $stable(exec_cpl_i))
+  `HAL_ASSERT(hmb_before_fw_waits_a, hmb_before_fw_q |-> hmb_done_valid_i)
+  `HAL_ASSERT(exec_before_fw_waits_a, exec_before_fw_q |-> exec_cpl_valid_i)
+  `HAL_ASSERT(exec_before_hmb_waits_a, exec_before_hmb_q |-> exec_cpl_valid_i)
+  `HAL_ASSERT(one_source_taken_a, $onehot0(
+              {fw_take, hmb_done_valid_i && hmb_done_ready_o, exec_cpl_valid_i && exec_cpl_ready_o}))
+  `HAL_ASSERT(offer_taken_with_room_a,
+              cpl_in_ready && (fw_cpl_valid || hmb_done_valid_i || exec_cpl_valid_i) |-> cpl_push)
+  `HAL_COVER(command_before_fw_c, fw_cpl_valid && exec_before_fw_q)
+  `HAL_COVER(command_before_buffer_c, hmb_done_valid_i && exec_before_hmb_q)
+  `HAL_COVER(buffer_before_fw_c, fw_cpl_valid && hmb_before_fw_q)
+
+`ifndef SYNTHESIS
+  // cycles each offer has waited, so that every push can be checked to take
+  // the oldest offer, firmware first and the command unit last on a tie
+  logic [2:0] offer;
+  logic [2:0] take;
+  int unsigned age_q[3];
+
+  assign offer = {exec_cpl_valid_i, hmb_done_valid_i, fw_cpl_valid};
+  assign take = {exec_cpl_valid_i && exec_cpl_ready_o, hmb_done_valid_i && hmb_done_ready_o,
+                 fw_take};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '{default: 0};
+    end else begin
+      for (int s = 0; s < 3; s++) begin
+        age_q[s] <= offer[s] && !take[s] ? age_q[s] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 3; s++) begin : g_order_checks
+    for (genvar t = 0; t < 3; t++) begin : g_other
+      if (s != t) begin : g_pair
+        `HAL_ASSERT(oldest_taken_a,
+                    take[s] && offer[t] |-> age_q[s] > age_q[t] || (age_q[s] == age_q[t] && s < t))
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -448,6 +448,34 @@ module tb_hal_admin;
     cpl_ready <= $urandom_range(3) != 0 && !hold_completions;
   end
 
+  // first offer of every completion at the merge, firmware ahead of the buffer
+  // unit ahead of the command unit within a cycle, so the record is the order
+  // in which the completions must leave
+  typedef struct packed {
+    longint cycle;
+    tag_t tag;
+  } offer_t;
+
+  offer_t offers[$];
+  bit offer_open[3];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_admin.u_mbx.fw_cpl_valid && !offer_open[0]) begin
+        offers.push_back('{cycle: cycle, tag: u_admin.u_mbx.cpl_tag_q});
+      end
+      if (hmb_done_valid && !offer_open[1]) begin
+        offers.push_back('{cycle: cycle, tag: hmb_done.tag});
+      end
+      if (u_admin.exec_cpl_valid && !offer_open[2]) begin
+        offers.push_back('{cycle: cycle, tag: u_admin.exec_cpl.tag});
+      end
+      offer_open[0] = u_admin.u_mbx.fw_cpl_valid;
+      offer_open[1] = hmb_done_valid && !hmb_done_ready;
+      offer_open[2] = u_admin.exec_cpl_valid && !u_admin.exec_cpl_ready;
+    end
+  end
+
   // accepted firmware events, in order
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1788,6 +1816,87 @@ module tb_hal_admin;
     fw_expect("events popped", int'(FW_EVT_STATUS), 0);
   endtask
 
+  // completions leave in the order of their first offer while the sink is held
+  task automatic hold_behind_full_fifo(int tag);
+    hold_completions = 1'b1;
+    repeat (2) @(negedge clk);
+    completions.delete();
+    offers.delete();
+    send(tag, 0, delete_queue(OPC_ADM_DELETE_SQ, 0));
+    send(tag + 1, 0, delete_queue(OPC_ADM_DELETE_CQ, 0));
+    send(tag + 2, 0, make_sqe(OPC_ADM_GET_FEATURES, 0, 32'h0000_0301, 0, 0));
+    for (int waited = 0; waited < 200 && offers.size() < 3; waited++) @(negedge clk);
+    check("command unit offers three", offers.size(), 3);
+    repeat (50) @(negedge clk);
+    check("third command unit completion waits", offers.size() == 3 && completions.size() == 0,
+          1);
+  endtask
+
+  task automatic fw_complete(int tag, logic [31:0] dw0);
+    fw_write(int'(FW_MBX_CPL_TAG), tag);
+    fw_write(int'(FW_MBX_CPL_DW0), dw0);
+    fw_answered = 1'b0;
+    fork
+      begin
+        fw_write(int'(FW_MBX_CPL_STATUS), 32'h0);
+        fw_answered = 1'b1;
+      end
+    join_none
+  endtask
+
+  task automatic expect_offer_order(string what, int count);
+    repeat (20) @(negedge clk);
+    hold_completions = 1'b0;
+    for (int waited = 0; waited < 300 && completions.size() < count; waited++) @(negedge clk);
+    repeat (10) @(negedge clk);
+    check($sformatf("%s offers", what), offers.size(), count);
+    check($sformatf("%s completions", what), completions.size(), count);
+    for (int i = 0; i < count && i < offers.size() && i < completions.size(); i++) begin
+      check($sformatf("%s completion %0d tag", what, i), completions[i].tag, offers[i].tag);
+    end
+    for (int i = 3; i < offers.size(); i++) begin
+      check($sformatf("%s offer %0d late", what, i), offers[i].cycle - offers[i-1].cycle > 40, 1);
+    end
+  endtask
+
+  task automatic test_cpl_order();
+    hal_sqe_t sqe;
+    send(800, 2, make_sqe(OPC_ADM_IDENTIFY, 16'h800, 32'h1, 0, 64'h4000));
+    repeat (10) @(negedge clk);
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    hold_behind_full_fifo(801);
+    fw_complete(800, 32'hCAFE_0800);
+    expect_offer_order("firmware after the command unit", 4);
+    check("firmware completion answered", fw_answered, 1);
+    foreach (completions[i]) begin
+      if (completions[i].tag == tag_t'(800)) begin
+        check("firmware dw0", completions[i].dw0, 32'hCAFE_0800);
+      end
+    end
+
+    // the buffer unit, then firmware, each behind the command unit
+    sqe = hmb_set_sqe(0, 32'h1, 32'h100, 64'h1000, 32'd1);
+    hmb_sets.delete();
+    send(810, 0, sqe);
+    expect_handover("enable", 810, sqe);
+    send(814, 2, make_sqe(OPC_ADM_IDENTIFY, 16'h814, 32'h1, 0, 64'h4000));
+    repeat (10) @(negedge clk);
+    fw_write(int'(FW_MBX_CMD_POP), 0);
+    hold_behind_full_fifo(811);
+    fork
+      hmb_answer(810, 0, InvalidField);
+    join_none
+    repeat (50) @(negedge clk);
+    fw_complete(814, 32'hCAFE_0814);
+    expect_offer_order("buffer unit and firmware after the command unit", 5);
+    check("second firmware completion answered", fw_answered, 1);
+    foreach (completions[i]) begin
+      if (completions[i].tag == tag_t'(810)) begin
+        check("buffer status", completions[i].status, InvalidField);
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1858,6 +1967,7 @@ module tb_hal_admin;
       "hmb_get": test_hmb_get();
       "hmb_region": test_hmb_region();
       "ns_format": test_ns_format();
+      "cpl_order": test_cpl_order();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
