@@ -531,6 +531,27 @@ test                             stimulus and expected result                   
                                  the host holds AWREADY low for 300 cycles; all 26
                                  entries in back-end completion order with their
                                  phase, on seeds 1, 7 and 42
+``cq_order_decode_held``         13 Write Zeroes of SQ 1 completed by the back end one   interface spec
+                                 at a time while the host holds AWREADY low, then a
+                                 command with an invalid opcode on SQ 2 sharing CQ 1;
+                                 all 13 entries in back-end completion order ahead of
+                                 the failure, on seeds 1, 7 and 42
+``cq_order_walk_held``           the same with a 12 KiB Read whose PRP list holds an     interface spec
+                                 entry at a nonzero page offset, Invalid PRP Offset
+                                 posted behind all 13
+``cq_order_mixed``               90 commands on 2 or 3 SQs sharing a CQ (Write Zeroes    interface spec
+                                 completed in random order, invalid opcodes and Reads
+                                 with a bad PRP list entry) under random AWREADY stalls;
+                                 Write Zeroes in back-end completion order, and every
+                                 pair with a failure ordered where the two are more than
+                                 50 cycles apart, on seeds 1, 7 and 42
+``admin_cq_order_fw_held``       firmware holds a Set Features that it owns while 24     interface spec
+                                 block Set Features with SV set complete under a stalled
+                                 admin CQ post; the entries follow the save events and
+                                 firmware's completion write, on seeds 1, 7 and 42
+``admin_cq_order_hmb_held``      the same with a Host Memory Buffer disable held by the  interface spec
+                                 buffer unit in place of firmware's command, on seeds 1,
+                                 7 and 42
 ``prp_chain_offset``             Reads and Writes of 128 KiB whose first PRP list page   interface spec
                                  ends in a chain pointer with a page offset (n from 1
                                  to 8, k from 1 to 16, and 8 KiB pages); Invalid PRP
@@ -809,7 +830,8 @@ merge or the CQ post. In Verilator the decoder routed 4,003 entries in the
 window's 8,007 cycles, and 2,003 Write Zeroes were dispatched in it against
 2,000 completed. The unit test ``tags_merge_switch`` shows the completion
 merge at one completion every two cycles across changes between the decoder
-and the join.
+and the join, with every completion leaving no later than an in-order
+reference.
 
 The unit testbenches of ``hal_decode`` and ``hal_be_port`` gain placement
 cases, and ``hal_fdp`` has a testbench of its own in ``dv/unit/fdp``. Their

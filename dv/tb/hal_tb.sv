@@ -663,6 +663,8 @@ module hal_tb;
   `include "hal_tests_pi_perf.svh"
   `include "hal_tests_walk_rules.svh"
   `include "hal_tests_order.svh"
+  `include "hal_tests_cpl_order.svh"
+  `include "hal_tests_admin_order.svh"
 
   function automatic hal_test create_test(string name);
     hal_test test;
@@ -686,6 +688,8 @@ module hal_tb;
     if (test == null) test = select_pi_perf_test(name);
     if (test == null) test = select_walk_rules_test(name);
     if (test == null) test = select_order_test(name);
+    if (test == null) test = select_cpl_order_test(name);
+    if (test == null) test = select_admin_order_test(name);
     return test;
   endfunction
 

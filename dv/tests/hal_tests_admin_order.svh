@@ -1,0 +1,289 @@
+  // top-level tests of admin completion order
+
+  // Set Features with SV that the block completes while the host holds
+  // AWREADY low, and the completion of an admin command fetched before them
+  // that is held outside the command sequencer and sent well after them.
+  // Each Set raises EVT_FEATURE_SAVE, which the firmware model records, so
+  // the test knows which Sets the block had completed when the held
+  // completion was sent.
+  virtual class admin_order_test extends hmb_test;
+
+    localparam int SETS = 24;
+    // The release is sent once no save event has come for this many cycles.
+    // A Set gives its completion within a few cycles of its save event, and
+    // the model reads an event within about 200 cycles of it, so a Set
+    // recorded before the release completed long before it.
+    localparam int QUIET = 1500;
+    // Sets recorded after the release must be this far past it, so that no
+    // pair is near the same cycle
+    localparam int SEPARATION = 100;
+
+    hal_tb_cmd sets[$];
+    hal_tb_cmd held;
+    int first_event;
+    longint unsigned saved_cycle[$];
+    longint unsigned released;
+    int completed_early;
+
+    function hal_tb_cmd set_cmd(int index);
+      hal_tb_cmd cmd;
+      logic [7:0] fid;
+      logic [31:0] cdw11;
+      hal_status_t status;
+      logic [31:0] dw0;
+      bit dw0_known;
+      bit save_event;
+      case (index % 3)
+        0: begin
+          fid = FID_ARBITRATION;
+          cdw11 = $urandom() & 32'hFFFF_FF07;
+        end
+        1: begin
+          fid = FID_INT_COALESCING;
+          cdw11 = $urandom() & 32'h0000_FFFF;
+        end
+        default: begin
+          fid = FID_INT_VECTOR_CFG;
+          cdw11 = {15'b0, 1'($urandom()), 16'($urandom_range(model.fc[0].vec_count - 1))};
+        end
+      endcase
+      cmd = host.new_cmd(0, 0, OPC_ADM_SET_FEATURES, $sformatf("set features %02h sv %0d", fid,
+                                                                index));
+      cmd.sqe.cdw10 = (1 << 31) | fid;
+      cmd.sqe.cdw11 = cdw11;
+      model.set_feature(0, fid, 1, cdw11, host.has_io_queues(0), status, dw0, dw0_known,
+                        save_event);
+      cmd.exp_status = status;
+      cmd.exp_dw0 = dw0;
+      cmd.exp_dw0_valid = dw0_known;
+      if (status != STATUS_SUCCESS || !save_event)
+        tb_error($sformatf("%s: the model expects %s and %0d save events", cmd.describe(),
+                           status_text(status), save_event));
+      return cmd;
+    endfunction
+
+    // host write channel held from here on
+    task submit_sets();
+      mem.aw_ready_pct = 0;
+      repeat (20) @(posedge clk);
+      first_event = fw.events.size();
+      for (int i = 0; i < SETS; i++) begin
+        hal_tb_cmd cmd = set_cmd(i);
+        host.submit(cmd);
+        sets.push_back(cmd);
+      end
+    endtask
+
+    // cycles at which the model read the save events since the first Set
+    function void collect_saves();
+      saved_cycle.delete();
+      for (int i = first_event; i < fw.events.size(); i++)
+        if (fw.events[i].evt.kind == EVT_FEATURE_SAVE && fw.events[i].evt.fn == 0)
+          saved_cycle.push_back(fw.events[i].cycle);
+    endfunction
+
+    task wait_quiet();
+      int count = -1;
+      longint unsigned since = cycle;
+      while (cycle < since + QUIET && cycle < sets[0].submit_cycle + 200000) begin
+        @(posedge clk);
+        collect_saves();
+        if (saved_cycle.size() != count) begin
+          count = saved_cycle.size();
+          since = cycle;
+        end
+      end
+      tb_check(cycle >= since + QUIET, "save events never stopped while AWREADY was low");
+      completed_early = saved_cycle.size();
+      tb_note($sformatf("%0d of %0d sets completed while AWREADY was low", completed_early, SETS));
+      tb_check(completed_early > 0, "no set completed while AWREADY was low");
+
+      // the stall must still hold every entry back
+      foreach (sets[i])
+        tb_check(!sets[i].done, $sformatf("%s posted while AWREADY was low", sets[i].describe()));
+      tb_check(!held.done, $sformatf("%s posted before its completion was sent", held.describe()));
+    endtask
+
+    virtual task finish_held();
+      host.wait_done(held, 20000);
+    endtask
+
+    task release_stall();
+      repeat (300) @(posedge clk);
+      mem.aw_ready_pct = 100;
+      foreach (sets[i]) host.wait_done(sets[i], 50000);
+      finish_held();
+      repeat (500) @(posedge clk);
+    endtask
+
+    // the save events name each Set in submission order
+    function void check_saves();
+      int i = 0;
+      collect_saves();
+      tb_check(saved_cycle.size() == SETS, $sformatf("%0d save events for %0d sets",
+                                                     saved_cycle.size(), SETS));
+      for (int e = first_event; e < fw.events.size(); e++) begin
+        hal_event_t evt = fw.events[e].evt;
+        if (evt.kind != EVT_FEATURE_SAVE || evt.fn != 0 || i >= SETS) continue;
+        tb_check(evt.arg0 == 16'(sets[i].sqe.cdw10[7:0]) &&
+                 (evt.arg0 != 16'(FID_INT_VECTOR_CFG) || evt.arg1 == 32'(sets[i].sqe.cdw11[15:0])),
+                 $sformatf("save event %0d has arg0 %h arg1 %h, expected %s", i, evt.arg0, evt.arg1,
+                           sets[i].describe()));
+        i++;
+      end
+      for (int s = completed_early; s < saved_cycle.size(); s++)
+        tb_check(saved_cycle[s] > released + SEPARATION,
+                 $sformatf("set %0d recorded at cycle %0d, %0d cycles after the release", s,
+                           saved_cycle[s], saved_cycle[s] - released));
+    endfunction
+
+    // expected: the Sets recorded before the release, the held command, then
+    // the others; done_order counts entries as the host reads them
+    function void check_order();
+      hal_tb_cmd expected[$];
+      hal_tb_cmd seen[$];
+      int wrong = 0;
+      for (int i = 0; i < completed_early; i++) expected.push_back(sets[i]);
+      expected.push_back(held);
+      for (int i = completed_early; i < SETS; i++) expected.push_back(sets[i]);
+      seen = expected;
+      seen.sort(x) with (x.done_order);
+      foreach (expected[i]) begin
+        tb_check(expected[i].done, $sformatf("%s never completed", expected[i].describe()));
+        if (seen[i] != expected[i] && wrong++ < 4)
+          tb_error($sformatf("admin cq entry %0d of the test is %s, expected %s (release at cycle %0d)",
+                             i, seen[i].describe(), expected[i].describe(), released));
+      end
+      tb_check(wrong == 0, $sformatf("%0d of %0d admin cq entries out of completion order", wrong,
+                                     expected.size()));
+    endfunction
+
+  endclass
+
+  // firmware holds a Set Features of a firmware-owned FID in the mailbox
+  class test_admin_cq_order_fw_held extends admin_order_test;
+
+    localparam logic [7:0] FID_ASYNC_EVENT_CFG = 8'h0B;
+    localparam logic [31:0] HELD_DW0 = 32'h0000_0B5A;
+
+    int tag;
+
+    // the firmware model's service is off so that the test pops the command
+    // itself and the model does not complete it at once
+    task hold_in_mailbox();
+      fw.service_on = 0;
+      repeat (200) @(posedge clk);
+      held = host.new_cmd(0, 0, OPC_ADM_SET_FEATURES, "set features 0b");
+      held.sqe.cdw10 = FID_ASYNC_EVENT_CFG;
+      held.sqe.cdw11 = 32'h0000_0100;
+      held.exp_dw0 = HELD_DW0;
+      held.exp_dw0_valid = 1;
+      host.submit(held);
+      take_command();
+      fw.service_on = 1;
+    endtask
+
+    task take_command();
+      logic [31:0] value;
+      int waited = 0;
+      do begin
+        fw.read(FW_MBX_STATUS, value);
+        waited++;
+      end while (value[4:0] == 0 && waited < 5000);
+      tb_check(value[4:0] == 1, $sformatf("%0d commands in the mailbox, expected 1", value[4:0]));
+      fw.read(FW_MBX_CMD_TAG, value);
+      tag = value[9:0];
+      tb_check(value[19:16] == 0, $sformatf("mailbox command of fn %0d", value[19:16]));
+      fw.read(FW_MBX_CMD_ENTRY, value);
+      tb_check(value == held.sqe[31:0], $sformatf("mailbox entry dword 0 %h, expected %h", value,
+                                                  held.sqe[31:0]));
+      fw.write(FW_MBX_CMD_POP, 1);
+    endtask
+
+    // The writes are posted without waiting for their response, because the
+    // mailbox may hold the status write until its completion has room, and
+    // that room comes only once the host takes CQ entries again.
+    task complete_held();
+      fw.write(FW_MBX_CPL_TAG, tag);
+      fw.write(FW_MBX_CPL_DW0, HELD_DW0);
+      released = cycle;
+      fw.write(FW_MBX_CPL_STATUS, STATUS_SUCCESS);
+    endtask
+
+    // bit 7 of FW_CFG_ERROR marks a completion of a tag that firmware does
+    // not hold
+    task check_accepted();
+      logic [31:0] value;
+      fw_bus.drain();
+      fw.read(FW_CFG_ERROR, value);
+      tb_check(value[7] == 0, $sformatf("FW_CFG_ERROR %h after the completion of tag %0d", value,
+                                        tag));
+    endtask
+
+    virtual task run();
+      boot();
+      setup_function(0, 0, 8, 0, 4, 0, 5);
+      host.enable(0);
+      hold_in_mailbox();
+      submit_sets();
+      wait_quiet();
+      complete_held();
+      release_stall();
+      check_accepted();
+      check_saves();
+      check_order();
+    endtask
+
+  endclass
+
+  // the buffer unit holds a disable of the Host Memory Buffer until
+  // firmware releases the buffer
+  class test_admin_cq_order_hmb_held extends admin_order_test;
+
+    task hold_disable();
+      int requests = fw.count_events(EVT_HMB_DISABLE_REQUEST, 0);
+      fw.hmb_release_delay = -1;
+      host.hmb_set_submit(held, 0, 0);
+      fw.wait_event(EVT_HMB_DISABLE_REQUEST, 0, requests + 1, 5000);
+    endtask
+
+    task release_buffer();
+      released = cycle;
+      fw.hmb_release();
+      fw.hmb_release_delay = 50;
+    endtask
+
+    virtual task finish_held();
+      host.hmb_set_finish(held, 20000);
+      expect_status("buffer disable", STATUS_SUCCESS);
+    endtask
+
+    virtual task run();
+      hmb_start();
+      list = mixed_list(4, 4);
+      enable_buffer(list);
+      hold_disable();
+      submit_sets();
+      wait_quiet();
+      release_buffer();
+      release_stall();
+      check_saves();
+      check_order();
+      fw.hmb_check_registers();
+    endtask
+
+  endclass
+
+  function automatic hal_test select_admin_order_test(string name);
+    case (name)
+      "admin_cq_order_fw_held": begin
+        test_admin_cq_order_fw_held test = new();
+        return test;
+      end
+      "admin_cq_order_hmb_held": begin
+        test_admin_cq_order_hmb_held test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
