@@ -476,11 +476,16 @@ otherwise the back end's status unchanged. The controller sets DNR in every erro
 Data Transfer Error.
 
 Entries of one CQ are written in the order their commands complete, never
-into a full CQ (tail + 1 equal to head modulo E). A command completes in the
-cycle in which the last of the conditions above is met. Commands that
-complete in the same cycle are posted in the order of the event that
-completed them: back-end completion, end of read data, write response, end
-of host-to-device data. The order holds however long the post of the CQ is
+into a full CQ (tail + 1 equal to head modulo E). A command that reaches the
+back end completes in the cycle in which the last of the conditions above is
+met. A command that fails decode or its data pointer walk completes in the
+cycle in which the decoder or the walker first offers its error completion
+for posting. An admin command completes in the cycle in which
+the block, or firmware through the mailbox, gives its completion. Commands
+that complete in the same cycle are posted in this order: decode failure,
+admin command, walk failure, and then by the event that completed them
+(back-end completion, end of read data, write response, end of
+host-to-device data). The order holds however long the post of the CQ is
 stalled. A completion for a full CQ
 waits in that CQ's park list and does not hold up any other CQ, and a
 completion for a CQ that already has parked entries joins the list behind
