@@ -1419,8 +1419,8 @@ module tb_hal_tag_ctx;
     start_count = completions;
     run_cycles(4000);
     $display("merge: %0d completions in %0d cycles", completions - start_count, cycle - start);
-    if ((completions - start_count) * 2 < int'(cycle - start)) begin
-      fail("completions left slower than one every 2 cycles");
+    if (completions - start_count < int'(cycle - start)) begin
+      fail("completions left slower than one per cycle");
     end
     drain_all();
   endtask
@@ -1612,6 +1612,9 @@ module tb_hal_tag_ctx;
     if (late != 0) begin
       fail($sformatf("offset %0d: %0d completions left later than the in-order reference",
                      offset, late));
+    end
+    if (stalls != 0) begin
+      fail($sformatf("offset %0d: the decoder stalled %0d cycles", offset, stalls));
     end
   endtask
 
@@ -1907,6 +1910,27 @@ module tb_hal_tag_ctx;
     end
   endtask
 
+  // random traffic of every route with the completion engine stopped for
+  // long runs, so that ranks and joined counts wrap many times
+  task automatic test_merge_hold();
+    set_routes(25, 25, 25, 25);
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    traffic_on = 1;
+    for (int round = 0; round < 40; round++) begin
+      set_rates(100, 0, 100, 0, 100, 100, 100);
+      run_cycles(longint'(50 + $urandom % 800));
+      set_rates(100, 0, 100, round % 3 == 0 ? 50 : 100, 100, 100, 100);
+      run_cycles(longint'(100 + $urandom % 600));
+    end
+    drain_all();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1934,6 +1958,7 @@ module tb_hal_tag_ctx;
       "merge_rate": test_merge_rate();
       "merge_switch": test_merge_switch();
       "merge_gap": test_merge_gap();
+      "merge_hold": test_merge_hold();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,
