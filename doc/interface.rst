@@ -464,29 +464,34 @@ Completion
 ~~~~~~~~~~
 
 A command completes when the back end has completed it, none of its data is
-left inside the block, every host write of its data has been acknowledged,
-and all its host-to-device data has been sent or discarded. The CQ entry
-holds DW0 (the back end's DW0 for I/O, 0 for an I/O command that fails
-decode or its data pointer walk, and the feature value or 0 for admin),
-the SQ head (the landed head of its SQ when the entry is posted), SQ ID, CID,
-phase and status. The status is Data Transfer Error when any of the
-command's host data or metadata transfers failed, otherwise the status of a
-failed protection check (see `End-to-end protection information`_),
-otherwise the back end's status unchanged. The controller sets DNR in every error status it generates, except
-Data Transfer Error.
+left inside the block, every host write of its data has been acknowledged, and
+all its host-to-device data has been sent or discarded. The CQ entry holds DW0
+(the back end's DW0 for I/O, 0 for an I/O command that the decoder or the
+walker completes, and the feature value, firmware's DW0 or 0 for admin), the
+SQ head (the landed head of its SQ when the entry is posted), SQ ID, CID,
+phase and status. The status is Data Transfer Error when any of the command's
+host data or metadata transfers failed, otherwise the status of a failed
+protection check (see `End-to-end protection information`_), otherwise the
+back end's status unchanged. The controller sets DNR in every error status it
+generates, except Data Transfer Error.
 
-Entries of one CQ are written in the order their commands complete, never
-into a full CQ (tail + 1 equal to head modulo E). A command that reaches the
-back end completes in the cycle in which the last of the conditions above is
-met. A command that fails decode or its data pointer walk completes in the
-cycle in which the decoder or the walker first offers its error completion
-for posting. An admin command completes in the cycle in which
-the block, or firmware through the mailbox, gives its completion. Commands
-that complete in the same cycle are posted in this order: decode failure,
-admin command, walk failure, and then by the event that completed them
-(back-end completion, end of read data, write response, end of
-host-to-device data). The order holds however long the post of the CQ is
-stalled. A completion for a full CQ
+Entries of one CQ are written in the order their commands complete, never into
+a full CQ (tail + 1 equal to head modulo E). A command that reaches the back
+end completes in the cycle in which the last of the conditions above is met.
+An I/O command that the decoder completes (a decode failure, or I/O Management
+Receive or Send with MO 0h) or that fails its data pointer walk completes in
+the cycle in which the decoder or the walker first offers its completion for
+posting. I/O commands that complete in the same cycle are posted in this
+order: decoder completion, walk failure, and then by the event that completed
+them (back-end completion, end of read data, write response, end of
+host-to-device data). An admin command, also one that fails check 1 or 2,
+completes in the cycle in which the block gives its completion. A Host Memory
+Buffer Set Features that passes its checks completes when the buffer unit
+answers it, and a command that firmware completes does so once the mailbox has
+looked up and released its tag, at least four cycles after the write of
+``FW_MBX_CPL_STATUS``. Admin commands that complete in the same cycle are
+posted in this order: firmware's, the buffer unit's, the others. The order
+holds however long the post of the CQ is stalled. A completion for a full CQ
 waits in that CQ's park list and does not hold up any other CQ, and a
 completion for a CQ that already has parked entries joins the list behind
 them. Draining is a level condition: whenever a CQ's park list is non-empty,

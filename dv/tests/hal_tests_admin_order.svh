@@ -236,6 +236,71 @@
 
   endclass
 
+  // Rounds of Set Features submitted one at a time while the host holds
+  // AWREADY low, each after the save event of the one before, followed by an
+  // admin command with FUSE 01b. The rounds take from 8 to 18 Sets, so that
+  // some end while the stalled post holds completions inside the block but
+  // has not yet stopped the sequencer. The sequencer fails the command after
+  // the Sets ahead of it, so it is posted behind every Set of its round.
+  class test_admin_cq_order_field_check extends admin_order_test;
+
+    // a Set that gives no save event within this many cycles waits for the post
+    localparam int STOPPED = 3000;
+    localparam int GAP = 400;
+
+    task round(int count);
+      hal_tb_cmd failing;
+      sets.delete();
+      mem.aw_ready_pct = 0;
+      repeat (20) @(posedge clk);
+      first_event = fw.events.size();
+      for (int i = 0; i < count; i++) begin
+        hal_tb_cmd cmd = set_cmd(i);
+        bit saved = 0;
+        host.submit(cmd);
+        sets.push_back(cmd);
+        for (int waited = 0; waited < STOPPED && !saved; waited++) begin
+          @(posedge clk);
+          collect_saves();
+          saved = saved_cycle.size() == sets.size();
+        end
+        if (!saved) break;
+        repeat (GAP) @(posedge clk);
+      end
+      completed_early = saved_cycle.size();
+
+      failing = host.new_cmd(0, 0, OPC_ADM_GET_FEATURES, $sformatf("get features 01 fuse 01 %0d",
+                                                                     count));
+      failing.sqe.cdw10 = FID_ARBITRATION;
+      failing.sqe.cdw0.fuse = 2'b01;
+      failing.exp_status = status_generic(SC_INVALID_FIELD);
+      released = cycle;
+      host.submit(failing);
+      repeat (300) @(posedge clk);
+      tb_check(!failing.done, $sformatf("%s posted while AWREADY was low", failing.describe()));
+      mem.aw_ready_pct = 100;
+      foreach (sets[i]) host.wait_done(sets[i], 50000);
+      host.wait_done(failing, 20000);
+      repeat (200) @(posedge clk);
+
+      tb_check(failing.cqe.status == failing.exp_status,
+               $sformatf("%s status %s", failing.describe(), status_text(failing.cqe.status)));
+      foreach (sets[i])
+        tb_check(sets[i].done && sets[i].done_order < failing.done_order,
+                 $sformatf("%s posted after %s, submitted at cycle %0d when %0d of %0d sets had saved",
+                           sets[i].describe(), failing.describe(), released, completed_early,
+                           sets.size()));
+    endtask
+
+    virtual task run();
+      boot();
+      setup_function(0, 0, 8, 0, 4, 0, 5);
+      host.enable(0);
+      for (int count = 8; count <= 18; count++) round(count);
+    endtask
+
+  endclass
+
   // the buffer unit holds a disable of the Host Memory Buffer until
   // firmware releases the buffer
   class test_admin_cq_order_hmb_held extends admin_order_test;
@@ -278,6 +343,10 @@
     case (name)
       "admin_cq_order_fw_held": begin
         test_admin_cq_order_fw_held test = new();
+        return test;
+      end
+      "admin_cq_order_field_check": begin
+        test_admin_cq_order_field_check test = new();
         return test;
       end
       "admin_cq_order_hmb_held": begin

@@ -176,6 +176,7 @@ module hal_admin_cmd
 
   // registered checks
   kind_e kind_q;
+  logic  field_bad_q;
   logic  sq_id_bad_q;
   logic  cq_id_bad_q;
   logic  cqid_bad_q;
@@ -194,6 +195,7 @@ module hal_admin_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q <= KindMailbox;
+      field_bad_q <= 1'b0;
       sq_id_bad_q <= 1'b0;
       cq_id_bad_q <= 1'b0;
       cqid_bad_q <= 1'b0;
@@ -210,6 +212,7 @@ module hal_admin_cmd
       hmb_q <= 1'b0;
     end else if (state_q == StDecode) begin
       kind_q <= kind;
+      field_bad_q <= cmd_q.sqe.cdw0.fuse != 2'b00 || cmd_q.sqe.cdw0.psdt != 2'b00;
       sq_id_bad_q <= qid == '0 || 32'(qid) > 32'(grant.sq_count);
       cq_id_bad_q <= qid == '0 || 32'(qid) > 32'(grant.cq_count);
       cqid_bad_q <= cqid == '0 || 32'(cqid) > 32'(grant.cq_count);
@@ -289,6 +292,9 @@ module hal_admin_cmd
       end
       default: ;
     endcase
+    if (field_bad_q) begin
+      check_status = status_generic(SC_INVALID_FIELD);
+    end
     if (fn_quiesce_i[fn]) begin
       check_status = status_generic(SC_ABORT_REQUESTED);
     end

@@ -457,14 +457,12 @@ module hal_decode
   always_comb begin
     s2_base_status = STATUS_SUCCESS;
     s2_base_form   = FORM_NONE;
-    if (s2_checks_q.fuse_bad) begin
+    // Admin commands take their FUSE and PSDT checks in hal_admin, so that
+    // every completion of an admin CQ leaves hal_admin in completion order.
+    if (s2_checks_q.admin) begin
+      s2_base_form = FORM_PRP1;
+    end else if (s2_checks_q.fuse_bad) begin
       s2_base_status = status_generic(SC_INVALID_FIELD);
-    end else if (s2_checks_q.admin) begin
-      if (s2_checks_q.psdt != 2'b00) begin
-        s2_base_status = status_generic(SC_INVALID_FIELD);
-      end else begin
-        s2_base_form = FORM_PRP1;
-      end
     end else if (!s2_checks_q.opcode_ok) begin
       s2_base_status = status_generic(SC_INVALID_OPCODE);
     end else if (!s2_checks_q.ns_ok && !s2_checks_q.flush_all) begin

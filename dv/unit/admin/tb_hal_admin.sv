@@ -1325,7 +1325,7 @@ module tb_hal_admin;
     if (tags.size() == 4) begin
       check("first queued completion first", tags[0], 401);
       check("second queued completion second", tags[1], 402);
-      // the order of the two that met is not specified
+      // either order of the two that met passes, cpl_order checks first offers
       check("meeting completions",
             (tags[2] == 400 && tags[3] == 403) || (tags[2] == 403 && tags[3] == 400), 1);
     end
@@ -1897,6 +1897,43 @@ module tb_hal_admin;
     end
   endtask
 
+  // a FUSE or PSDT other than 0 fails before every other check and issues nothing
+  task automatic test_field_checks();
+    logic [1:0] codes[3] = '{2'b01, 2'b10, 2'b11};
+    hal_sqe_t sqes[6];
+    string names[6] = '{"create cq", "create sq", "identify", "aer", "get arbitration",
+                        "buffer set"};
+    int tag = 900;
+    sqes[0] = create_cq(1, 15, 1, 1, 0, 'h1000);
+    sqes[1] = create_sq(0, 0, 0, 0, 0, 'h8008);
+    sqes[2] = make_sqe(OPC_ADM_IDENTIFY, 16'h900, 32'h1, 0, 64'h4000);
+    sqes[3] = make_sqe(OPC_ADM_ASYNC_EVENT, 16'h901, 0, 0, 0);
+    sqes[4] = make_sqe(OPC_ADM_GET_FEATURES, 16'h902, 32'h0000_0301, 0, 0);
+    sqes[5] = hmb_set_sqe(0, 32'h1, 32'h100, 64'h1000, 32'd1);
+    foreach (codes[c]) begin
+      foreach (sqes[k]) begin
+        hal_sqe_t sqe;
+        sqe = sqes[k];
+        sqe.cdw0.fuse = codes[c];
+        command($sformatf("%s fuse %b", names[k], codes[c]), tag++, 0, sqe, InvalidField);
+        sqe = sqes[k];
+        sqe.cdw0.psdt = codes[c];
+        command($sformatf("%s psdt %b", names[k], codes[c]), tag++, 0, sqe, InvalidField);
+      end
+    end
+    check("no queue operation", qops.size(), 0);
+    check("no buffer set handed over", hmb_sets.size(), 0);
+    check("no aer held", aer_held[0], 0);
+    fw_expect("nothing in the mailbox", int'(FW_MBX_STATUS), 0);
+
+    // a function in reset still gets Command Abort Requested
+    fn_quiesce[0] = 1'b1;
+    sqes[2].cdw0.psdt = 2'b01;
+    command("identify psdt while quiesced", tag++, 0, sqes[2], AbortRequested);
+    fn_quiesce[0] = 1'b0;
+    command("get arbitration after the failures", tag++, 0, sqes[4], Success, 5);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1968,6 +2005,7 @@ module tb_hal_admin;
       "hmb_region": test_hmb_region();
       "ns_format": test_ns_format();
       "cpl_order": test_cpl_order();
+      "field_checks": test_field_checks();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -108,16 +108,12 @@ package decode_model_pkg;
     meta_walk = 0;
     pi = '0;
 
-    if (sqe.cdw0.fuse != 0) begin
+    // hal_admin makes checks 1 and 2 of admin commands
+    if (admin) begin
+      form = FORM_PRP1;
+    end else if (sqe.cdw0.fuse != 0) begin
       failed = 1;
       sc = 8'h02;
-    end else if (admin) begin
-      if (sqe.cdw0.psdt != 0) begin
-        failed = 1;
-        sc = 8'h02;
-      end else begin
-        form = FORM_PRP1;
-      end
     end else if (!(read || write || zeroes || dsm || flush || recv || send)) begin
       failed = 1;
       sc = 8'h01;
