@@ -264,10 +264,13 @@ module hal_admin_mbx
             cpl_state_q <= CplSend;
           end
         end
-        default: begin
+        CplSend: begin
           if (fw_take) begin
             cpl_state_q <= CplIdle;
           end
+        end
+        default: begin
+          cpl_state_q <= CplIdle;
         end
       endcase
     end
@@ -296,36 +299,37 @@ module hal_admin_mbx
   logic fw_blocked;
   logic hmb_blocked;
   logic exec_blocked;
-  logic fw_first;
-  logic hmb_first;
+  logic fw_go;
+  logic hmb_go;
   logic fw_wait;
   logic hmb_wait;
   logic exec_wait;
 
-  // A set bit means that the lower-priority source of its pair offered first
-  // and still waits, so the bit blocks the other source without its valid. This
-  // keeps the valid of the buffer unit out of firmware's take and its own ready.
+  // A set bit means that the later source of its pair in tie order has waited
+  // longer. That source holds its valid while it waits, so the bit alone blocks
+  // the other one, which keeps the buffer unit's valid out of firmware's take
+  // and out of its own ready.
   assign fw_blocked = hmb_before_fw_q || exec_before_fw_q;
   assign hmb_blocked = (fw_cpl_valid && !hmb_before_fw_q) || exec_before_hmb_q;
   assign exec_blocked = (fw_cpl_valid && !exec_before_fw_q) ||
                         (hmb_done_valid_i && !exec_before_hmb_q);
 
-  assign fw_first = fw_cpl_valid && !fw_blocked;
-  assign hmb_first = hmb_done_valid_i && !hmb_blocked;
-  assign fw_take = fw_first && cpl_in_ready;
+  assign fw_go = fw_cpl_valid && !fw_blocked;
+  assign hmb_go = hmb_done_valid_i && !hmb_blocked;
+  assign fw_take = fw_go && cpl_in_ready;
   assign hmb_done_ready_o = cpl_in_ready && !hmb_blocked;
   assign exec_cpl_ready_o = cpl_in_ready && !exec_blocked;
 
   always_comb begin
     cpl_in = exec_cpl_i;
-    if (fw_first) begin
+    if (fw_go) begin
       cpl_in = '{tag: cpl_tag_q, status: cpl_status_q, dw0: cpl_dw0_q};
-    end else if (hmb_first) begin
+    end else if (hmb_go) begin
       cpl_in = hmb_cpl;
     end
   end
 
-  assign cpl_push = fw_first || hmb_first || (exec_cpl_valid_i && !exec_blocked);
+  assign cpl_push = fw_go || hmb_go || (exec_cpl_valid_i && !exec_blocked);
 
   // age update
   assign fw_wait = fw_cpl_valid && !fw_take;
@@ -420,7 +424,7 @@ module hal_admin_mbx
 
 `ifndef SYNTHESIS
   // cycles each offer has waited, so that every push can be checked to take
-  // the oldest offer, firmware first and the command unit last on a tie
+  // the oldest offer, firmware first and the sequencer last on a tie
   logic [2:0] offer;
   logic [2:0] take;
   int unsigned age_q[3];

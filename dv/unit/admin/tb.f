@@ -6,3 +6,4 @@ dv/unit/admin/admin_tb_pkg.sv
 dv/unit/admin/tb_hal_features.sv
 dv/unit/admin/tb_hal_power.sv
 dv/unit/admin/tb_hal_admin.sv
+dv/unit/admin/tb_hal_admin_mbx.sv
