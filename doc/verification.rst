@@ -546,12 +546,20 @@ test                             stimulus and expected result                   
                                  pair with a failure ordered where the two are more than
                                  50 cycles apart, on seeds 1, 7 and 42
 ``admin_cq_order_fw_held``       firmware holds a Set Features that it owns while 24     interface spec
-                                 block Set Features with SV set complete under a stalled
-                                 admin CQ post; the entries follow the save events and
-                                 firmware's completion write, on seeds 1, 7 and 42
-``admin_cq_order_hmb_held``      the same with a Host Memory Buffer disable held by the  interface spec
-                                 buffer unit in place of firmware's command, on seeds 1,
-                                 7 and 42
+                                 block Set Features with SV set are submitted under a
+                                 stalled admin CQ post, and completes it once their
+                                 save events stop. The Sets saved before firmware's
+                                 completion write are posted ahead of it and the rest
+                                 behind it, on seeds 1, 7 and 42
+``admin_cq_order_hmb_held``      the same with a Host Memory Buffer disable, held by     interface spec
+                                 the buffer unit until firmware releases the buffer, in
+                                 place of firmware's command, on seeds 1, 7 and 42
+``admin_cq_order_field_check``   rounds of 8 to 18 block Set Features with SV set, each  interface spec
+                                 400 cycles after the save event of the one before,
+                                 then an admin command with FUSE 01b, while the host
+                                 holds AWREADY low; the command is posted behind every
+                                 Set of its round with Invalid Field in Command, on
+                                 seeds 1, 7 and 42
 ``prp_chain_offset``             Reads and Writes of 128 KiB whose first PRP list page   interface spec
                                  ends in a chain pointer with a page offset (n from 1
                                  to 8, k from 1 to 16, and 8 KiB pages); Invalid PRP
@@ -828,10 +836,10 @@ Verilator with seed 1 the window reads just below 0.5 and the test fails
 run found no cycle lost within the window in the decoder, the completion
 merge or the CQ post. In Verilator the decoder routed 4,003 entries in the
 window's 8,007 cycles, and 2,003 Write Zeroes were dispatched in it against
-2,000 completed. The unit test ``tags_merge_switch`` shows the completion
-merge at one completion every two cycles across changes between the decoder
-and the join, with every completion leaving no later than an in-order
-reference.
+2,000 completed. These runs and the probe predate the current completion
+merge. The unit test ``tags_merge_switch`` measures that merge across
+changes between the decoder and the join (see the unit document Command
+decoder and tag manager, section Completion join).
 
 The unit testbenches of ``hal_decode`` and ``hal_be_port`` gain placement
 cases, and ``hal_fdp`` has a testbench of its own in ``dv/unit/fdp``. Their

@@ -95,7 +95,12 @@ Admin commands
 ``hal_admin_cmd`` takes one command at a time. It registers the decoded
 fields, checks them against the grant and the queue state in the next cycle,
 and then issues a queue operation, a feature request, a data move or a
-mailbox push. The PRP1 alignment of a queue creation is checked against the
+mailbox push. A FUSE or PSDT other than 0 fails first, with Invalid Field in
+Command, and such a command reaches neither firmware nor the buffer unit.
+The decoder leaves these two checks to this unit, so that every completion
+of an admin CQ passes the completion merge below. The unit test
+``admin_field_checks`` sends each kind of command with each nonzero FUSE and
+PSDT and checks that nothing is issued. The PRP1 alignment of a queue creation is checked against the
 page size of ``cc_mps[fn]``, which the controller keeps stable while the
 function is enabled. A command of a function whose
 ``fn_quiesce`` is set completes at once with Command Abort Requested. The
@@ -140,11 +145,14 @@ entries of held, AER and function) so that a completion or move names only a
 tag. The table is cleared in the 1,024 cycles after reset and no command
 enters the mailbox before then. A completion write looks up the tag, frees
 it, decrements ``fn_aer_held`` for an AER and queues the completion. The
-completion FIFO takes firmware completions, buffer answers and sequencer
-completions in the order in which each was first offered, however long the
-FIFO stays full, and offers made in the same cycle in that order of sources.
-Three registered bits record which source of each pair has waited longer.
-The write is answered when the completion is queued. A buffer answer with
+2-entry completion FIFO takes firmware completions, buffer answers and
+sequencer completions in the order in which each was first offered, however
+long the FIFO stays full, and offers made in the same cycle in that order of
+sources. Three registered bits record which source of each pair has waited
+longer. A firmware completion is offered in the fourth cycle after its
+status write is taken, later while a push or the clear after reset holds the
+tag table, so a block completion offered in between is queued first. The
+write is answered when the completion is queued. A buffer answer with
 ``drop`` set comes only while function 0 is quiesced, and is queued with
 Command Abort Requested, so the CQ unit frees the tag without posting it, as
 it does for the mailbox commands of a function in reset.

@@ -38,15 +38,19 @@ any route. No port is ready in the first cycle after reset.
 Checks
 ------
 
-The first failing check gives the status. Every status has DNR set and is
-generic, except Invalid Protection Information, which is command specific
-(SCT 1h). A failed command routes to ``cpl_o`` with DW0 zero.
+The first failing check of an I/O command gives the status. Every status
+has DNR set and is generic, except Invalid Protection Information, which is
+command specific (SCT 1h). A failed command routes to ``cpl_o`` with DW0
+zero. Admin commands are not checked here and always route to hal_admin,
+which makes checks 1 and 2 for them, so that every completion of an admin CQ
+leaves hal_admin in completion order.
 
 ===== ======================================================= ==========================
 order condition                                               status
 ===== ======================================================= ==========================
-1     FUSE is not 00b                                         Invalid Field (02h)
-2     admin SQ (index 256 or above) and PSDT is not 00b       Invalid Field (02h)
+1     FUSE is not 00b (in hal_admin for admin commands)       Invalid Field (02h)
+2     admin SQ (index 256 or above) and PSDT is not 00b (in   Invalid Field (02h)
+      hal_admin)
 3     I/O opcode other than 00h, 01h, 02h, 08h, 09h, 12h or   Invalid Opcode (01h)
       1Dh
 4     NSID 0, above 16, not valid or not attached, except     Invalid Namespace or
@@ -337,21 +341,32 @@ hold its completion until it is taken, because its rank is given when it is
 first offered and the merge waits for that rank.
 
 An offered completion that is next goes to the output FIFO in the cycle it
-is first offered when no joined completion waits and no finishing event came
-in the cycle before. Any other offered completion waits in a 2-entry queue
-of its source, and a source's ready is high while its queue has room. A
-decoder completion that waits behind a joined one therefore does not stall
-the decoder.
+is first offered when no joined completion waits, no finishing event came in
+the cycle before and the output FIFO has room. Any other offered completion
+waits in a 2-entry queue of its source, and a source's ready is high while
+its queue has room. Two decoder completions can therefore wait behind joined
+ones without stalling the decoder, and a third waits in the decoder until
+the first has left. A joined completion is taken whenever no queue head is
+next, because an offered completion goes straight to the output FIFO only
+while the join holds none.
 
-The unit test ``tags_merge_gap`` places a joined tag's last event and an
-offered completion of each source from two cycles before to three cycles
-after each other, with the output open and held. With decoder and joined
-completions in runs of 1 to 4, one every 2 cycles, ``tags_merge_switch``
-checks, at each of the four phases of the joined completions against the
-decoder's cycle, that no decoder completion stalls and that every completion
-leaves no later than an in-order reference that takes one completion per
-cycle. Over 400 slots it measures 795, 798, 799 and 800 cycles from the
-first slot to the last, equal to the reference.
+The unit test ``tags_merge_gap`` offers a completion of each source from two
+cycles before to three cycles after a joined tag's last event, with the
+output open or held for 8 cycles, and checks that the two leave in completion
+order. In ``tags_merge_switch`` decoder and joined completions come in runs
+of 1 to 4, one every 2 cycles, at each of the four phases of the joined
+completions against the decoder's cycle. It checks that no decoder
+completion stalls and that every completion leaves no later than an in-order
+reference that takes one completion per cycle, and it reports the cycles
+from the first of 400 slots to the last. With seed 1 (``make test``)
+Verilator gives 795, 798, 799 and 800 cycles and the simulator 795, 798, 798
+and 800, each equal to the reference. A figure other than 798 comes from the
+ends of a run, where a decoder completion waits behind an earlier joined
+completion that reaches the merge no sooner than it does, and the two
+simulators draw different runs. ``tags_merge_rate`` checks one completion
+per cycle with traffic on every route, and ``tags_merge_hold`` runs random
+traffic on every route with the output stopped for long runs, so that the
+ranks and the joined count wrap many times.
 
 Memories
 --------
@@ -393,6 +408,10 @@ completion, counter underflow and overflow in the join and the quota
 counts, commits beyond the headroom given, the total held count, and that
 every tag is either held or in the free list. At the merge it checks that
 each source holds its completion until it is taken, that at most one
-completion is taken as next, that the next offered completion is at the
-head of its queue whenever any offered completion waits, and that no waiting
-completion's joined count has fallen behind the merge.
+completion is taken as next, that a completion goes straight to the output
+FIFO only while every source queue is empty, that the join is never clear
+while it offers a completion, that fewer than 10 ranks are in flight, that
+the next offered
+completion is at the head of its queue whenever any offered completion
+waits, and that no waiting completion's joined count has fallen behind the
+merge.
