@@ -545,6 +545,13 @@ test                             stimulus and expected result                   
                                  Write Zeroes in back-end completion order, and every
                                  pair with a failure ordered where the two are more than
                                  50 cycles apart, on seeds 1, 7 and 42
+``cq_order_failure_first``       6 Write Zeroes of SQ 1 held in the back end, then 4     interface spec
+                                 invalid opcodes on SQ 2 sharing CQ 1 fetched while the
+                                 host holds AWREADY low and left for four times one
+                                 failure's fetch to entry time (at least 200 cycles)
+                                 before the Write Zeroes complete in random order; every
+                                 failure posted ahead of every Write Zeroes and these in
+                                 back-end completion order, on seeds 1, 7 and 42
 ``admin_cq_order_fw_held``       firmware holds a Set Features that it owns while 24     interface spec
                                  block Set Features with SV set are submitted under a
                                  stalled admin CQ post, and completes it once their
@@ -560,6 +567,12 @@ test                             stimulus and expected result                   
                                  holds AWREADY low; the command is posted behind every
                                  Set of its round with Invalid Field in Command, on
                                  seeds 1, 7 and 42
+``admin_cq_order_fw_reorder``    firmware pops two Set Features that it owns and, under  interface spec
+                                 a stalled admin CQ post, completes the second popped
+                                 and at least 400 cycles later the first, while 24 block
+                                 Set Features with SV set complete between and after;
+                                 the entries follow firmware's completion writes at its
+                                 port and the save events, on seeds 1, 7 and 42
 ``prp_chain_offset``             Reads and Writes of 128 KiB whose first PRP list page   interface spec
                                  ends in a chain pointer with a page offset (n from 1
                                  to 8, k from 1 to 16, and 8 KiB pages); Invalid PRP

@@ -339,6 +339,192 @@
 
   endclass
 
+  // firmware pops two Set Features of a firmware-owned FID and completes them
+  // in the reverse order, the later popped first, with block Sets completing
+  // between its two writes while the admin CQ post is stalled
+  class test_admin_cq_order_fw_reorder extends admin_order_test;
+
+    localparam logic [7:0] FID_ASYNC_EVENT_CFG = 8'h0B;
+    localparam int GAP = 400;
+
+    hal_tb_cmd owned[2];
+    hal_tb_cmd popped[$];
+    int popped_tag[$];
+    hal_tb_cmd first;
+    // completion status writes seen at the firmware port, with the tag last
+    // written before each
+    int written_tag[$];
+    longint unsigned written_cycle[$];
+    longint unsigned posted;
+
+    task watch_firmware();
+      logic [FW_ADDR_W-1:0] addresses[$];
+      logic [31:0] values[$];
+      int tag = -1;
+      forever begin
+        @(posedge clk);
+        if (!rst_n) continue;
+        if (s_fw_awvalid && s_fw_awready) addresses.push_back(s_fw_awaddr);
+        if (s_fw_wvalid && s_fw_wready) values.push_back(s_fw_wdata);
+        while (addresses.size() > 0 && values.size() > 0) begin
+          logic [FW_ADDR_W-1:0] address = addresses.pop_front();
+          logic [31:0] value = values.pop_front();
+          if (address == FW_MBX_CPL_TAG) tag = int'(value[9:0]);
+          if (address == FW_MBX_CPL_STATUS) begin
+            written_tag.push_back(tag);
+            written_cycle.push_back(cycle);
+          end
+        end
+      end
+    endtask
+
+    // the firmware model's service is off while the test pops both commands
+    task take_owned();
+      fw.service_on = 0;
+      repeat (200) @(posedge clk);
+      foreach (owned[i]) begin
+        owned[i] = host.new_cmd(0, 0, OPC_ADM_SET_FEATURES, $sformatf("set features 0b %0d", i));
+        owned[i].sqe.cdw10 = FID_ASYNC_EVENT_CFG;
+        owned[i].sqe.cdw11 = 32'h0000_0100 << i;
+        owned[i].exp_dw0 = 32'h0000_0B5A + i;
+        owned[i].exp_dw0_valid = 1;
+        host.submit(owned[i]);
+      end
+      pop_owned();
+      fw.service_on = 1;
+    endtask
+
+    task pop_owned();
+      logic [31:0] value;
+      int waited = 0;
+      do begin
+        fw.read(FW_MBX_STATUS, value);
+        waited++;
+      end while (value[4:0] < 2 && waited < 5000);
+      tb_check(value[4:0] == 2, $sformatf("%0d commands in the mailbox, expected 2", value[4:0]));
+      repeat (2) begin
+        int tag;
+        fw.read(FW_MBX_CMD_TAG, value);
+        tag = value[9:0];
+        tb_check(value[19:16] == 0, $sformatf("mailbox command of fn %0d", value[19:16]));
+        fw.read(FW_MBX_CMD_ENTRY, value);
+        foreach (owned[i])
+          if (value == owned[i].sqe[31:0]) begin
+            popped.push_back(owned[i]);
+            popped_tag.push_back(tag);
+          end
+        fw.write(FW_MBX_CMD_POP, 1);
+      end
+      tb_check(popped.size() == 2 && popped[0] != popped[1],
+               $sformatf("%0d of the two commands found in the mailbox", popped.size()));
+    endtask
+
+    // Writes are posted without waiting for their response, because the
+    // mailbox may hold the status write until its completion has room, and
+    // that room comes only once the host takes CQ entries again.
+    task complete_popped(int index);
+      fw.write(FW_MBX_CPL_TAG, popped_tag[index]);
+      fw.write(FW_MBX_CPL_DW0, popped[index].exp_dw0);
+      fw.write(FW_MBX_CPL_STATUS, STATUS_SUCCESS);
+    endtask
+
+    function longint unsigned written_at(int index);
+      foreach (written_tag[i]) if (written_tag[i] == popped_tag[index]) return written_cycle[i];
+      return 0;
+    endfunction
+
+    // the later popped command is completed first, and its write must be
+    // seen before the block Sets are submitted
+    task complete_second();
+      mem.aw_ready_pct = 0;
+      repeat (20) @(posedge clk);
+      complete_popped(1);
+      for (int i = 0; i < 5000 && written_at(1) == 0; i++) @(posedge clk);
+      tb_check(written_at(1) != 0, $sformatf("no completion write of %s seen", popped[1].describe()));
+    endtask
+
+    task complete_first();
+      while (cycle < written_at(1) + GAP) @(posedge clk);
+      tb_check(!popped[1].done, $sformatf("%s posted while AWREADY was low", popped[1].describe()));
+      posted = cycle;
+      complete_popped(0);
+    endtask
+
+    virtual task finish_held();
+      foreach (popped[i]) host.wait_done(popped[i], 20000);
+    endtask
+
+    task check_accepted();
+      logic [31:0] value;
+      fw_bus.drain();
+      fw.read(FW_CFG_ERROR, value);
+      tb_check(value[7] == 0, $sformatf("FW_CFG_ERROR %h after the completions of tags %0d and %0d",
+                                        value, popped_tag[1], popped_tag[0]));
+    endtask
+
+    // The command whose status write the port saw first is expected first.
+    // The Sets were submitted after that write, and those recorded before
+    // the other write go ahead of it.
+    function void check_writes();
+      tb_check(written_tag.size() == 2, $sformatf("%0d completion writes seen, expected 2",
+                                                  written_tag.size()));
+      tb_check(written_at(0) >= written_at(1) + GAP,
+               $sformatf("completion writes in cycles %0d and %0d, expected the second popped first and %0d cycles apart",
+                         written_at(1), written_at(0), GAP));
+      tb_note($sformatf("completion writes of tags %0d and %0d in cycles %0d and %0d, the second posted in cycle %0d",
+                        popped_tag[1], popped_tag[0], written_at(1), written_at(0), posted));
+      first = (written_at(1) != 0 && written_at(1) < written_at(0)) ? popped[1] : popped[0];
+      held = (first == popped[1]) ? popped[0] : popped[1];
+      released = (first == popped[1]) ? written_at(0) : written_at(1);
+      foreach (sets[i])
+        tb_check(sets[i].submit_cycle > written_at(1),
+                 $sformatf("%s submitted in cycle %0d, before the first completion write in cycle %0d",
+                           sets[i].describe(), sets[i].submit_cycle, written_at(1)));
+    endfunction
+
+    function void check_reorder();
+      hal_tb_cmd expected[$];
+      hal_tb_cmd seen[$];
+      int wrong = 0;
+      expected.push_back(first);
+      for (int i = 0; i < completed_early; i++) expected.push_back(sets[i]);
+      expected.push_back(held);
+      for (int i = completed_early; i < SETS; i++) expected.push_back(sets[i]);
+      seen = expected;
+      seen.sort(x) with (x.done_order);
+      foreach (expected[i]) begin
+        tb_check(expected[i].done, $sformatf("%s never completed", expected[i].describe()));
+        if (seen[i] != expected[i] && wrong++ < 4)
+          tb_error($sformatf("admin cq entry %0d of the test is %s, expected %s (writes in cycles %0d and %0d)",
+                             i, seen[i].describe(), expected[i].describe(), written_at(1),
+                             written_at(0)));
+      end
+      tb_check(wrong == 0, $sformatf("%0d of %0d admin cq entries out of completion order", wrong,
+                                     expected.size()));
+    endfunction
+
+    virtual task run();
+      fork
+        watch_firmware();
+      join_none
+      boot();
+      setup_function(0, 0, 8, 0, 4, 0, 5);
+      host.enable(0);
+      take_owned();
+      complete_second();
+      held = popped[0];
+      submit_sets();
+      wait_quiet();
+      complete_first();
+      release_stall();
+      check_accepted();
+      check_writes();
+      check_saves();
+      check_reorder();
+    endtask
+
+  endclass
+
   function automatic hal_test select_admin_order_test(string name);
     case (name)
       "admin_cq_order_fw_held": begin
@@ -351,6 +537,10 @@
       end
       "admin_cq_order_hmb_held": begin
         test_admin_cq_order_hmb_held test = new();
+        return test;
+      end
+      "admin_cq_order_fw_reorder": begin
+        test_admin_cq_order_fw_reorder test = new();
         return test;
       end
       default: return null;

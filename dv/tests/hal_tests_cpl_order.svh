@@ -386,6 +386,118 @@
 
   endclass
 
+  // invalid opcodes on sq 2 that fail decode well before held Write Zeroes of
+  // sq 1 complete in the back end, all while the host holds AWREADY low
+  class test_cq_order_failure_first extends cpl_order_test;
+
+    localparam int ZEROES = 6;
+    localparam int FAILURES = 4;
+
+    hal_tb_cmd held[$];
+    hal_tb_cmd failures[$];
+    int margin;
+    longint unsigned last_fetch;
+
+    task submit_held();
+      be.cpl_hold = 1;
+      for (int i = 0; i < ZEROES; i++) begin
+        hal_tb_cmd cmd = zeroes_cmd(1);
+        host.submit(cmd);
+        held.push_back(cmd);
+        cmds.push_back(cmd);
+      end
+      for (int i = 0; i < 20000 && be.fn_tags(0) < ZEROES; i++) @(posedge clk);
+      tb_check(be.fn_tags(0) == ZEROES, $sformatf("%0d of %0d commands at the back end",
+                                                  be.fn_tags(0), ZEROES));
+      repeat (be.latency_max + 2) @(posedge clk);
+    endtask
+
+    // The margin is four times the fetch to entry time of one failure with
+    // the write channel open, and at least 200 cycles, so that every failure
+    // has been offered for posting well before the first release.
+    task measure();
+      hal_tb_cmd probe = opcode_cmd(2);
+      longint unsigned latency;
+      host.submit(probe);
+      cmds.push_back(probe);
+      host.wait_done(probe, 5000);
+      tb_check(probe.fetch_cycle != 0 && probe.done_cycle > probe.fetch_cycle,
+               $sformatf("%s fetched in cycle %0d, entry seen in cycle %0d", probe.describe(),
+                         probe.fetch_cycle, probe.done_cycle));
+      latency = probe.done_cycle - probe.fetch_cycle;
+      margin = (4 * latency > 200) ? int'(4 * latency) : 200;
+      tb_note($sformatf("fetch to entry %0d cycles, margin %0d cycles", latency, margin));
+    endtask
+
+    task submit_failures();
+      for (int i = 0; i < FAILURES; i++) begin
+        hal_tb_cmd cmd = opcode_cmd(2);
+        host.submit(cmd);
+        failures.push_back(cmd);
+        cmds.push_back(cmd);
+      end
+      foreach (failures[i]) begin
+        for (int k = 0; k < 5000 && failures[i].fetch_cycle == 0; k++) @(posedge clk);
+        tb_check(failures[i].fetch_cycle != 0, $sformatf("%s not fetched", failures[i].describe()));
+        if (failures[i].fetch_cycle > last_fetch) last_fetch = failures[i].fetch_cycle;
+      end
+      while (cycle < last_fetch + longint'(margin)) @(posedge clk);
+    endtask
+
+    task release_held();
+      hal_tb_cmd order[$] = held;
+      for (int i = ZEROES - 1; i > 0; i--) begin
+        int j = $urandom_range(i);
+        hal_tb_cmd swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+      end
+      foreach (order[i]) begin
+        be.cpl_release.push_back(be.error_key(0, order[i].slba));
+        repeat ($urandom_range(3, 1)) @(posedge clk);
+      end
+      wait_accepted(ZEROES, "write zeroes");
+      repeat (300) @(posedge clk);
+      tb_check(host.fns[0].cqs[1].entries_posted == 1,
+               $sformatf("%0d cq 1 entries posted, only the probe's expected while AWREADY was low",
+                         host.fns[0].cqs[1].entries_posted));
+    endtask
+
+    // every failure ahead of every Write Zeroes, and the Write Zeroes in the
+    // order of their back-end completions
+    function void check_order();
+      int wrong = 0;
+      foreach (held[i]) begin
+        tb_check(accepted_at(held[i]) > last_fetch + longint'(margin),
+                 $sformatf("%s completed in cycle %0d, less than %0d cycles after the last fetch in cycle %0d",
+                           held[i].describe(), accepted_at(held[i]), margin, last_fetch));
+        foreach (held[j])
+          if (accepted_at(held[i]) < accepted_at(held[j]) && held[i].done_order > held[j].done_order)
+            wrong++;
+        foreach (failures[j])
+          if (failures[j].done_order > held[i].done_order) wrong++;
+      end
+      tb_check(wrong == 0, $sformatf("%0d pairs of cq 1 entries out of completion order", wrong));
+      if (wrong > 0) show_order();
+    endfunction
+
+    virtual task run();
+      create_queues(2);
+      submit_held();
+      measure();
+      mem.aw_ready_pct = 0;
+      submit_failures();
+      release_held();
+      mem.aw_ready_pct = 100;
+      be.cpl_hold = 0;
+      foreach (cmds[i]) host.wait_done(cmds[i], 20000);
+      foreach (cmds[i]) check_prediction(cmds[i]);
+      check_entries();
+      check_order();
+    endtask
+
+  endclass
+
   function automatic hal_test select_cpl_order_test(string name);
     case (name)
       "cq_order_decode_held": begin
@@ -398,6 +510,10 @@
       end
       "cq_order_mixed": begin
         test_cq_order_mixed test = new();
+        return test;
+      end
+      "cq_order_failure_first": begin
+        test_cq_order_failure_first test = new();
         return test;
       end
       default: return null;
