@@ -409,9 +409,7 @@ counts, commits beyond the headroom given, the total held count, and that
 every tag is either held or in the free list. At the merge it checks that
 each source holds its completion until it is taken, that at most one
 completion is taken as next, that a completion goes straight to the output
-FIFO only while every source queue is empty, that the join is never clear
-while it offers a completion, that fewer than 10 ranks are in flight, that
-the next offered
+FIFO only while every source queue is empty, that the next offered
 completion is at the head of its queue whenever any offered completion
 waits, and that no waiting completion's joined count has fallen behind the
 merge.

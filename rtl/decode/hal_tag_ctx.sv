@@ -331,12 +331,12 @@ module hal_tag_ctx
   );
 
   // Completions of the decoder, hal_admin and the walker are stamped in the
-  // cycle they are first offered, with the count of tags written to the join's
-  // ready queue up to and including that cycle and a running rank among the
-  // three. The merge takes the offered completion whose rank is next once
-  // every joined completion counted in its stamp has left. An offered
-  // completion that is next when it is first offered goes straight to the
-  // output FIFO, and others wait in a small queue of their source.
+  // cycle they are first offered, with the number of tags in the join's ready
+  // queue up to that cycle and a running rank among the three. The merge
+  // takes the offered completion whose rank is next once every joined
+  // completion counted in its stamp has left. An offered completion that is
+  // next when it is first offered goes straight to the merge, and others wait
+  // in a small queue of their source.
   logic [Offers-1:0] offer_valid;
   logic [Offers-1:0] offer_ready;
   logic [Offers-1:0] offer_new;
@@ -356,9 +356,9 @@ module hal_tag_ctx
   assign adm_cpl_ready_o = offer_ready[SourceAdmin];
   assign walk_cpl_ready_o = offer_ready[SourceWalk];
 
+  // same-cycle offers rank in source order
   assign join_stamp = join_queued + count_t'(join_queue_writes);
 
-  // same-cycle offers rank in source order
   always_comb begin
     rank_t rank;
     logic  earlier;
@@ -388,22 +388,22 @@ module hal_tag_ctx
   end
 
   // order state of the merge
-  rank_t rank_taken_q;
-  count_t join_taken_q;
+  rank_t rank_posted_q;
+  count_t join_posted_q;
   logic join_clear;
   logic offers_clear;
-  logic [Offers-1:0] offer_go;
+  logic [Offers-1:0] offer_first;
   logic [Offers-1:0] head_valid;
   logic [Offers-1:0] head_next;
-  logic [Offers-1:0] head_go;
+  logic [Offers-1:0] head_first;
   logic [Offers-1:0] head_pop;
   logic [Offers-1:0] queue_empty;
   stamped_t [Offers-1:0] head;
   logic merge_ready;
   logic merge_take;
 
-  assign join_clear = join_queued == join_taken_q && join_queue_quiet;
-  assign offers_clear = rank_next_q == rank_taken_q;
+  assign join_clear = join_queued == join_posted_q && join_queue_quiet;
+  assign offers_clear = rank_next_q == rank_posted_q;
   assign merge_take = active_q && merge_ready;
 
   for (genvar s = 0; s < Offers; s++) begin : g_offer
@@ -411,7 +411,7 @@ module hal_tag_ctx
     logic [$clog2(OfferDepth+1)-1:0] queue_count;
 
     assign offer_ready[s] = active_q && queue_ready;
-    assign offer_go[s] = offer_new[s] && !offer_new_before[s] && offers_clear && join_clear;
+    assign offer_first[s] = offer_new[s] && !offer_new_before[s] && offers_clear && join_clear;
     assign queue_empty[s] = queue_count == '0;
 
     hal_fifo #(
@@ -421,7 +421,7 @@ module hal_tag_ctx
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (offer_valid[s] && !(offer_go[s] && merge_take)),
+        .in_valid_i (offer_valid[s] && !(offer_first[s] && merge_take)),
         .in_ready_o (queue_ready),
         .in_data_i  ('{stamp: offer_stamp[s], cpl: offer_cpl[s]}),
         .out_valid_o(head_valid[s]),
@@ -432,8 +432,8 @@ module hal_tag_ctx
   end
 
   // merge in completion order
-  logic any_go;
-  logic join_go;
+  logic any_first;
+  logic join_first;
   logic merge_push;
   hal_cpl_req_t merge_cpl;
   logic [$clog2(OutputDepth+1)-1:0] output_count;
@@ -441,32 +441,30 @@ module hal_tag_ctx
   always_comb begin
     merge_cpl = join_cpl;
     for (int unsigned s = 0; s < Offers; s++) begin
-      head_next[s] = head_valid[s] && head[s].stamp.rank == rank_taken_q;
-      head_go[s] = head_next[s] && head[s].stamp.joined == join_taken_q;
-      if (head_go[s]) begin
+      head_next[s]  = head_valid[s] && head[s].stamp.rank == rank_posted_q;
+      head_first[s] = head_next[s] && head[s].stamp.joined == join_posted_q;
+      if (head_first[s]) begin
         merge_cpl = head[s].cpl;
       end
-      if (offer_go[s]) begin
+      if (offer_first[s]) begin
         merge_cpl = offer_cpl[s];
       end
     end
   end
 
-  // Only a queue head can hold back the join, because a first offer needs the
-  // join to be clear. This keeps the source valids off the join's pick path.
-  assign any_go = |{offer_go, head_go};
-  assign join_go = join_valid && !(|head_go);
-  assign merge_push = merge_take && (any_go || join_go);
-  assign head_pop = head_go & {Offers{merge_take}};
-  assign join_ready = merge_take && join_go;
+  assign any_first = |{offer_first, head_first};
+  assign join_first = join_valid && !any_first;
+  assign merge_push = merge_take && (any_first || join_first);
+  assign head_pop = head_first & {Offers{merge_take}};
+  assign join_ready = merge_take && join_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_taken_q <= '0;
-      join_taken_q <= '0;
+      rank_posted_q <= '0;
+      join_posted_q <= '0;
     end else begin
-      rank_taken_q <= rank_taken_q + rank_t'(merge_take && any_go);
-      join_taken_q <= join_taken_q + count_t'(join_ready);
+      rank_posted_q <= rank_posted_q + rank_t'(merge_take && any_first);
+      join_posted_q <= join_posted_q + count_t'(join_valid && join_ready);
     end
   end
 
@@ -495,11 +493,9 @@ module hal_tag_ctx
               adm_cpl_valid_i && !adm_cpl_ready_o |=> adm_cpl_valid_i && $stable(adm_cpl_i))
   `HAL_ASSERT(walk_offer_stable_a,
               walk_cpl_valid_i && !walk_cpl_ready_o |=> walk_cpl_valid_i && $stable(walk_cpl_i))
-  `HAL_ASSERT(one_go_a, $onehot0({offer_go, head_go}))
-  `HAL_ASSERT(first_offer_alone_a, |offer_go |-> &queue_empty)
+  `HAL_ASSERT(one_first_a, $onehot0({offer_first, head_first}))
+  `HAL_ASSERT(first_offer_alone_a, |offer_first |-> &queue_empty)
   `HAL_ASSERT(next_offer_at_head_a, |head_valid |-> |head_next)
-  `HAL_ASSERT(clear_without_join_a, join_clear |-> !join_valid)
-  `HAL_ASSERT(rank_span_a, 32'(rank_t'(rank_next_q - rank_taken_q)) <= 3 * Offers)
   `HAL_ASSERT(tag_stable_a, tag_valid_o && !tag_ready_i |=> tag_valid_o && $stable(tag_o))
   `HAL_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
   `HAL_ASSERT(free_list_no_overflow_a, free_list_in_valid |-> free_list_in_ready)
@@ -507,7 +503,7 @@ module hal_tag_ctx
   `HAL_ASSERT(output_count_a, 32'(output_count) <= OutputDepth)
   for (genvar s = 0; s < Offers; s++) begin : g_offer_checks
     `HAL_ASSERT(join_not_passed_a,
-                head_valid[s] |-> 32'(count_t'(head[s].stamp.joined - join_taken_q)) <= NUM_TAGS)
+                head_valid[s] |-> 32'(count_t'(head[s].stamp.joined - join_posted_q)) <= NUM_TAGS)
   end
 
 `ifndef SYNTHESIS

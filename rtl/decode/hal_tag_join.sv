@@ -30,7 +30,7 @@ module hal_tag_join
     input hal_pi_err_t pi_err_i,
 
     // ready queue writes: the count before this cycle modulo 2 x NUM_TAGS,
-    // the writes of this cycle, and high when no write can come in this cycle
+    // the writes of this cycle, and none possible in this cycle
     output logic [TAG_W:0] queued_o,
     output logic [  2:0] queue_writes_o,
     output logic         queue_quiet_o,
