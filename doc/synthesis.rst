@@ -106,7 +106,10 @@ with OpenROAD's timer outside the make targets, on the netlists of
 ``make synth-units`` with the constraints before the splits and without
 wire loads, so they are lower than the figures of synthesis. Each split
 leaves both sides at least 50 ps beyond those figures, except the chain
-described below.
+described below. The rows of ``hal_tag_ctx``, ``hal_admin`` and
+``hal_decode`` were measured before their completion paths took the present
+form and were not measured again, so their figures may differ from the
+present netlists.
 
 ====================== ===== ================================================== ===========================
 Signal                 Split Sender takes                                       Receiver takes
@@ -180,6 +183,8 @@ Signal                 Split Sender takes                                       
 
 Every path from an input port to an output port of a unit, as the same
 measurement found it, is listed below with the splits of its two ends. The
+completion readies of ``hal_tag_ctx`` now come from registers, so the paths
+that the measurement found from its completion valids to them are gone. The
 split of an input or output wired to a port of ``hal_top`` is the external
 one (30% for an input, 70% for an output).
 
@@ -255,12 +260,6 @@ Unit             Input                   Output                  Delay (ps) Inpu
 ``hal_qstate``   ``aq_cfg_valid_i``      ``qop_ready_o``         143        35%         45%
 ``hal_sq_fetch`` ``pick_valid_i``        ``fn_fetch_busy_o``     124        10%         30%
 ``hal_sq_fetch`` ``pick_i``              ``fn_fetch_busy_o``     292        10%         30%
-``hal_tag_ctx``  ``dec_cpl_valid_i``     ``walk_cpl_ready_o``    389        10%         30%
-``hal_tag_ctx``  ``dec_cpl_valid_i``     ``adm_cpl_ready_o``     336        10%         30%
-``hal_tag_ctx``  ``adm_cpl_valid_i``     ``walk_cpl_ready_o``    303        10%         30%
-``hal_tag_ctx``  ``adm_cpl_valid_i``     ``adm_cpl_ready_o``     250        10%         30%
-``hal_tag_ctx``  ``walk_cpl_valid_i``    ``walk_cpl_ready_o``    303        10%         30%
-``hal_tag_ctx``  ``walk_cpl_valid_i``    ``adm_cpl_ready_o``     250        10%         30%
 ================ ======================= ======================= ========== =========== ============
 
 The longest chain runs from the state of the function reset in ``hal_ctrl``
@@ -289,11 +288,11 @@ hal_ctrl         17,208    2,479.4     38.9        ``msix_req_q[49]`` to ``msix_
 hal_qstate       203,630   31,569.3    119.1       ``u_doorbell.u_event_fifo.count_q[1]`` to ``evt_valid_o``
 hal_arb          20,479    2,682.2     102.4       ``sq_rd_state_i[49]`` to ``u_fn.lane_burst_q[18]``
 hal_sq_fetch     37,586    9,928.6     148.7       ``u_out_fifo.count_q[1]`` to ``sqe_valid_o``
-hal_decode       8,768     1,238.2     122.6       ``s3_routing_q`` to ``cpl_valid_o``
-hal_tag_ctx      169,174   73,663.1    114.7       ``u_ctx_cpl.g_macros.read_row_q[2]`` to ``cpl_ctx_o[30]``
+hal_decode       8,782     1,238.4     119.7       ``s3_route_q[1]`` to ``cpl_valid_o``
+hal_tag_ctx      171,036   73,950.0    103.4       ``tags_ready_q`` to ``tag_valid_o``
 hal_cq           59,900    19,994.1    177.7       ``pcie_bme_i[11]`` to ``ctx_rd_tag_o[1]``
 hal_msix         41,733    8,361.4     164.3       ``fn_clear_i[1]`` to ``clear_high_q[8]``
-hal_admin        41,844    9,681.2     140.8       ``u_move.engine_q[0]`` to ``move_req_valid_o``
+hal_admin        41,882    9,682.3     117.8       ``evt_valid_i[3]`` to ``evt_ready_o[3]``
 hal_features     56,837    9,304.5     171.5       ``evt_valid_q`` to ``evt_valid_o``
 hal_power        2,576     383.9       170.0       ``evt_valid_q`` to ``evt_valid_o``
 hal_prp_sgl      222,993   53,902.4    87.4        ``u_walk.current_q[165]`` to ``u_walk.window_q[16]``
@@ -317,18 +316,24 @@ The cell count and area include the 486 RAM macros (131,757.0 um2).
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,258,391
-area                             321,753.3 um2
-worst setup slack                44.1 ps
+cells                            1,262,460
+area                             322,447.6 um2
+worst setup slack                137.7 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs inside the PRP walker of ``hal_prp_sgl``, from its
-context register (``u_prp_sgl.u_walk.ctx_q``) to its walk state
-(``u_walk.walk_q``), 44 cells. The worst paths of ``make synth`` move by
+The worst path runs inside ``hal_hmb``, from the entry address register of
+its set block (``u_hmb.u_set.entry_addr_q``) to the bias stage of its
+translation table (``u_hmb.u_table.stage_bias_q``), 35 cells. The worst
+paths of ``make synth`` move by
 100 ps or more between runs, also where the RTL on a path has not changed,
-so one run that meets the clock by 44.1 ps says little about the next. The
+so one run that meets the clock by 137.7 ps says little about the next. On
+a tree that differed from this one only in the completion merge of
+``hal_tag_ctx``, ``make synth`` missed the clock by 121.2 ps (TNS -405.2 ps,
+10 endpoints) on the metadata step of the host-to-device mover of
+``hal_prp_sgl`` (``u_h2d.stage_q`` to ``u_h2d.meta_step_q``, 46 cells),
+which ``make synth-units`` meets for that unit. The
 guard network of ``hal_pi`` gates its byte lanes with the input valid, so the
 ready that ``hal_prp_sgl`` returns is not in series with its lane count.
 ``rst_ni`` of ``hal_top`` reaches only the reset synchronizer and is
@@ -539,13 +544,13 @@ the libraries and the constraints set no fanout limit.
 Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
 ============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 hal_prp_sgl  none                     273,062 56     82.6     12.1    187.9    0.2     709.3       151.0      1,335.9     52.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_tag_ctx  none                     217,756 168    95.7     52.2    184.9    8.1     760.1       140.1      1,359.5     44.4       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_tag_ctx  none                     220,870 168    81.1     51.3    186.8    6.9     618.0       218.8      1,295.8     73.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_qstate   POOL_QUEUES=64 QUEUES=80 67,692  2      43.7     53.1    166.9    14.4    1,064.6     122.9      1,518.8     29.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_dma      none                     124,303 77     52.2     14.6    165.0    6.5     1,112.6     140.3      1,526.9     42.1       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_be_port  none                     92,696  32     18.5     34.6    77.4     4.8     1,281.2     98.3       1,626.3     33.5       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_cq       none                     71,896  40     82.5     43.0    185.7    1.9     862.9       109.9      1,430.0     34.5       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_features none                     72,275  none   117.6    56.0    200.8    19.4    919.7       138.2      1,450.0     43.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_admin    none                     63,488  22     27.9     22.5    161.2    3.8     825.3       66.1       1,387.5     17.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_admin    none                     62,130  22     53.7     12.3    168.5    2.1     934.1       92.3       1,466.3     19.3       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_msix     none                     49,063  9      121.7    57.9    205.7    26.0    1,076.0     123.4      1,532.4     35.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_sq_fetch none                     47,962  16     72.1     72.8    184.7    20.1    1,360.8     140.3      1,653.4     39.6       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_fdp      none                     38,563  none   96.8     42.4    192.7    22.0    1,053.2     122.8      1,524.1     31.9       0   0       0      0         0       0      0         proved      same make pnr-units pass
@@ -553,7 +558,7 @@ hal_hmb      none                     72,521  12     124.7    29.4    207.4    8
 hal_pi       none                     135,644 48     82.5     64.1    183.1    1.2     1,111.4     152.7      1,528.7     46.6       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_arb      none                     25,094  none   124.1    76.8    207.2    18.2    1,408.9     117.1      1,681.0     32.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_ctrl     none                     19,880  none   10.6     35.1    77.7     16.1    1,367.8     133.0      1,656.1     36.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_decode   none                     15,394  none   94.3     70.8    193.7    4.5     1,714.9     118.4      1,826.0     33.4       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_decode   none                     15,347  none   75.1     69.3    181.2    4.2     1,700.6     123.8      1,824.3     30.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_power    none                     4,437   none   134.5    27.5    211.5    9.3     1,556.7     105.6      1,761.5     25.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
 ============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 
@@ -566,13 +571,13 @@ before routing, in ps after the unit's clock port.
 Unit         Reference WC  Reference BC  Registers WC
 ============ ============= ============= ===========================
 hal_prp_sgl  449.4         252.6         344.5 to 463.1
-hal_tag_ctx  632.3         344.3         546.5 to 655.1
+hal_tag_ctx  631.8         352.8         521.6 to 635.9
 hal_qstate   216.9         117.7         127.2 to 230.9
 hal_dma      469.1         267.3         349.3 to 480.1
 hal_be_port  365.3         201.4         253.2 to 379.9
 hal_cq       349.1         194.6         230.4 to 354.4
 hal_features 240.0         125.8         175.3 to 255.4
-hal_admin    277.0         152.5         202.1 to 290.3
+hal_admin    272.3         151.6         153.0 to 278.8
 hal_msix     234.2         120.4         150.5 to 250.9
 hal_sq_fetch 264.7         145.7         210.2 to 310.8
 hal_fdp      204.3         107.1         141.7 to 215.3
@@ -580,7 +585,7 @@ hal_hmb      289.9         154.0         169.4 to 292.7
 hal_pi       416.0         227.7         311.6 to 423.1
 hal_arb      142.8         73.1          131.5 to 150.3
 hal_ctrl     139.0         71.3          126.1 to 148.4
-hal_decode   130.6         73.2          128.5 to 133.7
+hal_decode   122.0         63.1          120.0 to 123.0
 hal_power    89.4          46.6          88.6 to 89.9
 ============ ============= ============= ===========================
 
@@ -620,7 +625,7 @@ The testbench connects the top by ``.*``, so a port without a signal in the
 testbench is a compile error.
 
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 44.1 ps).
+run recorded under Whole design (worst slack 137.7 ps).
 
 Parameters
 ~~~~~~~~~~
