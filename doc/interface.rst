@@ -488,7 +488,8 @@ host-to-device data). An admin command, also one that fails check 1 or 2,
 completes in the cycle in which the block gives its completion. A Host Memory
 Buffer Set Features that passes its checks completes when the buffer unit
 answers it, and a command that firmware completes does so once the mailbox has
-looked up and released its tag, at least four cycles after the write of
+looked up and released its tag, at the earliest in the sixth cycle after the
+firmware port has taken both the address and the data of the write of
 ``FW_MBX_CPL_STATUS``. Admin commands that complete in the same cycle are
 posted in this order: firmware's, the buffer unit's, the others. The order
 holds however long the post of the CQ is stalled. A completion for a full CQ

@@ -107,9 +107,8 @@ with OpenROAD's timer outside the make targets, on the netlists of
 wire loads, so they are lower than the figures of synthesis. Each split
 leaves both sides at least 50 ps beyond those figures, except the chain
 described below. The rows of ``hal_tag_ctx``, ``hal_admin`` and
-``hal_decode`` were measured before their completion paths took the present
-form and were not measured again, so their figures may differ from the
-present netlists.
+``hal_decode`` were measured on an earlier form of their completion paths
+and not again, so their figures may differ from the netlists of this tree.
 
 ====================== ===== ================================================== ===========================
 Signal                 Split Sender takes                                       Receiver takes
@@ -183,10 +182,11 @@ Signal                 Split Sender takes                                       
 
 Every path from an input port to an output port of a unit, as the same
 measurement found it, is listed below with the splits of its two ends. The
-completion readies of ``hal_tag_ctx`` now come from registers, so the paths
-that the measurement found from its completion valids to them are gone. The
 split of an input or output wired to a port of ``hal_top`` is the external
-one (30% for an input, 70% for an output).
+one (30% for an input, 70% for an output). The paths that the measurement
+found from the completion valids of ``hal_tag_ctx`` to its completion
+readies are left out, because those readies come from registers in the RTL
+of this tree.
 
 ================ ======================= ======================= ========== =========== ============
 Unit             Input                   Output                  Delay (ps) Input split Output split
@@ -326,19 +326,18 @@ failing endpoints                0
 The worst path runs inside ``hal_hmb``, from the entry address register of
 its set block (``u_hmb.u_set.entry_addr_q``) to the bias stage of its
 translation table (``u_hmb.u_table.stage_bias_q``), 35 cells. The worst
-paths of ``make synth`` move by
-100 ps or more between runs, also where the RTL on a path has not changed,
-so one run that meets the clock by 137.7 ps says little about the next. On
-a tree that differed from this one only in the completion merge of
-``hal_tag_ctx``, ``make synth`` missed the clock by 121.2 ps (TNS -405.2 ps,
-10 endpoints) on the metadata step of the host-to-device mover of
-``hal_prp_sgl`` (``u_h2d.stage_q`` to ``u_h2d.meta_step_q``, 46 cells),
-which ``make synth-units`` meets for that unit. The
-guard network of ``hal_pi`` gates its byte lanes with the input valid, so the
-ready that ``hal_prp_sgl`` returns is not in series with its lane count.
-``rst_ni`` of ``hal_top`` reaches only the reset synchronizer and is
-untimed, and the reset of every unit is timed from the synchronizer's last
-register.
+paths of ``make synth`` move by 100 ps or more between runs, also where the
+RTL on a path has not changed, so one run that meets the clock by 137.7 ps
+says little about the next. On a tree that differed from this one only in
+the completion merge of ``hal_tag_ctx``, ``make synth`` missed the clock by
+121.2 ps (TNS -405.2 ps, 10 endpoints) on the metadata step of the
+host-to-device mover of ``hal_prp_sgl`` (``u_h2d.stage_q`` to
+``u_h2d.meta_step_q``, 46 cells), which ``make synth-units`` meets for that
+unit. The guard network of ``hal_pi`` gates its byte lanes with the input
+valid, so the ready that ``hal_prp_sgl`` returns is not in series with its
+lane count. ``rst_ni`` of ``hal_top`` reaches only the reset synchronizer
+and is untimed, and the reset of every unit is timed from the synchronizer's
+last register.
 
 The register stages below were added for the clock, each with the
 forwarding that keeps the behaviour at the ports of ``hal_top`` unchanged

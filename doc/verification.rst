@@ -562,11 +562,12 @@ test                             stimulus and expected result                   
                                  the buffer unit until firmware releases the buffer, in
                                  place of firmware's command, on seeds 1, 7 and 42
 ``admin_cq_order_field_check``   rounds of 8 to 18 block Set Features with SV set, each  interface spec
-                                 400 cycles after the save event of the one before,
-                                 then an admin command with FUSE 01b, while the host
-                                 holds AWREADY low; the command is posted behind every
-                                 Set of its round with Invalid Field in Command, on
-                                 seeds 1, 7 and 42
+                                 400 cycles after the save event of the one before (a
+                                 round ends early at a Set with no save event within
+                                 3,000 cycles), then an admin command with FUSE 01b,
+                                 while the host holds AWREADY low; the command is
+                                 posted behind every Set of its round with Invalid
+                                 Field in Command, on seeds 1, 7 and 42
 ``admin_cq_order_fw_reorder``    firmware pops two Set Features that it owns and, under  interface spec
                                  a stalled admin CQ post, completes the second popped
                                  and at least 400 cycles later the first, while 24 block

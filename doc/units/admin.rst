@@ -95,18 +95,19 @@ Admin commands
 ``hal_admin_cmd`` takes one command at a time. It registers the decoded
 fields, checks them against the grant and the queue state in the next cycle,
 and then issues a queue operation, a feature request, a data move or a
-mailbox push. A FUSE or PSDT other than 0 fails first, with Invalid Field in
-Command, and such a command reaches neither firmware nor the buffer unit.
-The decoder leaves these two checks to this unit, so that every completion
-of an admin CQ passes the completion merge below. The unit test
-``admin_field_checks`` sends each kind of command with each nonzero FUSE and
-PSDT and checks that nothing is issued. The PRP1 alignment of a queue creation is checked against the
-page size of ``cc_mps[fn]``, which the controller keeps stable while the
-function is enabled. A command of a function whose
-``fn_quiesce`` is set completes at once with Command Abort Requested. The
-valid bits of a created or deleted queue must change within four cycles of
-the accepted queue operation, because the next command is checked after
-that.
+mailbox push. A FUSE or PSDT other than 0 fails with Invalid Field in
+Command ahead of the command's other checks, and such a command reaches
+neither firmware nor the buffer unit. The unit test ``admin_field_checks``
+sends Create I/O CQ and SQ, Identify, Asynchronous Event Request, Get
+Features Arbitration and a Host Memory Buffer Set Features with each nonzero
+FUSE and PSDT, and checks the status and that no queue operation, buffer
+set, mailbox entry or held event request results. The PRP1 alignment of a
+queue creation is checked against the page size of ``cc_mps[fn]``, which the
+controller keeps stable while the function is enabled. A command of a
+function whose ``fn_quiesce`` is set completes at once with Command Abort
+Requested, ahead of every other check. The valid bits of a created or
+deleted queue must change within four cycles of the accepted queue
+operation, because the next command is checked after that.
 
 Delete I/O SQ sends ``QOP_STOP_SQ`` and parks the command in one of eight
 delete slots. A slot waits 15 cycles for picks of the stopped SQ that were

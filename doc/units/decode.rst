@@ -41,9 +41,9 @@ Checks
 The first failing check of an I/O command gives the status. Every status
 has DNR set and is generic, except Invalid Protection Information, which is
 command specific (SCT 1h). A failed command routes to ``cpl_o`` with DW0
-zero. Admin commands are not checked here and always route to hal_admin,
-which makes checks 1 and 2 for them, so that every completion of an admin CQ
-leaves hal_admin in completion order.
+zero. Admin commands are not checked here. hal_admin makes checks 1 and 2
+for them, so that every completion of an admin CQ leaves hal_admin in
+completion order.
 
 ===== ======================================================= ==========================
 order condition                                               status
@@ -83,16 +83,15 @@ order condition                                               status
       SLBA bits 31:0
 ===== ======================================================= ==========================
 
-Admin commands that pass checks 1 and 2 go to ``admin_o`` with their whole
-entry, whatever the opcode. The transfer length is (NLB + 1) << LBADS for
-Read and Write, (NR + 1) x 16 for Dataset Management, (NUMD + 1) x 4 for I/O
-Management Receive with MO 1h and (NPID + 1) x 2 for I/O Management Send
-with MO 1h. NUMD is the whole of CDW11, so a NUMD of 8000h or more gives a
-saturated length that fails check 6 rather than a wrapped one. Flush, Write
-Zeroes and I/O Management with any other MO move no data, so checks 11 to
-16 do not apply to them. The page size is 4096 << CC.MPS of the entry's
-function. MO is CDW10 bits 7:0, NPID CDW10 bits 31:16 and DTYPE CDW12 bits
-23:20.
+Every admin command goes to ``admin_o`` with its whole entry, whatever the
+opcode. The transfer length is (NLB + 1) << LBADS for Read and Write,
+(NR + 1) x 16 for Dataset Management, (NUMD + 1) x 4 for I/O Management
+Receive with MO 1h and (NPID + 1) x 2 for I/O Management Send with MO 1h.
+NUMD is the whole of CDW11, so a NUMD of 8000h or more gives a saturated
+length that fails check 6 rather than a wrapped one. Flush, Write Zeroes and
+I/O Management with any other MO move no data, so checks 11 to 16 do not
+apply to them. The page size is 4096 << CC.MPS of the entry's function. MO
+is CDW10 bits 7:0, NPID CDW10 bits 31:16 and DTYPE CDW12 bits 23:20.
 
 Metadata moves between the host and the block for a Read or Write on a
 namespace with metadata, unless the namespace has PI and PRACT (CDW12 bit
@@ -346,9 +345,7 @@ the cycle before and the output FIFO has room. Any other offered completion
 waits in a 2-entry queue of its source, and a source's ready is high while
 its queue has room. Two decoder completions can therefore wait behind joined
 ones without stalling the decoder, and a third waits in the decoder until
-the first has left. A joined completion is taken whenever no queue head is
-next, because an offered completion goes straight to the output FIFO only
-while the join holds none.
+the first has left.
 
 The unit test ``tags_merge_gap`` offers a completion of each source from two
 cycles before to three cycles after a joined tag's last event, with the
@@ -366,7 +363,7 @@ completion that reaches the merge no sooner than it does, and the two
 simulators draw different runs. ``tags_merge_rate`` checks one completion
 per cycle with traffic on every route, and ``tags_merge_hold`` runs random
 traffic on every route with the output stopped for long runs, so that the
-ranks and the joined count wrap many times.
+ranks and the joined count wrap.
 
 Memories
 --------

@@ -1897,7 +1897,7 @@ module tb_hal_admin;
     end
   endtask
 
-  // a FUSE or PSDT other than 0 fails before every other check and issues nothing
+  // a FUSE or PSDT other than 0 fails ahead of the command's own checks and issues nothing
   task automatic test_field_checks();
     logic [1:0] codes[3] = '{2'b01, 2'b10, 2'b11};
     hal_sqe_t sqes[6];

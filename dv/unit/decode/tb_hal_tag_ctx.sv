@@ -1911,7 +1911,7 @@ module tb_hal_tag_ctx;
   endtask
 
   // random traffic of every route with the completion engine stopped for
-  // long runs, so that ranks and joined counts wrap many times
+  // long runs, so that ranks and joined counts wrap
   task automatic test_merge_hold();
     set_routes(25, 25, 25, 25);
     check_init_order = 0;
