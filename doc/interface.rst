@@ -83,20 +83,28 @@ Firmware slave
 
 AXI4-Lite, 32-bit data, 16-bit address. Accesses must be 32-bit aligned,
 address and data may arrive in any order, and BRESP and RRESP are always OKAY.
-The slave serves one access at a time. It answers an access three to six
-cycles after the access is presented, by region as below, or later for the
-mailbox buffer while a move holds it, so back-to-back writes go one every 5 to
-7 cycles. One address takes the same number of cycles on every access, the
-first after reset included.
+The slave serves one access at a time. It answers an access three to seven
+cycles after the access is presented, by region as below, so back-to-back
+writes to mapped addresses go one every 5 to 8 cycles. An access to the
+mailbox buffer can take longer while a move holds it. A write of
+``FW_MBX_CPL_STATUS`` waits while the mailbox clears its tags after reset. One
+that names a tag held by the mailbox takes a cycle longer for each cycle of
+its tag lookup and release in which a command enters the mailbox, and while
+completions of admin commands wait for their CQ posts it is answered only once
+its completion has entered the admin completion queue. Otherwise one
+address takes the same number of cycles on every access, the first after reset
+included.
 
 ================================================================ ======
 region                                                           cycles
 ================================================================ ======
 unmapped addresses                                               3
 features, power, placement, buffer, mailbox, move and event      4
-registers
+registers, except writes of ``FW_MBX_CPL_STATUS``
 other registers (0000h to 07FFh), mailbox buffer reads           5
 mailbox buffer writes                                            6
+write of ``FW_MBX_CPL_STATUS`` naming a tag held by the mailbox  7
+write of ``FW_MBX_CPL_STATUS`` naming another tag                5
 ================================================================ ======
 
 The register map is given under `Firmware interface`_. ``fw_irq_o`` is a level
@@ -1410,7 +1418,9 @@ offset  name               access fields
 2080h   FW_MBX_CPL_TAG     RW     tag of the completion
 2084h   FW_MBX_CPL_DW0     RW     DW0 of the completion
 2088h   FW_MBX_CPL_STATUS  WO     status[14:0] (``hal_status_t``); the write
-                                  sends the completion
+                                  sends the completion, or sets
+                                  ``FW_CFG_ERROR`` bit 7 and sends nothing
+                                  when the mailbox does not hold the tag
 20C0h   FW_MOVE_TAG        RW     tag of the move
 20C4h   FW_MOVE_CMD_OFFSET RW     byte offset in the command's data
 20C8h   FW_MOVE_CONTROL    RW     length[12:0], buffer row[21:16], direction

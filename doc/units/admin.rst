@@ -38,7 +38,8 @@ Firmware slave
 The slave holds one write (address and data) and one read. Accesses are
 served one at a time, a waiting read and a waiting write alternate, and byte
 strobes are ignored, so every write is a whole dword. An access takes three
-to six cycles, longer when the mover holds the buffer ports. Unmapped
+to seven cycles, longer when the mover holds the buffer ports or, for a
+completion write, until its completion is queued. Unmapped
 addresses read as zero. Accesses to the features, power, placement and buffer
 regions go out on ``feat_reg_o``, ``pwr_reg_o``, ``fdp_reg_o`` and
 ``hmb_reg_o`` for one cycle, with the address relative to the region, and
