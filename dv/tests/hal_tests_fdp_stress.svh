@@ -866,6 +866,122 @@
 
   endclass
 
+  class test_fdp_flood_varied_latency extends fdp_stress_test;
+
+    logic [3:0] dtype = DTYPE_PLACEMENT;
+    string what = "placed write zeroes with PID 2000h";
+    int invalid;
+    longint unsigned window_start;
+    longint unsigned window_end;
+    bit window_done;
+
+    // function 0 with 8 sqs of 1,024 entries on 2 cqs of 4,096 that raise
+    // no interrupts, so every sq takes its whole share at once and no cq
+    // fills before the head doorbells
+    task bring_up_deep();
+      boot();
+      setup_function(0, 0, 8, 0, 4, 0, 5);
+      host.enable(0);
+      host.set_features(.fn(0), .fid(FID_NUM_QUEUES), .cdw11(32'h0001_0007));
+      for (int q = 1; q <= 2; q++) host.create_cq(0, q, 4096, 0, 0);
+      for (int q = 1; q <= 8; q++) host.create_sq(0, q, 1024, (q - 1) % 2 + 1);
+      host.set_features(.fn(0), .fid(FID_ARBITRATION), .cdw11(32'h0000_0003));
+      fw.weight(0, 8);
+      fw.fdp_standard(1, 2, 64);
+    endtask
+
+    // commands in turn across the sqs, a one-block write zeroes when the
+    // serial is even and I/O Management Receive MO 0h when odd, so that each
+    // burst of 8 fetched from one sq is of one kind
+    function hal_tb_cmd flood_cmd(int sqid, int serial);
+      if (serial % 2 == 1) return host.ruh_status_cmd(0, sqid, 1, 0, IO_MGMT_MO_NONE);
+      if (dtype == DTYPE_PLACEMENT) invalid++;
+      return host.placed_cmd(0, sqid, OPC_IO_WRITE_ZEROES, u64'(serial), 0, dtype, 16'h2000);
+    endfunction
+
+    // cycles of the 500th and 2,500th write zeroes at the back-end command port
+    task watch_window();
+      int count = 0;
+      for (int i = 0; i < 400000 && count < 2500; i++) begin
+        @(posedge clk);
+        if (be_cmd_valid && be_cmd_ready && be_cmd.kind == BE_CMD_IO && be_cmd.fn == 0 &&
+            be_cmd.opcode == OPC_IO_WRITE_ZEROES) begin
+          count++;
+          if (count == 500) window_start = cycle;
+          if (count == 2500) window_end = cycle;
+        end
+      end
+      window_done = 1;
+    endtask
+
+    // 750 commands on each sq, every sq rung once all are written
+    task flood();
+      for (int serial = 0; serial < 6000; serial++) host.submit(flood_cmd(1 + serial % 8, serial), 0);
+      window_done = 0;
+      fork
+        watch_window();
+      join_none
+      for (int sqid = 1; sqid <= 8; sqid++) host.ring_sq(0, sqid);
+      while (!window_done) @(posedge clk);
+      host.wait_idle();
+      foreach (host.active_cqs[i]) if (host.active_cqs[i].unrung > 0) host.ring_cq(host.active_cqs[i]);
+    endtask
+
+    task check_events();
+      logic [31:0] lost;
+      int seen;
+      fw.fdp_lost_events(lost);
+      fw.fdp_check_events();
+      seen = fw.count_events(EVT_FDP_INVALID_PID, 0);
+      $display("measure: %0d invalid identifiers, %0d events seen, %0d counted in FW_FDP_LOST_EVENTS",
+               invalid, seen, lost);
+      tb_check(seen + int'(lost) == invalid, $sformatf("%0d events seen and %0d lost for %0d invalid identifiers",
+                                                       seen, lost, invalid));
+    endtask
+
+    // host ready signals always high with reads answered after 20 cycles,
+    // and a back end that takes every command at once
+    task set_ports();
+      mem.rd_latency_min = 20;
+      mem.rd_latency_max = 20;
+      mem.ar_ready_pct = 100;
+      mem.aw_ready_pct = 100;
+      mem.w_ready_pct = 100;
+      mem.r_gap_pct = 0;
+      mem.b_gap_pct = 0;
+      be.cmd_ready_pct = 100;
+      be.cpl_gap_pct = 0;
+      be.latency_min = 1;
+      be.latency_max = 300;
+    endtask
+
+    virtual task run();
+      real rate = 0.0;
+      bring_up_deep();
+      set_ports();
+      host.auto_head_doorbell = 0;
+      flood();
+      host.auto_head_doorbell = 1;
+      tb_check(window_end > window_start, "fewer than 2,500 write zeroes reached the back end");
+      if (window_end > window_start) rate = 4000.0 / real'(window_end - window_start);
+      $display("measure: %s and I/O Management Receive MO 0h in turn on 8 sqs, back-end latency 1 to 300 cycles: %0.4f entries decoded per cycle, twice the rate of write zeroes 500 to 2,500 at the back-end command port, %0d cycles (target 0.5, at least 0.4995)",
+               what, rate, window_end - window_start);
+      tb_check(rate >= 0.4995, $sformatf("decoder at %0.4f entries per cycle with %s (target 0.5)", rate,
+                                         what));
+      check_events();
+    endtask
+
+  endclass
+
+  class test_decode_flood_varied_latency extends test_fdp_flood_varied_latency;
+
+    function new();
+      dtype = DTYPE_NONE;
+      what = "write zeroes with DTYPE 0";
+    endfunction
+
+  endclass
+
   function automatic hal_test select_fdp_stress_test(string name);
     case (name)
       "fdp_status_during_update": begin
@@ -902,6 +1018,14 @@
       end
       "fdp_status_rate": begin
         test_fdp_status_rate test = new();
+        return test;
+      end
+      "fdp_flood_varied_latency": begin
+        test_fdp_flood_varied_latency test = new();
+        return test;
+      end
+      "decode_flood_varied_latency": begin
+        test_decode_flood_varied_latency test = new();
         return test;
       end
       default: return null;
