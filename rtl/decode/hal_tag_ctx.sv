@@ -90,9 +90,15 @@ module hal_tag_ctx
   localparam int unsigned OfferDepth = 2;
   localparam int unsigned OutputDepth = 2;
 
-  // Each source holds at most its queue and one waiting offer, so the ranks
-  // in flight span fewer than 16 values, and the joined completions in flight
-  // at most NUM_TAGS.
+  // The decoder's queue is deeper, because the decoder runs at exactly its
+  // rate and never makes up a cycle in which it is held. At one completion
+  // every 2 cycles, 8 entries cover a wait of 15 cycles behind joined ones.
+  localparam int unsigned DecodeOfferDepth = 8;
+
+  // Each source holds at most its queue and one waiting offer, so at most 15
+  // ranks are in flight (9 of the decoder, 3 each of hal_admin and the
+  // walker), fewer than the 16 values of a rank. The joined completions in
+  // flight are at most NUM_TAGS.
   localparam int unsigned RankWidth = 4;
 
   typedef logic [TAG_W:0] count_t;
@@ -407,8 +413,10 @@ module hal_tag_ctx
   assign merge_take = active_q && merge_ready;
 
   for (genvar s = 0; s < Offers; s++) begin : g_offer
+    localparam int unsigned Depth = (s == SourceDecode) ? DecodeOfferDepth : OfferDepth;
+
     logic queue_ready;
-    logic [$clog2(OfferDepth+1)-1:0] queue_count;
+    logic [$clog2(Depth+1)-1:0] queue_count;
 
     assign offer_ready[s] = active_q && queue_ready;
     assign offer_first[s] = offer_new[s] && !offer_new_before[s] && offers_clear && join_clear;
@@ -416,7 +424,7 @@ module hal_tag_ctx
 
     hal_fifo #(
         .data_t(stamped_t),
-        .DEPTH (OfferDepth)
+        .DEPTH (Depth)
     ) u_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -501,6 +509,8 @@ module hal_tag_ctx
   `HAL_ASSERT(free_list_no_overflow_a, free_list_in_valid |-> free_list_in_ready)
   `HAL_ASSERT(no_free_during_init_a, init_active |-> !free_valid_i)
   `HAL_ASSERT(output_count_a, 32'(output_count) <= OutputDepth)
+  `HAL_ASSERT_INIT(rank_width_a,
+                   DecodeOfferDepth + 1 + (Offers - 1) * (OfferDepth + 1) < 2 ** RankWidth)
   for (genvar s = 0; s < Offers; s++) begin : g_offer_checks
     `HAL_ASSERT(join_not_passed_a,
                 head_valid[s] |-> 32'(count_t'(head[s].stamp.joined - join_posted_q)) <= NUM_TAGS)
@@ -552,6 +562,15 @@ module hal_tag_ctx
   `HAL_ASSERT(no_tag_lost_a, tags_ready_q |-> 32'($countones(held_q)
                              ) + 32'(free_list_count) == TAGS)
   `HAL_COVER(free_list_empty_c, tags_ready_q && !free_list_out_valid)
+
+  // ranks given and not yet taken, against the offers queued or held
+  int unsigned offers_held;
+
+  assign offers_held = 32'(g_offer[SourceDecode].queue_count) +
+      32'(g_offer[SourceAdmin].queue_count) + 32'(g_offer[SourceWalk].queue_count) +
+      32'($countones(offer_seen_q));
+
+  `HAL_ASSERT(ranks_in_flight_a, 32'(rank_t'(rank_next_q - rank_posted_q)) == offers_held)
 
   // slots each function holds, from the owner of every allocated tag
   typedef logic [TAG_CNT_W-1:0] slot_count_t;
