@@ -57,6 +57,8 @@ module tb_hal_tag_ctx;
   localparam int FinishH2d = 3;
   // cycles from the last event of a tag to its joined completion
   localparam int JoinLatency = 3;
+  // entries of the decoder's queue at the completion merge
+  localparam int DecoderQueue = 8;
   logic [EventPorts-1:0] event_valid;
   tag_t [EventPorts-1:0] event_tag;
   logic pi_err_valid;
@@ -1931,6 +1933,352 @@ module tb_hal_tag_ctx;
     drain_all();
   endtask
 
+  // Class code offers a completion through this process, because Verilator
+  // rejects a blocking write to source_valid from a class beside the
+  // monitor's nonblocking clear.
+  event offer_request;
+  route_e offer_request_route;
+  int offer_request_tag;
+
+  always @(offer_request) begin
+    source_valid[offer_request_route] = 1'b1;
+    source_cpl[offer_request_route] = '{
+        tag: tag_t'(offer_request_tag),
+        status: random_status(),
+        dw0: $urandom
+    };
+    order_cycle[offer_request_tag] = cycle;
+    order_rank[offer_request_tag] = offer_request_route;
+  end
+
+  // Joined completions in bursts beside a decoder completion every 2 cycles.
+  // A burst is a run of back-to-back back-end completions, or one to four
+  // cycles in each of which two to four tags finish through be_cpl, data_dec,
+  // wr_done and h2d_done. The decoder holds an offer that is not taken, and
+  // its later offers move with it. The reference merges every completion in
+  // completion order, one per cycle, and counts the decoder completions that
+  // wait in the merge when the decoder is held.
+  class merge_burst_test;
+
+    int offers;
+    longint start;
+    longint next_offer;
+    int offered;
+    int waiting;
+    int next_event;
+    int event_step[$];
+    int event_port[$];
+    int event_tag[$];
+    int decoder_tags[$];
+    int joined_tags[$];
+    int port_tags[4][$];
+    longint offer_at[int];
+    longint accept_at[int];
+    longint finish_at[int];
+    int finish_port[int];
+    bit finishing[longint];
+    longint take_at[int];
+    int stalls;
+    int unfit;
+    int peak;
+    int last_entry;
+    int held_offers;
+    int late;
+    int early;
+
+    function new(int count);
+      offers = count;
+    endfunction
+
+    // bursts with gaps of up to 63 cycles over span cycles
+    function void plan(int span);
+      int step;
+      event_step.delete();
+      event_port.delete();
+      step = 8;
+      while (step < span) begin
+        bit run;
+        int length;
+        run = $urandom % 2 == 0;
+        length = 1 + int'($urandom % (run ? 36 : 4));
+        for (int i = 0; i < length; i++) begin
+          add_cycle(step + i, run ? 1 : 2 + int'($urandom % 3));
+        end
+        step += length + int'($urandom % 64);
+      end
+    endfunction
+
+    // count tags finishing in one cycle, each on its own port
+    function void add_cycle(int step, int count);
+      int ports[$];
+      ports = '{FinishBe, FinishDec, FinishDone, FinishH2d};
+      if (count > 1) begin
+        ports.shuffle();
+      end
+      for (int i = 0; i < count; i++) begin
+        event_step.push_back(step);
+        event_port.push_back(ports[i]);
+      end
+    endfunction
+
+    task automatic allocate(route_e route, bit h2d, int count, output int tags[$]);
+      int pool[$];
+      while (pool.size() < count) begin
+        allocate_plain(route, h2d, count - pool.size() > 8 ? 8 : count - pool.size(), pool);
+      end
+      tags = pool;
+    endtask
+
+    // tags one finishing event short of ready, by the port that finishes them
+    task automatic prepare();
+      int counts[4];
+      counts = '{default: 0};
+      foreach (event_port[i]) begin
+        counts[event_port[i]]++;
+      end
+      allocate(ROUTE_DECODE, 0, offers, decoder_tags);
+      for (int port = 0; port < 4; port++) begin
+        allocate(ROUTE_JOIN, port == FinishH2d, counts[port], port_tags[port]);
+        for (int i = 0; i < port_tags[port].size() && port != FinishBe; i++) begin
+          prepare_finish(port_tags[port][i], port);
+        end
+      end
+      event_tag.delete();
+      joined_tags.delete();
+      foreach (event_port[i]) begin
+        event_tag.push_back(port_tags[event_port[i]].pop_front());
+        joined_tags.push_back(event_tag[i]);
+      end
+    endtask
+
+    // one cycle of the decoder and the back end
+    task automatic drive();
+      be_cpl_valid = 1'b0;
+      event_valid  = '0;
+      if (waiting >= 0 && source_valid[ROUTE_DECODE]) begin
+        stalls++;
+      end else if (waiting >= 0) begin
+        accept_at[waiting] = cycle - 1;
+        next_offer = cycle + 1;
+        waiting = -1;
+      end
+      while (next_event < event_step.size() && start + longint'(event_step[next_event]) == cycle) begin
+        int t;
+        t = event_tag[next_event];
+        send_finish(event_port[next_event], t);
+        finish_at[t] = cycle;
+        finish_port[t] = event_port[next_event];
+        finishing[cycle] = 1;
+        next_event++;
+      end
+      if (waiting < 0 && offered < offers && cycle >= next_offer) begin
+        offer(decoder_tags[offered]);
+      end
+    endtask
+
+    task automatic offer(int t);
+      offer_request_route = ROUTE_DECODE;
+      offer_request_tag = t;
+      ->offer_request;
+      offer_at[t] = cycle;
+      waiting = t;
+      offered++;
+      next_offer = cycle + 2;
+    endtask
+
+    task automatic run();
+      longint stop;
+      cpl_ready = 1'b1;
+      offered = 0;
+      waiting = -1;
+      next_event = 0;
+      stalls = 0;
+      @(negedge clk);
+      start = cycle;
+      next_offer = cycle;
+      while (offered < offers || waiting >= 0 || next_event < event_step.size()) begin
+        drive();
+        @(negedge clk);
+      end
+      be_cpl_valid = 1'b0;
+      event_valid  = '0;
+      stop = cycle + longint'(2 * (offers + joined_tags.size()) + 100);
+      while (cycle < stop && !all_completed()) begin
+        @(posedge clk);
+      end
+      run_cycles(4);
+    endtask
+
+    function bit all_completed();
+      foreach (decoder_tags[i]) begin
+        if (!completed[decoder_tags[i]]) return 0;
+      end
+      foreach (joined_tags[i]) begin
+        if (!completed[joined_tags[i]]) return 0;
+      end
+      return 1;
+    endfunction
+
+    // Earliest cycle the merge can take a completion. A joined completion
+    // comes JoinLatency cycles after its last event. A decoder completion
+    // that was held waits in its queue from the cycle after it was taken in.
+    // One that is offered after every earlier completion has left, and with
+    // no finishing event in the cycle before, goes straight to the output.
+    function longint ready_at(int t, longint previous);
+      if (finish_at.exists(t)) begin
+        return finish_at[t] + longint'(JoinLatency);
+      end
+      if (accept_at[t] > offer_at[t]) begin
+        return accept_at[t] + 1;
+      end
+      if (previous < offer_at[t] && !finishing.exists(offer_at[t] - 1)) begin
+        return offer_at[t];
+      end
+      return offer_at[t] + 1;
+    endfunction
+
+    // in-order reference: offered completions of a cycle ahead of joined
+    // ones, and joined ones of a cycle in port order
+    function void reference();
+      longint keys[$];
+      int tag_of[longint];
+      longint previous;
+      foreach (decoder_tags[i]) begin
+        keys.push_back(offer_at[decoder_tags[i]] * 8);
+        tag_of[keys[keys.size()-1]] = decoder_tags[i];
+      end
+      foreach (joined_tags[i]) begin
+        int t;
+        t = joined_tags[i];
+        keys.push_back(finish_at[t] * 8 + longint'(3 + finish_port[t]));
+        tag_of[keys[keys.size()-1]] = t;
+      end
+      keys.sort();
+      previous = -1;
+      foreach (keys[i]) begin
+        int t;
+        longint ready;
+        t = tag_of[keys[i]];
+        ready = ready_at(t, previous);
+        take_at[t] = ready > previous ? ready : previous + 1;
+        previous = take_at[t];
+      end
+    endfunction
+
+    // decoder completions taken in before cycle x and still in the merge
+    function int queued_at(longint x);
+      int count;
+      count = 0;
+      foreach (decoder_tags[i]) begin
+        int t;
+        t = decoder_tags[i];
+        count += int'(accept_at[t] < x && take_at[t] >= x);
+      end
+      return count;
+    endfunction
+
+    // a held cycle is unfit while fewer than DecoderQueue completions wait
+    function void check_stalls();
+      foreach (decoder_tags[i]) begin
+        int t;
+        int queued;
+        t = decoder_tags[i];
+        queued = queued_at(accept_at[t]);
+        peak = queued > peak ? queued : peak;
+        last_entry += int'(queued == DecoderQueue - 1 && take_at[t] > accept_at[t]);
+        held_offers += int'(accept_at[t] > offer_at[t]);
+        for (longint x = offer_at[t]; x < accept_at[t]; x++) begin
+          unfit += int'(queued_at(x) < DecoderQueue);
+        end
+      end
+    endfunction
+
+    function void check_leave(int t);
+      if (!completed[t]) begin
+        fail($sformatf("tag %0d never completed", t));
+      end else if (cpl_cycle[t] > take_at[t] + 2) begin
+        late++;
+      end else if (cpl_cycle[t] < take_at[t] + 2) begin
+        early++;
+      end
+    endfunction
+
+    task automatic pass(int number);
+      int unfit_before;
+      int late_before;
+      offer_at.delete();
+      accept_at.delete();
+      finish_at.delete();
+      finish_port.delete();
+      finishing.delete();
+      take_at.delete();
+      plan(2 * offers);
+      prepare();
+      repeat (10) @(negedge clk);
+      run();
+      unfit_before = unfit;
+      late_before = late;
+      reference();
+      check_stalls();
+      foreach (decoder_tags[i]) check_leave(decoder_tags[i]);
+      foreach (joined_tags[i]) check_leave(joined_tags[i]);
+      report(number, unfit - unfit_before, late - late_before);
+      traffic_on = 1;
+      drain_all();
+      traffic_on = 0;
+    endtask
+
+    function void report(int number, int pass_unfit, int pass_late);
+      longint first;
+      longint last;
+      first = offer_at[decoder_tags[0]];
+      last  = offer_at[decoder_tags[offers-1]];
+      $display("merge burst %0d: %0d decoder and %0d joined completions, decoder at %0.4f per cycle, %0d held cycles, %0d of them with fewer than %0d waiting, %0d late",
+               number, offers, joined_tags.size(), real'(offers - 1) / real'(last - first),
+               stalls, pass_unfit, DecoderQueue, pass_late);
+      if (pass_unfit != 0) begin
+        fail($sformatf("pass %0d: the decoder was held %0d cycles while its completions fit %0d entries",
+                       number, pass_unfit, DecoderQueue));
+      end
+      if (pass_late != 0) begin
+        fail($sformatf("pass %0d: %0d completions left later than the in-order reference",
+                       number, pass_late));
+      end
+    endfunction
+
+    task automatic test();
+      peak = 0;
+      last_entry = 0;
+      held_offers = 0;
+      unfit = 0;
+      late = 0;
+      early = 0;
+      for (int number = 0; number < 3; number++) begin
+        pass(number);
+      end
+      $display("merge burst: up to %0d decoder completions waiting at an offer, %0d offers into the last entry, %0d held offers, %0d completions earlier than the reference",
+               peak, last_entry, held_offers, early);
+      if (last_entry == 0) begin
+        fail($sformatf("no decoder completion was taken into entry %0d", DecoderQueue));
+      end
+    endtask
+
+  endclass
+
+  task automatic test_merge_burst();
+    merge_burst_test burst;
+    check_init_order = 0;
+    for (int f = 0; f < NUM_FN; f++) begin
+      tag_min[f] = 0;
+      tag_max[f] = NUM_TAGS;
+    end
+    reset_all();
+    wait_tags_ready();
+    run_cycles(10);
+    burst = new(300);
+    burst.test();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1959,6 +2307,7 @@ module tb_hal_tag_ctx;
       "merge_switch": test_merge_switch();
       "merge_gap": test_merge_gap();
       "merge_hold": test_merge_hold();
+      "merge_burst": test_merge_burst();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("completions %0d (decode %0d, admin %0d, walk %0d, join %0d)", completions,
