@@ -333,19 +333,26 @@ offered completion whose rank is next is taken once the joined count has
 reached its stamp, and otherwise the join's output is taken. A tag whose last
 event comes in cycle *c* is written to the ready queue in cycle *c* + 1, so
 it goes ahead of completions first offered in cycle *c* + 1 or later and
-behind those offered in cycle *c* or earlier. At most three completions per
-source are stamped and not yet taken, and at most 1,024 tags are in the
-ready queue or the output stage, so the counts never alias. A source must
-hold its completion until it is taken, because its rank is given when it is
-first offered and the merge waits for that rank.
+behind those offered in cycle *c* or earlier. At most 15 offered completions
+are stamped and not yet taken (a full queue and one held offer of each
+source), and at most 1,024 tags are in the ready queue or the output stage,
+so the counts never alias. A source must hold its completion until it is
+taken, because its rank is given when it is first offered and the merge
+waits for that rank.
 
 An offered completion that is next goes to the output FIFO in the cycle it
 is first offered when no joined completion waits, no finishing event came in
 the cycle before and the output FIFO has room. Any other offered completion
-waits in a 2-entry queue of its source, and a source's ready is high while
-its queue has room. Two decoder completions can therefore wait behind joined
-ones without stalling the decoder, and a third waits in the decoder until
-the first has left.
+waits in a queue of its source, of 8 entries for the decoder and 2 for
+hal_admin and the walker, and a source's ready is high while its queue has
+room. The merge takes one completion per cycle, so a decoder completion
+waits one cycle for every completion ahead of it (at most the tags in
+flight), and with one decoder completion every 2 cycles, one more decoder
+completion waits for every 2 cycles of that wait. The decoder's 8 entries
+cover a wait of 15 cycles, such as 13 ready tags ahead of the first of
+them or a run of 26 back-to-back ``be_cpl``. A longer wait holds the
+decoder, which does not make up the lost cycles, until its oldest waiting
+completion has left.
 
 The unit test ``tags_merge_gap`` offers a completion of each source from two
 cycles before to three cycles after a joined tag's last event, with the
@@ -364,6 +371,19 @@ simulators draw different runs. ``tags_merge_rate`` checks one completion
 per cycle with traffic on every route, and ``tags_merge_hold`` runs random
 traffic on every route with the output stopped for long runs, so that the
 ranks and the joined count wrap.
+
+``tags_merge_burst`` offers a decoder completion every 2 cycles beside joined
+completions that come in bursts with gaps of up to 63 cycles. A burst is a
+run of 1 to 36 back-to-back ``be_cpl``, or one to four cycles in each of
+which two to four tags finish on ``be_cpl``, ``data_dec``, ``wr_done`` and
+``h2d_done``. The decoder stand-in holds an offer that is not taken, and its
+later offers move with it. An in-order reference in the testbench takes one
+completion per cycle in completion order. The test checks that no
+completion leaves later than the reference, that the decoder is never held
+while fewer than 8 of its completions wait in the reference, and that some
+decoder completion is taken into the eighth entry. It runs three passes of
+300 decoder completions and reports the cycles the decoder was held, which
+come from bursts beyond the queue.
 
 Memories
 --------
@@ -408,5 +428,7 @@ each source holds its completion until it is taken, that at most one
 completion is taken as next, that a completion goes straight to the output
 FIFO only while every source queue is empty, that the next offered
 completion is at the head of its queue whenever any offered completion
-waits, and that no waiting completion's joined count has fallen behind the
-merge.
+waits, that the ranks given and not yet taken equal the offered completions
+queued or held, and that no waiting completion's joined count has fallen
+behind the merge. A parameter check confirms that the queues and held
+offers fit the 16 values of a rank.
