@@ -91,15 +91,16 @@ export CAP_MARGIN  ?= 20
 
 # floorplan
 # Units with many ports for their logic get a lower utilization, so that the
-# die edge holds every pin on every track. hal_tag_ctx gets 30%, room between its
+# die edge holds every pin on every track. hal_tag_ctx gets 25%, room between its
 # register-file macros for the wires and hold buffers of its inputs, because
-# at 35% the global route overflowed beside them. hal_dma gets 35%
+# with the decoder's 8-entry completion queue the global route overflowed
+# beside them at 27% and 30%. hal_dma gets 35%
 # because its write-beat inputs enter beside a column of macros, and at 40% the
 # routing there overflowed.
 UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \
                     hal_sq_fetch=40 hal_admin=40 hal_msix=40 hal_be_port=40 \
                     hal_cq=40 hal_features=40 hal_dma=35 hal_qstate=40 \
-                    hal_tag_ctx=30 hal_prp_sgl=40 hal_fdp=40 hal_hmb=40 \
+                    hal_tag_ctx=25 hal_prp_sgl=40 hal_fdp=40 hal_hmb=40 \
                     hal_pi=40
 export CORE_UTILIZATION  ?= $(word 2,$(subst =, ,$(filter $(DESIGN_NAME)=%,$(UNIT_UTILIZATION))))
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
