@@ -19,7 +19,7 @@ module hal_tag_list
   tag_t [NUM_FN-1:0] head_q;
   tag_t [NUM_FN-1:0] tail_q;
   count_t [NUM_FN-1:0] count_q;
-  logic [NUM_FN-1:0] head_pending_q;
+  logic [NUM_FN-1:0] head_valid_q;
   logic load_valid_q;
   fn_t load_fn_q;
   tag_t next_tag;
@@ -63,14 +63,19 @@ module hal_tag_list
     assign pop = pop_valid_i && pop_fn_i == fn_t'(f);
     assign after_pop = count_q[f] - count_t'(pop);
 
+    // The head flag is registered, with the pop and the append selecting
+    // late, because the walker's start arbiter and the slot counts of the
+    // segment store follow it in the same cycle. A pop from a list of two or
+    // more clears it until the next head is loaded.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_q[f] <= '0;
         tail_q[f] <= '0;
         count_q[f] <= '0;
-        head_pending_q[f] <= 1'b0;
+        head_valid_q[f] <= 1'b0;
       end else begin
         count_q[f] <= after_pop + count_t'(append);
+        head_valid_q[f] <= pop ? append && count_q[f] == count_t'(1) : append || count_q[f] != '0;
         if (append) begin
           tail_q[f] <= append_tag_i;
         end
@@ -79,13 +84,13 @@ module hal_tag_list
         end else if (load_valid_q && load_fn_q == fn_t'(f)) begin
           head_q[f] <= next_tag;
         end
-        head_pending_q[f] <= pop && count_q[f] > count_t'(1);
       end
     end
 
-    assign head_valid_o[f] = count_q[f] != '0 && !head_pending_q[f];
+    assign head_valid_o[f] = head_valid_q[f];
 
     `HAL_ASSERT(count_range_a, count_q[f] <= count_t'(NUM_TAGS))
+    `HAL_ASSERT(head_valid_a, head_valid_q[f] |-> count_q[f] != '0)
   end
 
   assign head_tag_o = head_q;
