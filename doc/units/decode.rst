@@ -349,8 +349,9 @@ room. The merge takes one completion per cycle, so a decoder completion
 waits one cycle for every completion ahead of it (at most the tags in
 flight), and with one decoder completion every 2 cycles, one more decoder
 completion waits for every 2 cycles of that wait. The decoder's 8 entries
-cover a wait of 15 cycles, such as 13 ready tags ahead of the first of
-them or a run of 26 back-to-back ``be_cpl``. A longer wait holds the
+cover a wait of 15 cycles, such as 13 joined completions ahead of the
+first of them, with the two cycles from the ready queue to the merge, or a
+run of 26 back-to-back ``be_cpl``. A longer wait holds the
 decoder, which does not make up the lost cycles, until its oldest waiting
 completion has left.
 
@@ -372,18 +373,18 @@ per cycle with traffic on every route, and ``tags_merge_hold`` runs random
 traffic on every route with the output stopped for long runs, so that the
 ranks and the joined count wrap.
 
-``tags_merge_burst`` offers a decoder completion every 2 cycles beside joined
-completions that come in bursts with gaps of up to 63 cycles. A burst is a
-run of 1 to 36 back-to-back ``be_cpl``, or one to four cycles in each of
-which two to four tags finish on ``be_cpl``, ``data_dec``, ``wr_done`` and
-``h2d_done``. The decoder stand-in holds an offer that is not taken, and its
-later offers move with it. An in-order reference in the testbench takes one
-completion per cycle in completion order. The test checks that no
-completion leaves later than the reference, that the decoder is never held
-while fewer than 8 of its completions wait in the reference, and that some
-decoder completion is taken into the eighth entry. It runs three passes of
-300 decoder completions and reports the cycles the decoder was held, which
-come from bursts beyond the queue.
+``tags_merge_burst`` offers a decoder completion every 2 cycles beside
+joined completions that come in bursts with gaps of up to 63 cycles. A burst
+is a run of 1 to 36 back-to-back ``be_cpl``, or one to four cycles in each
+of which two to four tags finish on ``be_cpl``, ``data_dec``, ``wr_done``
+and ``h2d_done``. The decoder stand-in holds an offer that is not taken, and
+its later offers move with it. An in-order reference in the testbench takes
+one completion per cycle in completion order. The test checks that every
+completion leaves in the cycle the reference gives, that the decoder is
+never held while fewer than 8 of its completions wait in the reference, and
+that some decoder completion is taken into the eighth entry. It runs three
+passes of 300 decoder completions and reports the cycles the decoder was
+held, which come from bursts beyond the queue.
 
 Memories
 --------

@@ -2261,6 +2261,9 @@ module tb_hal_tag_ctx;
       if (last_entry == 0) begin
         fail($sformatf("no decoder completion was taken into entry %0d", DecoderQueue));
       end
+      if (early != 0) begin
+        fail($sformatf("%0d completions left earlier than the in-order reference allows", early));
+      end
     endtask
 
   endclass
