@@ -964,10 +964,10 @@
       host.auto_head_doorbell = 1;
       tb_check(window_end > window_start, "fewer than 2,500 write zeroes reached the back end");
       if (window_end > window_start) rate = 4000.0 / real'(window_end - window_start);
-      $display("measure: %s and I/O Management Receive MO 0h in turn on 8 sqs, back-end latency 1 to 300 cycles: %0.4f entries decoded per cycle, twice the rate of write zeroes 500 to 2,500 at the back-end command port, %0d cycles (target 0.5, at least 0.4995)",
+      $display("measure: %s and I/O Management Receive MO 0h in turn on 8 sqs, back-end latency 1 to 300 cycles: %0.4f entries decoded per cycle, twice the rate of write zeroes 500 to 2,500 at the back-end command port, %0d cycles (target 0.5)",
                what, rate, window_end - window_start);
-      tb_check(rate >= 0.4995, $sformatf("decoder at %0.4f entries per cycle with %s (target 0.5)", rate,
-                                         what));
+      tb_check(rate >= 0.5, $sformatf("decoder at %0.4f entries per cycle with %s (target 0.5)", rate,
+                                      what));
       check_events();
     endtask
 
