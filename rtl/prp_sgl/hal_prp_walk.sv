@@ -103,7 +103,9 @@ module hal_prp_walk
   assign reuse_valid_o = walk_valid_i;
   assign reuse_tag_o   = walk_i.tag;
 
-  hal_tag_list u_pending (
+  hal_tag_list #(
+      .REGISTER_HEAD(1'b1)
+  ) u_pending (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .append_valid_i(walk_valid_i),

@@ -1,6 +1,8 @@
 module hal_tag_list
   import hal_pkg::*;
-(
+#(
+    parameter bit REGISTER_HEAD = 1'b0
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              append_valid_i,
@@ -19,6 +21,7 @@ module hal_tag_list
   tag_t [NUM_FN-1:0] head_q;
   tag_t [NUM_FN-1:0] tail_q;
   count_t [NUM_FN-1:0] count_q;
+  logic [NUM_FN-1:0] head_pending_q;
   logic [NUM_FN-1:0] head_valid_q;
   logic load_valid_q;
   fn_t load_fn_q;
@@ -63,18 +66,16 @@ module hal_tag_list
     assign pop = pop_valid_i && pop_fn_i == fn_t'(f);
     assign after_pop = count_q[f] - count_t'(pop);
 
-    // The head flag is registered, with the pop and the append selecting
-    // late, because the walker's start arbiter and the slot counts of the
-    // segment store follow it in the same cycle. A pop from a list of two or
-    // more clears it until the next head is loaded.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_q[f] <= '0;
         tail_q[f] <= '0;
         count_q[f] <= '0;
+        head_pending_q[f] <= 1'b0;
         head_valid_q[f] <= 1'b0;
       end else begin
         count_q[f] <= after_pop + count_t'(append);
+        head_pending_q[f] <= pop && count_q[f] > count_t'(1);
         head_valid_q[f] <= pop ? append && count_q[f] == count_t'(1) : append || count_q[f] != '0;
         if (append) begin
           tail_q[f] <= append_tag_i;
@@ -87,10 +88,17 @@ module hal_tag_list
       end
     end
 
-    assign head_valid_o[f] = head_valid_q[f];
+    // A registered head flag, with the pop and the append selecting late,
+    // serves a reader whose arbiter follows it in the same cycle. A pop from
+    // a list of two or more clears the flag until the next head is loaded.
+    if (REGISTER_HEAD) begin : g_registered
+      assign head_valid_o[f] = head_valid_q[f];
+    end else begin : g_count
+      assign head_valid_o[f] = count_q[f] != '0 && !head_pending_q[f];
+    end
 
     `HAL_ASSERT(count_range_a, count_q[f] <= count_t'(NUM_TAGS))
-    `HAL_ASSERT(head_valid_a, head_valid_q[f] |-> count_q[f] != '0)
+    `HAL_ASSERT(head_valid_a, head_valid_q[f] == (count_q[f] != '0 && !head_pending_q[f]))
   end
 
   assign head_tag_o = head_q;
