@@ -87,11 +87,12 @@ The slave serves one access at a time. It answers an access three to seven
 cycles after the access is presented, by region as below, so back-to-back
 writes to mapped addresses go one every 5 to 8 cycles. An access to the
 mailbox buffer can take longer while a move holds it. A write of
-``FW_MBX_CPL_STATUS`` waits while the mailbox clears its tags after reset. One
-that names a tag held by the mailbox takes a cycle longer for each cycle of
-its tag lookup and release in which a command enters the mailbox, and while
-completions of admin commands wait for their CQ posts it is answered only once
-its completion has entered the admin completion queue. Otherwise one
+``FW_MBX_CPL_STATUS`` waits through the 1,024 cycles after reset in which the
+mailbox clears its tags. One that names a tag held by the mailbox takes a cycle
+longer for each cycle of its tag lookup and release in which a command enters
+the mailbox. It is answered only once its completion has been passed on toward
+the CQ post, so it also waits while earlier admin completions wait for their
+CQ posts. Otherwise one
 address takes the same number of cycles on every access, the first after reset
 included.
 
@@ -695,12 +696,19 @@ enabled               other             Invalid Field in Command (check 7)
 ===================== ================= ============================================
 
 Every other command carries a ``place`` of zero. The command goes on after an
-invalid identifier. The decoder never waits for the event: the events wait
-in a queue of four toward the firmware event FIFO, and an event that finds
-the queue full is counted in ``FW_FDP_LOST_EVENTS`` instead. Unlike the other
+invalid identifier. The decoder never waits for the event. The events wait in
+a queue of four toward the firmware event FIFO, and an event that finds the
+queue full is counted in ``FW_FDP_LOST_EVENTS`` instead. Unlike the other
 events, these wait while the firmware event FIFO is full rather than being
-dropped there, so every invalid identifier is either delivered or counted. The decoder keeps
-its rate of one entry every two cycles with every write placed.
+dropped there, so every invalid identifier is either delivered or counted. The
+decoder keeps its rate of one entry every two cycles with every write placed,
+also when the back end's completion latency varies, while the CQs have room,
+no admin command waits in the decoder and the walker dispatches no command.
+Completions are merged in completion order at up to one per cycle, and the
+rate also needs that no completion given by the decoder waits more than 15
+cycles behind earlier ones. That covers a run of 26 back-end completions in
+consecutive cycles. A back end that returns longer runs, for example one that
+holds completions and releases them in batches, lowers the rate.
 
 Reclaim unit handle status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -289,7 +289,7 @@ hal_qstate       203,630   31,569.3    119.1       ``u_doorbell.u_event_fifo.cou
 hal_arb          20,479    2,682.2     102.4       ``sq_rd_state_i[49]`` to ``u_fn.lane_burst_q[18]``
 hal_sq_fetch     37,586    9,928.6     148.7       ``u_out_fifo.count_q[1]`` to ``sqe_valid_o``
 hal_decode       8,782     1,238.4     119.7       ``s3_route_q[1]`` to ``cpl_valid_o``
-hal_tag_ctx      171,036   73,950.0    103.4       ``tags_ready_q`` to ``tag_valid_o``
+hal_tag_ctx      173,680   74,215.1    129.0       ``u_output.count_q[0]`` to ``cpl_valid_o``
 hal_cq           59,900    19,994.1    177.7       ``pcie_bme_i[11]`` to ``ctx_rd_tag_o[1]``
 hal_msix         41,733    8,361.4     164.3       ``fn_clear_i[1]`` to ``clear_high_q[8]``
 hal_admin        41,882    9,682.3     117.8       ``evt_valid_i[3]`` to ``evt_ready_o[3]``

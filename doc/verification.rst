@@ -772,6 +772,13 @@ test                             stimulus and expected result                   
                                  decoder at its rate throughout, read from CQ entries
                                  1,000 to 5,000 of placed Write Zeroes and I/O
                                  Management Receive MO 0h in turn
+``fdp_flood_varied_latency``     6,000 commands across 8 SQs of 1,024 entries on 2 CQs,  interface spec
+                                 one-block Write Zeroes with the invalid PID 2000h on
+                                 the odd SQs and I/O Management Receive MO 0h on the
+                                 even ones. The back end completes each command after 1
+                                 to 300 cycles. Every status and placement event is
+                                 checked. Seeds 1 to 3, and
+                                 ``decode_flood_varied_latency`` with DTYPE 0
 ``fdp_reset_status``             FLR, CC.EN clear and bus master enable clear of a       interface spec
                                  function during its RUH Status, whose data is dropped
                                  and which completes as a Read of that function would,
@@ -907,6 +914,9 @@ data in steady state
 turns between two dispatches of a function   ``fdp_wait_order``           at most one per
 that waits all along for a translation row                                waiting
 or a status job place                                                     function
+decoder entries per cycle, twice the rate of ``fdp_flood_varied_latency`` 0.5
+Write Zeroes 500 to 2,500 at the back-end
+command port, also with DTYPE 0
 ============================================ ============================ ==============
 
 Host Memory Buffer

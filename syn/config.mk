@@ -93,8 +93,7 @@ export CAP_MARGIN  ?= 20
 # Units with many ports for their logic get a lower utilization, so that the
 # die edge holds every pin on every track. hal_tag_ctx gets 25%, room between its
 # register-file macros for the wires and hold buffers of its inputs, because
-# with the decoder's 8-entry completion queue the global route overflowed
-# beside them at 27% and 30%. hal_dma gets 35%
+# at 27% and 30% the global route overflows beside them. hal_dma gets 35%
 # because its write-beat inputs enter beside a column of macros, and at 40% the
 # routing there overflowed.
 UNIT_UTILIZATION := hal_power=20 hal_decode=30 hal_arb=40 hal_ctrl=40 \

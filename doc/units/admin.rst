@@ -37,9 +37,10 @@ Firmware slave
 
 The slave holds one write (address and data) and one read. Accesses are
 served one at a time, a waiting read and a waiting write alternate, and byte
-strobes are ignored, so every write is a whole dword. An access takes three
-to seven cycles, longer when the mover holds the buffer ports or, for a
-completion write, until its completion is queued. Unmapped
+strobes are ignored, so every write is a whole dword. The answer times are
+given in the interface specification (section Firmware slave). A completion
+write is answered once the mailbox has released its tag and its completion
+has entered the 2-entry completion FIFO. Unmapped
 addresses read as zero. Accesses to the features, power, placement and buffer
 regions go out on ``feat_reg_o``, ``pwr_reg_o``, ``fdp_reg_o`` and
 ``hmb_reg_o`` for one cycle, with the address relative to the region, and

@@ -345,15 +345,13 @@ is first offered when no joined completion waits, no finishing event came in
 the cycle before and the output FIFO has room. Any other offered completion
 waits in a queue of its source, of 8 entries for the decoder and 2 for
 hal_admin and the walker, and a source's ready is high while its queue has
-room. The merge takes one completion per cycle, so a decoder completion
-waits one cycle for every completion ahead of it (at most the tags in
-flight), and with one decoder completion every 2 cycles, one more decoder
-completion waits for every 2 cycles of that wait. The decoder's 8 entries
-cover a wait of 15 cycles, such as 13 joined completions ahead of the
-first of them, with the two cycles from the ready queue to the merge, or a
-run of 26 back-to-back ``be_cpl``. A longer wait holds the
-decoder, which does not make up the lost cycles, until its oldest waiting
-completion has left.
+room. The merge takes one completion per cycle and the decoder offers at
+most one every 2 cycles, so the 8 entries cover a wait of 15 cycles for the
+oldest waiting decoder completion. Such a wait comes from 13 joined
+completions in the ready queue in the cycle of its offer, which reach the
+merge two cycles later, or from a run of 26 back-to-back ``be_cpl``. A
+longer wait holds the decoder until its oldest completion leaves, and the
+lost cycles are not made up.
 
 The unit test ``tags_merge_gap`` offers a completion of each source from two
 cycles before to three cycles after a joined tag's last event, with the
