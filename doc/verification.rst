@@ -779,6 +779,9 @@ test                             stimulus and expected result                   
                                  to 300 cycles. Every status and placement event is
                                  checked. Seeds 1 to 3, and
                                  ``decode_flood_varied_latency`` with DTYPE 0
+``fdp_flood_batch_latency``      the same flood with a back end that holds its           interface spec
+                                 completions for 600 cycles and then offers those due
+                                 for 300, in turn
 ``fdp_reset_status``             FLR, CC.EN clear and bus master enable clear of a       interface spec
                                  function during its RUH Status, whose data is dropped
                                  and which completes as a Read of that function would,

@@ -920,11 +920,16 @@
       window_done = 0;
       fork
         watch_window();
+        shape_completions();
       join_none
       for (int sqid = 1; sqid <= 8; sqid++) host.ring_sq(0, sqid);
       while (!window_done) @(posedge clk);
       host.wait_idle();
       foreach (host.active_cqs[i]) if (host.active_cqs[i].unrung > 0) host.ring_cq(host.active_cqs[i]);
+    endtask
+
+    // completions leave the back end as they fall due
+    virtual task shape_completions();
     endtask
 
     task check_events();
@@ -969,6 +974,26 @@
       tb_check(rate >= 0.5, $sformatf("decoder at %0.4f entries per cycle with %s (target 0.5)", rate,
                                       what));
       check_events();
+    endtask
+
+  endclass
+
+  // the back end holds its completions for 600 cycles, then offers those
+  // due for 300 cycles, in turn until the window ends
+  class test_fdp_flood_batch_latency extends test_fdp_flood_varied_latency;
+
+    function new();
+      what = "placed write zeroes with PID 2000h (completions released in batches)";
+    endfunction
+
+    virtual task shape_completions();
+      while (!window_done) begin
+        be.cpl_gap_pct = 100;
+        repeat (600) @(posedge clk);
+        be.cpl_gap_pct = 0;
+        repeat (300) @(posedge clk);
+      end
+      be.cpl_gap_pct = 0;
     endtask
 
   endclass
@@ -1022,6 +1047,10 @@
       end
       "fdp_flood_varied_latency": begin
         test_fdp_flood_varied_latency test = new();
+        return test;
+      end
+      "fdp_flood_batch_latency": begin
+        test_fdp_flood_batch_latency test = new();
         return test;
       end
       "decode_flood_varied_latency": begin
