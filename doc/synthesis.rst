@@ -295,7 +295,7 @@ hal_msix         41,733    8,361.4     164.3       ``fn_clear_i[1]`` to ``clear_
 hal_admin        41,882    9,682.3     117.8       ``evt_valid_i[3]`` to ``evt_ready_o[3]``
 hal_features     56,837    9,304.5     171.5       ``evt_valid_q`` to ``evt_valid_o``
 hal_power        2,576     383.9       170.0       ``evt_valid_q`` to ``evt_valid_o``
-hal_prp_sgl      222,993   53,902.4    87.4        ``u_walk.current_q[165]`` to ``u_walk.window_q[16]``
+hal_prp_sgl      223,122   53,926.7    83.5        ``h2d_rd_req_ready_i`` to ``u_h2d.cursor_q[0][0]``
 hal_dma          100,560   33,017.1    69.1        ``wr_req_i[23]`` to ``wr_req_ready_o[2]``
 hal_be_port      71,107    19,176.2    69.6        ``be_rd_tvalid_i`` to ``fdp_rd_ready_o``
 hal_fdp          32,801    5,494.3     121.5       ``u_source.u_completions.count_q[3]`` to ``cpl_valid_o``
@@ -316,20 +316,20 @@ The cell count and area include the 486 RAM macros (131,757.0 um2).
 ================================ ==============
 Measure                          Value
 ================================ ==============
-cells                            1,262,460
-area                             322,447.6 um2
-worst setup slack                137.7 ps
+cells                            1,261,502
+area                             322,300.8 um2
+worst setup slack                68.8 ps
 total negative setup slack       0 ps
 failing endpoints                0
 ================================ ==============
 
-The worst path runs inside ``hal_hmb``, from the entry address register of
-its set block (``u_hmb.u_set.entry_addr_q``) to the bias stage of its
-translation table (``u_hmb.u_table.stage_bias_q``), 35 cells. The worst
-paths of ``make synth`` move by 100 ps or more between runs, also where the
-RTL on a path has not changed, so one run that meets the clock by 137.7 ps
-says little about the next. On a tree that differed from this one only in
-the completion merge of ``hal_tag_ctx``, ``make synth`` missed the clock by
+The worst path runs inside the walker of ``hal_prp_sgl``, from its
+registered context (``u_prp_sgl.u_walk.ctx_q``) to a walk entry
+(``u_prp_sgl.u_walk.walk_q``), 46 cells. The worst paths of ``make synth``
+move by 100 ps or more between runs, also where the RTL on a path has not
+changed, so one run that meets the clock by 68.8 ps says little about the
+next. On an earlier tree that differed from this one in the completion
+merge of ``hal_tag_ctx``, ``make synth`` missed the clock by
 121.2 ps (TNS -405.2 ps, 10 endpoints) on the metadata step of the
 host-to-device mover of ``hal_prp_sgl`` (``u_h2d.stage_q`` to
 ``u_h2d.meta_step_q``, 46 cells), which ``make synth-units`` meets for that
@@ -542,8 +542,8 @@ the libraries and the constraints set no fanout limit.
 ============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
 Unit         Parameters               Cells   Macros Setup WC Hold WC Setup BC Hold BC Recovery WC Removal WC Recovery BC Removal BC DRC Slew WC Cap WC Fanout WC Slew BC Cap BC Fanout BC Equivalence RTL  Target         Result
 ============ ======================== ======= ====== ======== ======= ======== ======= =========== ========== =========== ========== === ======= ====== ========= ======= ====== ========= =========== ==== ============== ======
-hal_prp_sgl  none                     273,062 56     82.6     12.1    187.9    0.2     709.3       151.0      1,335.9     52.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
-hal_tag_ctx  none                     220,870 168    81.1     51.3    186.8    6.9     618.0       218.8      1,295.8     73.7       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_prp_sgl  none                     285,096 56     30.1     62.3    142.9    2.6     698.8       200.3      1,343.3     57.4       0   0       0      0         0       0      0         proved      same make pnr-units pass
+hal_tag_ctx  none                     219,143 168    83.3     58.3    196.4    1.0     473.4       186.0      1,217.0     66.2       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_qstate   POOL_QUEUES=64 QUEUES=80 67,692  2      43.7     53.1    166.9    14.4    1,064.6     122.9      1,518.8     29.8       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_dma      none                     124,303 77     52.2     14.6    165.0    6.5     1,112.6     140.3      1,526.9     42.1       0   0       0      0         0       0      0         proved      same make pnr-units pass
 hal_be_port  none                     92,696  32     18.5     34.6    77.4     4.8     1,281.2     98.3       1,626.3     33.5       0   0       0      0         0       0      0         proved      same make pnr-units pass
@@ -569,8 +569,8 @@ before routing, in ps after the unit's clock port.
 ============ ============= ============= ===========================
 Unit         Reference WC  Reference BC  Registers WC
 ============ ============= ============= ===========================
-hal_prp_sgl  449.4         252.6         344.5 to 463.1
-hal_tag_ctx  631.8         352.8         521.6 to 635.9
+hal_prp_sgl  474.0         246.7         368.4 to 485.4
+hal_tag_ctx  601.0         336.0         505.4 to 613.4
 hal_qstate   216.9         117.7         127.2 to 230.9
 hal_dma      469.1         267.3         349.3 to 480.1
 hal_be_port  365.3         201.4         253.2 to 379.9
@@ -624,7 +624,7 @@ The testbench connects the top by ``.*``, so a port without a signal in the
 testbench is a compile error.
 
 Both runs pass in ``make gate-test`` with the netlist of the ``make synth``
-run recorded under Whole design (worst slack 137.7 ps).
+run recorded under Whole design (worst slack 68.8 ps).
 
 Parameters
 ~~~~~~~~~~
