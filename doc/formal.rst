@@ -305,6 +305,11 @@ Results
      - abc bmc3
      - no failure in 11 cycles
      - 22 s
+   * - ``tag_list_registered``
+     - the same with ``REGISTER_HEAD`` set, as in the walker
+     - abc bmc3
+     - no failure in 11 cycles
+     - 63 s
    * - ``cq_post``
      - ``QUEUES`` 2 of 3 slots each, functions 0 and 1, tags 0 to 3
      - smtbmc bitwuzla

@@ -3,6 +3,7 @@ module tag_list_formal
 #(
     parameter int unsigned FUNCTIONS = 2,
     parameter int unsigned TAGS = 4,
+    parameter bit REGISTER_HEAD = 1'b0,
     localparam int unsigned CountWidth = $clog2(TAGS + 1),
     localparam int unsigned TagIndexWidth = (TAGS > 1) ? $clog2(TAGS) : 1,
     localparam int unsigned FunctionIndexWidth = (FUNCTIONS > 1) ? $clog2(FUNCTIONS) : 1
@@ -23,7 +24,9 @@ module tag_list_formal
 
   tag_t [NUM_FN-1:0] head_tag;
 
-  hal_tag_list u_list (
+  hal_tag_list #(
+      .REGISTER_HEAD(REGISTER_HEAD)
+  ) u_list (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .append_valid_i(append_valid_i),
