@@ -87,14 +87,13 @@ The slave serves one access at a time. It answers an access three to seven
 cycles after the access is presented, by region as below, so back-to-back
 writes to mapped addresses go one every 5 to 8 cycles. An access to the
 mailbox buffer can take longer while a move holds it. A write of
-``FW_MBX_CPL_STATUS`` waits through the 1,024 cycles after reset in which the
-mailbox clears its tags. One that names a tag held by the mailbox takes a cycle
-longer for each cycle of its tag lookup and release in which a command enters
-the mailbox. It is answered only once its completion has been passed on toward
-the CQ post, so it also waits while earlier admin completions wait for their
-CQ posts. Otherwise one
-address takes the same number of cycles on every access, the first after reset
-included.
+``FW_MBX_CPL_STATUS`` within the 1,024 cycles after reset waits until the
+mailbox has cleared its tags. One that names a tag held by the mailbox takes a
+cycle longer for each cycle of its tag lookup and release in which a command
+enters the mailbox. It is answered only once its completion has been passed on
+toward the CQ post, so it also waits while earlier admin completions wait for
+their CQ posts. Otherwise one address takes the same number of cycles on every
+access, the first after reset included.
 
 ================================================================ ======
 region                                                           cycles

@@ -35,17 +35,18 @@ hal_power_thermal   thermal stage, pick budget, SMART counters
 Firmware slave
 --------------
 
-The slave holds one write (address and data) and one read. Accesses are
-served one at a time, a waiting read and a waiting write alternate, and byte
-strobes are ignored, so every write is a whole dword. The answer times are
-given in the interface specification (section Firmware slave). A completion
-write is answered once the mailbox has released its tag and its completion
-has entered the 2-entry completion FIFO. Unmapped
-addresses read as zero. Accesses to the features, power, placement and buffer
-regions go out on ``feat_reg_o``, ``pwr_reg_o``, ``fdp_reg_o`` and
-``hmb_reg_o`` for one cycle, with the address relative to the region, and
-the read data is taken in the next cycle. Registers that the interface specification does not list
-are given here.
+The slave holds one write (address and data) and one read. Accesses are served
+one at a time, a waiting read and a waiting write alternate, and byte strobes
+are ignored, so every write is a whole dword. The answer times are given in
+the interface specification (section Firmware slave). A completion write that
+names a held tag is answered once the mailbox has released the tag and its
+completion has entered the 2-entry completion FIFO, and one that names another
+tag once the lookup has found it free. Unmapped addresses read as zero.
+Accesses to the features, power, placement and buffer regions go out on
+``feat_reg_o``, ``pwr_reg_o``, ``fdp_reg_o`` and ``hmb_reg_o`` for one cycle,
+with the address relative to the region, and the read data is taken in the
+next cycle. Registers that the interface specification does not list are given
+here.
 
 ========= ====================== ====== =======================================
 offset    name                   access fields
